@@ -1,0 +1,560 @@
+Hengshan-TLB interface specification
+=====================================
+
+Hengshan-TLB translates the virtual addresses of eight RISC-V cores. Each core
+has a data lookup port and an instruction lookup port, so the block has sixteen
+lookup ports, numbered so that port ``2c`` is core ``c``'s data port and port
+``2c+1`` its instruction port. Each core also has a fence port on the cluster
+invalidation bus. The block reads page tables through one AXI4 read master and
+exchanges invalidations with other clusters through one cross-cluster port.
+
+This page specifies what is seen at those ports, then the interfaces between
+the units inside. Types and widths are those of ``rtl/hs_pkg.sv``. Translation
+and fault rules follow the RISC-V privileged specification (Volume II,
+sections "Supervisor-Level ISA" and "Hypervisor Extension"), and only the
+choices it leaves to an implementation are written down here.
+
+Parameters
+----------
+
+Every count is a parameter of ``hs_tlb``. Field widths are fixed in
+``hs_pkg`` and do not shrink with the counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Formal size
+     - Meaning
+   * - ``NUM_CORES``
+     - 8
+     - 2
+     - cores, so ``NUM_PORTS = 2 * NUM_CORES`` lookup ports
+   * - ``NUM_BANKS``
+     - 4
+     - 2
+     - L2 banks, selected by the low VPN bits
+   * - ``NUM_WALKERS``
+     - 16
+     - 2
+     - walk contexts, one AXI ID each
+   * - ``L1D_ENTRIES`` / ``L1I_ENTRIES``
+     - 48 / 32
+     - 48 / 32
+     - L1 entries on data and instruction ports
+   * - ``L2_SETS``, ``L2_WAYS``, ``L2_SUPERPAGES``
+     - 128, 4, 32
+     - 128, 4, 32
+     - per bank
+   * - ``TRACKER_ENTRIES``, ``PENDING_DEPTH``
+     - 32, 32
+     - 32, 32
+     - miss tracker
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_clk``
+     - in
+     - the cores' clock, 600 MHz
+   * - ``i_rst_n``
+     - in
+     - synchronous, active low
+
+Reset empties every TLB, queue, tracker entry and walk context, and returns
+the epoch to zero. RAM contents are not reset, because flop valid bits cover
+them. While ``i_rst_n`` is low, and in the cycle in which it is sampled low,
+no port accepts a transfer: ``o_lookup_ready``, ``o_answer_valid``,
+``o_fence_done``, ``o_xc_req_valid``, ``o_xc_ack_valid``, ``o_axi_arvalid``
+and ``o_axi_rready`` are all low. Lookups, walks and reads in flight are
+abandoned and get no answer. The AXI interconnect is reset with the block.
+
+In the first cycle after ``i_rst_n`` is sampled high, ``o_lookup_ready`` is
+high on every port and a lookup presented in that cycle is accepted. Requests
+held on the fence and cross-cluster ports across a reset are processed again
+afterwards, which is safe because invalidations are idempotent.
+
+Lookup ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_lookup_valid[p]``
+     - in
+     - logic
+     - a lookup is offered
+   * - ``o_lookup_ready[p]``
+     - out
+     - logic
+     - the lookup is accepted in a cycle where valid and ready are both high
+   * - ``i_lookup[p]``
+     - in
+     - ``lookup_req_t``
+     - the lookup, held stable while valid is high and ready low
+   * - ``o_answer_valid[p]``
+     - out
+     - logic
+     - an answer, one cycle long, never back-pressured
+   * - ``o_answer[p]``
+     - out
+     - ``lookup_rsp_t``
+     - the answer
+
+A lookup carries its whole translation context, so nothing changes under a
+lookup in flight and no context register exists in the block.
+
+.. list-table:: ``lookup_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Description
+   * - ``tag``
+     - returned with the answer; the core keeps the tags of its outstanding
+       lookups on one port distinct
+   * - ``vaddr``
+     - the whole 64-bit virtual address (guest virtual when ``ctx.v``)
+   * - ``access``
+     - load, store, AMO or fetch; AMO is checked as a store
+   * - ``priv_s``
+     - effective privilege is S (HS or VS), else U (U or VU)
+   * - ``sum``
+     - ``sstatus.SUM``, or ``vsstatus.SUM`` when ``ctx.v``
+   * - ``mxr``
+     - ``sstatus.MXR``, which applies to both stages
+   * - ``vs_mxr``
+     - ``vsstatus.MXR``, which applies to the VS stage only
+   * - ``hlvx``
+     - HLVX access: needs execute permission instead of read permission
+   * - ``prefetch``
+     - hint; lowers the scheduling weight of a miss, changes no answer
+   * - ``ctx.v``
+     - virtualization mode
+   * - ``ctx.s1_mode``, ``ctx.asid``, ``ctx.s1_root``
+     - ``satp`` (``vsatp`` when ``ctx.v``): Bare, Sv39 or Sv48, ASID, root PPN
+   * - ``ctx.g_mode``, ``ctx.vmid``, ``ctx.g_root``
+     - ``hgatp``: Bare, Sv39x4 or Sv48x4, VMID, root PPN; ignored when
+       ``ctx.v`` is clear
+
+Fields that the modes leave unused (the ASID and root under a Bare first
+stage, every ``hgatp`` field when ``ctx.v`` is clear) are ignored.
+
+.. list-table:: ``lookup_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Description
+   * - ``tag``
+     - the lookup's tag
+   * - ``fault``
+     - ``FAULT_NONE``, ``FAULT_PAGE`` (load, store/AMO or instruction page
+       fault by the access type), ``FAULT_GUEST_PAGE`` or ``FAULT_ACCESS``
+   * - ``ppn``
+     - host physical 4 KiB frame of ``vaddr`` when ``fault`` is
+       ``FAULT_NONE``, otherwise zero
+   * - ``gpa``
+     - with ``FAULT_GUEST_PAGE``, the faulting guest physical address
+       (``htval`` holds it shifted right by two), otherwise zero
+   * - ``implicit``
+     - with ``FAULT_GUEST_PAGE``, set when the fault was taken on the
+       implicit read of a VS-stage PTE, otherwise zero
+
+Handshake and order
+~~~~~~~~~~~~~~~~~~~
+
+Every accepted lookup gets exactly one answer. Answers on one port come back
+in any order, at most one per cycle, matched by tag. ``i_lookup_valid`` must
+not wait for ``o_lookup_ready``, and ready may be low in any cycle.
+
+A lookup that hits in the L1, and a lookup that faults in the L1 without a
+walk (a non-canonical address, a Bare pass-through), is answered exactly two
+cycles after it is accepted. A lookup that misses in the L1 and hits in the
+L2 is answered at most ten cycles after it is accepted when no other request
+competes for the scheduler or the bank. Everything else is answered when its
+walk completes.
+
+Translation
+~~~~~~~~~~~
+
+The translation is the one the privileged specification defines for the
+context, the address and the page tables in memory. The block adds these
+rules.
+
+* With ``ctx.v`` clear and a Bare first stage, or with ``ctx.v`` set and both
+  stages Bare, the address passes through without a walk: ``ppn`` is
+  ``vaddr[55:12]``. A pass-through address with any of bits 63:56 set takes
+  ``FAULT_ACCESS``.
+* An address that is not canonical for an Sv39 or Sv48 first stage (bits
+  63:39 or 63:48 not all equal to bit 38 or 47) takes ``FAULT_PAGE`` without
+  a walk, in either virtualization mode.
+* With ``ctx.v`` set and a Bare VS stage, ``vaddr`` is the guest physical
+  address. If any bit above the G-stage width is set (bits 63:41 for Sv39x4,
+  63:50 for Sv48x4) the lookup takes ``FAULT_GUEST_PAGE`` without a walk,
+  with ``gpa`` equal to ``vaddr[55:0]``.
+* A walk never sets A or D. A clear A bit in either stage faults in that
+  stage. A clear D bit removes write permission in that stage, so a store to
+  a clean page faults in that stage and a load does not.
+* Reserved encodings fault in their own stage: ``V=0``, ``R=0`` with
+  ``W=1``, any of the reserved bits 63:54 (N and PBMT included, since
+  Svnapot and Svpbmt are not implemented), and a non-leaf PTE with D, A or U
+  set. A non-leaf PTE at the last level faults.
+* A superpage whose PPN has nonzero bits below its size (misaligned) faults in
+  its own stage.
+* A G-stage leaf without U faults as a guest-page fault.
+* A guest physical address with bits set above the G-stage width (41 bits for
+  Sv39x4, 50 for Sv48x4), whether it came from a VS-stage PTE pointer, a
+  VS-stage leaf or ``vsatp``, takes ``FAULT_GUEST_PAGE`` and reports the whole
+  address.
+* An AXI error response (SLVERR or DECERR) on any PTE read is
+  ``FAULT_ACCESS``.
+
+A VS-stage page fault is ``FAULT_PAGE``. A G-stage fault is
+``FAULT_GUEST_PAGE``. When it happened while translating the guest physical
+address of a VS-stage PTE, ``implicit`` is set and ``gpa`` is that PTE's
+guest physical address. When it happened while translating the final guest
+physical address, ``implicit`` is clear and ``gpa`` is the guest physical
+address of the access, page bits from the translation and bits 11:0 from
+``vaddr``.
+
+Permission checks
+~~~~~~~~~~~~~~~~~
+
+Each stage is checked in turn, the first stage first. A first-stage denial is
+``FAULT_PAGE``, a G-stage denial ``FAULT_GUEST_PAGE`` with the ``gpa`` of the
+access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - First stage (V=0 or VS)
+     - G stage (V=1, ``hgatp`` not Bare)
+   * - privilege
+     - U access needs U=1; S access to a U=1 page faults for fetch, and for
+       load or store unless ``sum``
+     - every access is checked as U (a leaf without U faults in the walk)
+   * - fetch
+     - X
+     - X
+   * - load
+     - R, or X with ``mxr`` or (V=1) ``vs_mxr``
+     - R, or X with ``mxr``
+   * - HLVX load
+     - X
+     - X
+   * - store, AMO
+     - W (D set)
+     - W (D set)
+
+A Bare stage grants everything. When the walk itself faults on the final
+G-stage translation (a guest-page fault with ``implicit`` clear, or an access
+fault on a read of that G-stage walk), the first-stage checks are still made
+first, and a first-stage denial is reported as ``FAULT_PAGE`` instead. Two
+lookups that share one walk can therefore see different faults.
+
+Fence bus
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_fence_valid[c]``
+     - in
+     - logic
+     - core ``c`` holds a fence request until done
+   * - ``i_fence[c]``
+     - in
+     - ``fence_t``
+     - the request, stable while valid
+   * - ``o_fence_done[c]``
+     - out
+     - logic
+     - one-cycle pulse: the fence has completed; the core drops valid in the
+       next cycle
+
+.. list-table:: ``fence_t``
+   :header-rows: 1
+
+   * - Field
+     - Description
+   * - ``kind``
+     - ``FENCE_SFENCE_VMA``, ``FENCE_HFENCE_VVMA`` or ``FENCE_HFENCE_GVMA``
+   * - ``has_addr``, ``addr``
+     - the address operand: virtual for SFENCE.VMA and HFENCE.VVMA, guest
+       physical (``rs1`` shifted left by two) for HFENCE.GVMA
+   * - ``has_asid``, ``asid``
+     - the ASID operand of SFENCE.VMA and HFENCE.VVMA
+   * - ``has_vmid``, ``vmid``
+     - the VMID operand of HFENCE.GVMA; HFENCE.VVMA always names the
+       ``hgatp.VMID`` of the core with ``has_vmid`` set
+
+``FENCE_SFENCE_VMA`` covers translations with V=0 only. A core in VS mode
+executing SFENCE.VMA sends ``FENCE_HFENCE_VVMA`` with its current VMID, which
+is what the privileged specification makes that instruction do.
+
+A fence completes when no translation it covers can be returned by any port
+afterwards. An address fence covers leaf translations only. Global
+translations survive a fence that names an ASID. HFENCE.GVMA with an address
+removes every V=1 translation of its VMID (of every VMID if it names none),
+because the combined entries it covers cannot be located by guest physical
+address. A lookup accepted after ``o_fence_done`` never returns a
+translation that the fence covers and that the page tables in memory no
+longer give.
+
+The engine takes one fence at a time, from the cores and the cross-cluster
+port in turn. A single-address fence completes within 40 cycles and an ASID-
+or VMID-wide fence within 400 when no other fence is queued ahead of it. Each
+fence queued ahead adds its own time.
+
+Cross-cluster port
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_xc_enable``
+     - in
+     - logic
+     - static: a far end exists
+   * - ``o_xc_req_valid``, ``o_xc_req``
+     - out
+     - ``xc_req_t``
+     - outgoing request, held until a matching acknowledge
+   * - ``i_xc_ack_valid``, ``i_xc_ack``
+     - in
+     - ``xc_ack_t``
+     - acknowledge pulse from the far end
+   * - ``i_xc_req_valid``, ``i_xc_req``
+     - in
+     - ``xc_req_t``
+     - incoming request, held by the far end until acknowledged
+   * - ``o_xc_ack_valid``, ``o_xc_ack``
+     - out
+     - ``xc_ack_t``
+     - acknowledge pulse for the incoming request
+
+A request carries a fence, a toggle bit that alternates from one request to
+the next, and a resync flag. The acknowledge echoes both bits. An acknowledge
+whose toggle or resync bit does not match the request outstanding, or that
+arrives with none outstanding, is ignored. After reset, the first outgoing
+request is a resync request that carries no fence, and no fence is sent until
+its acknowledge returns. The far end answers requests in the order it took
+them, so that acknowledge also flushes out any acknowledge still owed for a
+request dropped by the reset. A local fence completes only after the far end
+has acknowledged it. An incoming fence is acknowledged once the local agents
+are done with it. The engine never waits on the far end before taking its
+next request, so two clusters that fence each other do not deadlock.
+
+AXI4 read master
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_axi_arvalid`` / ``i_axi_arready``
+     - out / in
+     - 1
+     - address handshake
+   * - ``o_axi_arid``
+     - out
+     - 4
+     - the walk context
+   * - ``o_axi_araddr``
+     - out
+     - 56
+     - 8-byte aligned for a PTE, 64-byte aligned for a line
+   * - ``o_axi_arlen``
+     - out
+     - 8
+     - 0 for a PTE, 7 for a line of eight PTEs
+   * - ``o_axi_arsize``
+     - out
+     - 3
+     - always 3 (eight bytes)
+   * - ``o_axi_arburst``
+     - out
+     - 2
+     - always INCR (1)
+   * - ``o_axi_arcache``
+     - out
+     - 4
+     - always 4'b1111, write-back read- and write-allocate
+   * - ``o_axi_arprot``
+     - out
+     - 3
+     - always 3'b001, privileged secure data
+   * - ``i_axi_rvalid`` / ``o_axi_rready``
+     - in / out
+     - 1
+     - read data handshake; ready is high outside reset
+   * - ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``
+     - in
+     - 4, 64, 2, 1
+     - read data
+
+At most one AR is issued per cycle and each ID has at most one read
+outstanding, so beats of different IDs may interleave and complete in any
+order. A beat whose ID has no read outstanding is dropped. ``RRESP`` of SLVERR
+or DECERR on any beat of a read makes the walk fault with ``FAULT_ACCESS``.
+PTEs are little-endian 64-bit words.
+
+Where requests meet
+-------------------
+
+* Two lookups to one page on one port: both are answered. The second may
+  wait on the first one's miss, and the order of answers is free.
+* Two cores missing on one page and context in one cycle, with any access
+  types: one walk answers both. Its answer does not depend on the access type,
+  and each lookup is checked against its own access, so a store and a load on
+  a clean page get a store page fault and a translation, and a fetch and a
+  load on an execute-only page get a translation and a load page fault
+  (unless ``mxr``). The order of the two answers is free.
+* Misses on one page with different privilege, SUM, MXR or HLVX share a
+  walk and are checked apart.
+* A hit answer and a walk answer at one L1 never arrive in one cycle.
+* A lookup or a walk against a fence: a lookup accepted before the fence
+  completes may return either the old or the new mapping. One accepted after
+  it returns the new mapping.
+* A page-table write and a fence: between the write and the completion of the
+  fence that covers it either mapping may be returned; afterwards only the
+  new one.
+* A fill against an invalidation: a walk overtaken by an overlapping
+  invalidation fills nothing and is walked again, so its answer is the
+  mapping in memory after the invalidation.
+* Fences from several cores and from the far end at once: each completes, in
+  an order that is free. None is lost or merged with another core's.
+
+Targets
+-------
+
+These are the specification's figures. The measurements are run by
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Conditions
+   * - L2 hit latency
+     - at most 8 cycles from the L1 driving the miss to the fill at the L1,
+       which is at most 10 cycles from acceptance to answer at the port
+     - no other request in the block
+   * - L2 hit throughput
+     - at least 3.4 lookups per cycle at the bank inputs
+     - all sixteen ports offering uniform random L2 hits
+   * - grant bound
+     - no request waits more than ``PORT_QUEUE_DEPTH * NUM_PORTS`` cycles
+       (64) from entering its scheduler queue to its bank
+     - any traffic
+   * - reads per walk
+     - at most 2.5 reads per nested 4 KiB walk on average
+     - walk workload below
+   * - walk rate
+     - one completed walk every 20 cycles or less
+     - walk workload below
+   * - single-address sync
+     - at most 40 cycles from request to done
+     - walk workload, far end acknowledging 16 cycles after it sees a request
+   * - ASID-wide sync
+     - at most 400 cycles
+     - as above
+
+The walk workload is a 1 GiB guest virtual footprint of 4 KiB pages over a
+1 GiB guest physical region. Data frames are a random permutation of that
+region, the guest page tables lie in a separate contiguous guest physical
+pool, the host maps all guest memory with 2 MiB pages, memory answers in 100
+cycles, lookups go to uniformly random pages, and the walk caches have been
+warmed by the same workload.
+
+Interfaces between units
+------------------------
+
+Every transfer below is valid for exactly the cycles in which its valid is
+high. Payloads are driven from registers unless a row says otherwise.
+Invalidation ports are ``i_inv_valid`` (one-cycle broadcast), ``i_inv``
+(``inv_t``) and ``o_inv_ack`` (one pulse per broadcast, at least one cycle
+after it) on every L1, bank and the walker pool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+     - Rules
+   * - L1 miss port, L1 to scheduler
+     - ``o_miss_valid``, ``o_miss`` (``miss_req_t``), ``i_miss_credit``
+     - Credit based. The L1 starts with ``PORT_QUEUE_DEPTH`` credits after
+       reset, spends one per miss and gets one back per credit pulse, which
+       the scheduler sends when it grants the request. ``ctx`` is normalized
+       by ``ctx_normalize``.
+   * - bank slot
+     - ``o_slot_open`` (bank), ``o_lookup_valid``/``o_lookup``
+       (``bank_req_t``) and ``o_fill_valid``/``o_fill`` (``walk_ans_t``)
+       from the scheduler
+     - When a bank drives ``o_slot_open`` high in cycle N it accepts a
+       lookup or a fill in cycle N+1. The scheduler drives at most one of
+       lookup and fill per bank per cycle, and at most one fill in all banks
+       per cycle. A fill goes to bank ``tag.vpn`` modulo ``NUM_BANKS``.
+   * - walk answer, tracker to scheduler
+     - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
+       (``walk_ans_t``)
+     - Valid and ready. The scheduler takes it when it places it on a bank
+       and leaves its waiters out of that cycle's matching.
+   * - bank answer, bank to response network
+     - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
+     - A lookup or fill at the bank input in cycle N is answered in cycle
+       N+2, or goes to the miss queue instead. A hit answers one waiter, a
+       fill every waiter in ``waiters``. Fault answers are sent but never
+       cached.
+   * - L1 fill, response network to L1
+     - ``o_fill_valid``, ``o_fill`` (``l1_fill_t``)
+     - One register stage: a bank answer in cycle N is at the L1 in cycle
+       N+1. At most one fill per L1 per cycle, checked by an assertion.
+   * - bank miss, bank to tracker
+     - ``o_miss_valid``, ``i_miss_ready``, ``o_miss`` (``bank_req_t``)
+     - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
+       lookup always goes here. The bank closes its slot when the queue could
+       overflow.
+   * - fill report, bank to tracker
+     - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
+     - One report per fill, two cycles after the fill, no back-pressure.
+       ``dropped`` is set when the fill's epoch was not the bank's epoch, in
+       which case nothing was written or answered.
+   * - walk request, tracker to walker pool
+     - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
+       (``walk_req_t``)
+     - Valid and ready; ready means a walk context is free.
+   * - walk done, walker pool to tracker
+     - ``o_walk_done_valid``, ``o_walk_done`` (``walk_done_t``)
+     - No back-pressure. One per walk request; an overtaken walk restarts
+       inside the pool and reports only its final answer.
+   * - memory read, walker pool to AXI master
+     - ``o_rd_valid``, ``i_rd_ready``, ``o_rd`` (``rd_req_t``)
+     - Valid and ready. ``id`` is the walk context.
+   * - read beat, AXI master to walker pool
+     - ``o_beat_valid``, ``o_beat`` (``rd_beat_t``)
+     - No back-pressure; beats of one ID arrive in order.

@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second reading of the plan against the
+requirements added cases S1 to S6. Each row gives the failing case, its
+severity, the fix or the reason for none, and the test or run that covers it.
+A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A guest 2 MiB page over host 4 KiB pages leaves 4 KiB combined entries
+       in many banks, sets and L1 entries. One V=1 address fence cleared only
+       the matching piece, and a walk in flight under the same guest leaf was
+       not overtaken.
+     - high
+     - Entries keep their guest leaf size. L1s and superpage arrays compare
+       V=1 address fences at that size. 4 KiB L2 entries made from a larger
+       guest leaf are marked splintered, and any V=1 address fence clears
+       them all in one cycle. The walk snoop compares at the guest leaf size.
+     - L1 and bank unit tests for the compare and the splintered clear. The
+       top-level test with a fence in flight needs the shootdown engine and
+       does not exist yet.
+   * - R2
+     - The VS-stage walk cache filled all eight PTEs of a line as usable. A
+       leaf or invalid PTE in the line, changed and fenced by address, was
+       served after the fence.
+     - high
+     - A valid bit per slot, set only for a valid non-leaf PTE.
+     - The walk caches are not built yet. No test exists.
+   * - R3
+     - A store and a load from two cores missing on one clean page share one
+       walk, and the walker applied the store's D-bit rule to both.
+     - high
+     - Walk answers never depend on the access type. Entries keep both
+       stages' permissions with W only where that stage's D is set, and each
+       L1 checks its own access.
+     - Top-level test ``coalesce_access`` (store and load on a clean page,
+       fetch and load on an execute-only page, both orders).
+   * - R4
+     - Two walk answers for one port in different banks were placed in one
+       slot, and one was lost.
+     - high
+     - The scheduler places at most one walk answer per slot and leaves its
+       waiters out of that slot's matching. An assertion in the response
+       network checks one fill per L1 per cycle in every test.
+     - Scheduler unit test and the response network assertion. The top-level
+       test during a sweep needs the shootdown engine and does not exist yet.
+   * - R5
+     - With the tracker full, banks refused lookups, so L2 hits waited for
+       walks and the grant bound depended on memory.
+     - high
+     - A 32-deep pending queue in front of the tracker covers every L1 MSHR.
+     - Tracker unit test, and the top-level test ``mshr_flood``.
+   * - R6
+     - A walk translated its page-table address through the G-stage TLB, an
+       HFENCE.GVMA at that address retired while the read was in flight, and
+       the walk filled the old translation.
+     - high
+     - Every HFENCE.GVMA overtakes every walk of its VMID, or every V=1 walk
+       when it names none.
+     - Walker pool unit test. The Murphi message model. The top-level test
+       needs the shootdown engine and does not exist yet.
+   * - R7
+     - A late acknowledge for a cross-cluster request dropped by a reset
+       retired the next request.
+     - high
+     - A toggle bit echoed by the acknowledge, and see S4.
+     - The Murphi message model. The top-level test needs the shootdown
+       engine and does not exist yet.
+   * - R8
+     - The matcher's four sequential bank steps over sixteen ports came to
+       about 24 gate levels.
+     - high
+     - Three-stage matcher with a per-bank ranking of the best candidates and
+       a short sequential resolution.
+     - Scheduler unit test. Synthesis and timing at 600 MHz are not run yet.
+   * - R9
+     - HFENCE.GVMA with an address flushes the VMID's combined entries, so it
+       sweeps and cannot meet the 40-cycle single-address target.
+     - medium
+     - None. The requirements make GVMA by address VMID-wide. It is held to
+       the wide figure of 400 cycles.
+     - Needs the shootdown engine. No test exists yet.
+   * - R10
+     - A single-address fence queued behind an ASID-wide sweep took about
+       290 cycles.
+     - medium
+     - None. The engine serializes. The targets hold with no fence queued
+       ahead, and the specification gives the added wait.
+     - Needs the shootdown engine. No test exists yet.
+   * - S1
+     - A loop of single-address fences on unrelated pages kept replaying a
+       cold walk from the root, so the walk never finished.
+     - high
+     - An address fence covers leaf PTEs only, and reads issued after the
+       broadcast see new memory. A walk with a first-stage read outstanding
+       marks the fence and replays only if that PTE is a leaf (or invalid)
+       whose page contains the address.
+     - Walker pool unit test and the Murphi message model.
+   * - S2
+     - Guest physical addresses were cut to 50 bits, so a guest PTE with a
+       high PPN reached the wrong page instead of faulting.
+     - high
+     - Guest physical addresses are 56 bits everywhere. Bits above the
+       G-stage width fault as guest-page faults with the whole address.
+     - Walker pool unit test and L1 unit test. Top-level test ``gpa_range``.
+   * - S3
+     - A final G-stage fault hid the first-stage permission fault that comes
+       before it (a store to a read-only guest page whose frame the host has
+       unmapped).
+     - high
+     - A fault of the final G-stage translation carries the first-stage leaf
+       permissions, and each L1 checks them first for each waiter.
+     - L1 unit test, walker pool unit test and top-level test
+       ``s1_before_g_fault``.
+   * - S4
+     - After a reset a stale cross-cluster acknowledge could carry the same
+       toggle as the new request and retire it.
+     - high
+     - After reset the engine sends a resync request and sends no fence until
+       its acknowledge returns. The far end answers in order.
+     - The Murphi message model. The engine is not built yet.
+   * - S5
+     - The fence request could not tell a guest's SFENCE.VMA from the host's.
+     - medium
+     - The specification makes a core send a VS-mode SFENCE.VMA as
+       HFENCE.VVMA with its current VMID, which is the instruction's meaning.
+     - Specification only. The engine is not built yet.
+   * - S6
+     - Matching misses on a context that included privilege, SUM and MXR
+       either lost a miss in the tracker or prevented coalescing.
+     - high
+     - The translation context is V, both modes, ASID, VMID and both roots,
+       normalized, for L1 MSHR and tracker matching. Privilege, SUM, MXR and
+       HLVX stay with each waiting lookup.
+     - L1 unit test and tracker unit test. Top-level test
+       ``coalesce_access``.

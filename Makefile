@@ -4,7 +4,7 @@ SHELL := bash
 .DEFAULT_GOAL := ci
 
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
-MAKEFLAGS += -j$(JOBS) -Otarget --no-print-directory
+MAKEFLAGS += -j$(JOBS) -k -Otarget --no-print-directory
 
 BUILD := build
 TOP := hs_tlb
@@ -127,7 +127,7 @@ $(BUILD)/lint/slang-%.result: FORCE
 	    && grep -q '^Build succeeded: 0 errors, 0 warnings$$' $$log; then
 	  record PASS lint:slang-$* PASS "$(call lint_list,$*)" $@
 	else
-	  record FAIL lint:slang-$* FAIL "$$(grep -c ': warning:' $$log) warnings, $$(grep -c ': error:' $$log) errors, see $$log" $@ $$log
+	  record FAIL lint:slang-$* FAIL "$$(grep -cE '(^|: )warning:' $$log) warnings, $$(grep -cE '(^|: )error:' $$log) errors, see $$log" $@ $$log
 	fi
 
 # Every waiver in lint/ sits below a comment that gives its reason.
@@ -165,7 +165,7 @@ $(BUILD)/test/unit/%.result: FORCE
 	@$(RECORD)
 	unit=$(*D)
 	args=
-	if [[ " $(RANDOM_STATE_SEEDS) " == *" $(*F) "* ]]; then
+	if [[ " $(RANDOM_STATE_SEEDS) " == *" $(*F) "* ]] && [ -f dv/unit/$$unit/files.f ]; then
 	  if ! grep -Eqs "^[[:space:]]*module[[:space:]]+hs_$$unit\b" rtl/*.sv; then
 	    record_test $$unit:$(*F) MISSING "no module hs_$$unit to start from a random state" $@
 	    exit 0

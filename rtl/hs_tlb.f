@@ -4,6 +4,8 @@ rtl/hs_ram_1p.sv
 rtl/hs_ram_2p.sv
 rtl/hs_l1_cover.sv
 rtl/hs_l1_perm.sv
+rtl/hs_l1_array.sv
+rtl/hs_l1_answer.sv
 rtl/hs_l1_tlb.sv
 rtl/hs_sched_queue.sv
 rtl/hs_sched_rank.sv

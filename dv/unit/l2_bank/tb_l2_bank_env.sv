@@ -1,0 +1,740 @@
+// One L2 bank under random lookups, fills, invalidations and resets, checked against a reference model.
+module tb_l2_bank_env
+  import hs_pkg::*;
+#(
+  parameter string       NAME       = "small",
+  parameter int unsigned SETS       = 8,
+  parameter int unsigned SUPERPAGES = 4,
+  parameter int unsigned MISS_DEPTH = 3,
+  parameter int unsigned CYCLES     = 20000
+) (
+  input  logic i_clk,
+  output logic o_done,
+  output int   o_passed,
+  output int   o_failed
+);
+
+  localparam int unsigned BANKS     = 4;
+  localparam int unsigned WAYS      = 4;
+  localparam int unsigned HOME_BANK = 2;
+  localparam int unsigned BANK_W    = 2;
+  localparam int unsigned SET_W     = $clog2(SETS);
+  localparam int unsigned CONTEXTS  = 6;
+  localparam int unsigned UPPERS    = 5;
+
+  // DUT
+  logic         rst_n;
+  logic         slot_open;
+  logic         lookup_valid;
+  bank_req_t    lookup;
+  logic         fill_valid;
+  walk_ans_t    fill;
+  logic         rsp_valid;
+  bank_rsp_t    rsp;
+  logic         miss_valid;
+  logic         miss_ready;
+  bank_req_t    miss;
+  logic         report_valid;
+  fill_report_t report;
+  logic         inv_valid;
+  inv_t         inv;
+  logic         inv_ack;
+
+  hs_l2_bank #(
+    .NUM_BANKS (BANKS),
+    .SETS      (SETS),
+    .WAYS      (WAYS),
+    .SUPERPAGES(SUPERPAGES),
+    .MISS_DEPTH(MISS_DEPTH)
+  ) u_dut (
+    .i_clk              (i_clk),
+    .i_rst_n            (rst_n),
+    .o_slot_open        (slot_open),
+    .i_lookup_valid     (lookup_valid),
+    .i_lookup           (lookup),
+    .i_fill_valid       (fill_valid),
+    .i_fill             (fill),
+    .o_rsp_valid        (rsp_valid),
+    .o_rsp              (rsp),
+    .o_miss_valid       (miss_valid),
+    .i_miss_ready       (miss_ready),
+    .o_miss             (miss),
+    .o_fill_report_valid(report_valid),
+    .o_fill_report      (report),
+    .i_inv_valid        (inv_valid),
+    .i_inv              (inv),
+    .o_inv_ack          (inv_ack)
+  );
+
+  // REFERENCE MODEL STATE
+  // Written from the bank's rules: hits select the lowest 4 KiB way, then the
+  // lowest superpage entry. Fills replace the entry that their own tag hits,
+  // else the lowest empty one, else the tree pseudo-LRU way or the rotating
+  // superpage victim. Entries an invalidation covers are gone from the cycle
+  // after its broadcast, and fills it covers are not cached until its
+  // acknowledge.
+  typedef struct {
+    bit         valid;
+    entry_tag_t tag;
+    xlate_t     xlate;
+  } model_entry_t;
+
+  model_entry_t       model_ways   [SETS][WAYS];
+  bit [2:0]           model_lru    [SETS];
+  model_entry_t       model_sp     [SUPERPAGES];
+  int                 model_sp_next;
+  logic [EPOCH_W-1:0] model_epoch;
+  bit                 fence_out;
+  int                 fence_cycle;
+  fence_t             fence_now;
+  int                 fence_fills;
+  int                 miss_count;
+
+  typedef struct {
+    int        cycle;
+    bank_rsp_t rsp;
+  } expected_rsp_t;
+
+  typedef struct {
+    int           cycle;
+    fill_report_t report;
+  } expected_report_t;
+
+  expected_rsp_t    expected_rsps    [$];
+  expected_report_t expected_reports [$];
+  bank_req_t        expected_misses  [$];
+
+  // STIMULUS STATE
+  ctx_t               contexts [CONTEXTS];
+  logic [VPN_W-1:0]   uppers   [UPPERS];
+  int                 cycle;
+  int                 passed;
+  int                 failed;
+  bit                 slot_previous;
+  bit                 closed_previous;
+  bit                 fill_previous_cycle;
+  bit                 prev_lookup_valid;
+  bank_req_t          prev_lookup;
+  bit                 prev_fill_valid;
+  bit                 prev_fill_keep;
+  walk_ans_t          prev_fill;
+  int                 reset_end_cycle;
+  bit                 room_previous;
+  int                 reset_left;
+  int                 phase;
+  int                 lookups;
+  int                 hits;
+  int                 fills;
+  int                 fences;
+  int                 sweeps;
+  int                 sweep_lookups;
+  int                 resets;
+  int                 first_accesses;
+
+  // CHECKS
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s cycle %0d: %s", NAME, cycle, what);
+    end
+  endfunction
+
+  // MODEL FUNCTIONS
+  function automatic entry_tag_t key_of(ctx_t ctx, logic [VPN_W-1:0] vpn);
+    entry_tag_t key;
+    key.vpn     = vpn;
+    key.v       = ctx.v;
+    key.vs_bare = ctx.v && (ctx.s1_mode == MODE_BARE);
+    key.asid    = (ctx.s1_mode == MODE_BARE) ? '0 : ctx.asid;
+    key.vmid    = ctx.v ? ctx.vmid : '0;
+    return key;
+  endfunction
+
+  function automatic bit same_page(logic [VPN_W-1:0] a, logic [VPN_W-1:0] b, level_e level);
+    return ((a ^ b) >> (9 * int'(level))) == '0;
+  endfunction
+
+  function automatic bit model_hit(entry_tag_t key, model_entry_t entry);
+    return entry.valid && same_page(key.vpn, entry.tag.vpn, entry.xlate.level)
+        && (key.v == entry.tag.v) && (key.vs_bare == entry.tag.vs_bare)
+        && (key.vmid == entry.tag.vmid)
+        && (entry.xlate.is_global || (key.asid == entry.tag.asid));
+  endfunction
+
+  function automatic bit model_covers(fence_t fence, entry_tag_t tag, xlate_t xlate, bit in_ways);
+    level_e level;
+    bit     addr_ok;
+    bit     asid_ok;
+    bit     vmid_ok;
+    level   = tag.v ? xlate.guest_level : xlate.level;
+    addr_ok = !fence.has_addr || same_page(fence.addr[12+:VPN_W], tag.vpn, level);
+    asid_ok = !fence.has_asid || (!xlate.is_global && (tag.asid == fence.asid));
+    vmid_ok = !fence.has_vmid || (tag.vmid == fence.vmid);
+    case (fence.kind)
+      FENCE_SFENCE_VMA:  return !tag.v && asid_ok && addr_ok;
+      FENCE_HFENCE_VVMA:
+      return (tag.v && vmid_ok && asid_ok && addr_ok)
+          || (in_ways && fence.has_addr && (xlate.guest_level != LEVEL_4K));
+      FENCE_HFENCE_GVMA: return tag.v && vmid_ok;
+      default:           return 1'b1;
+    endcase
+  endfunction
+
+  function automatic int set_of(logic [VPN_W-1:0] vpn);
+    return int'((vpn >> BANK_W) & ((1 << SET_W) - 1));
+  endfunction
+
+  function automatic int lru_victim(bit [2:0] bits);
+    if (!bits[0]) begin
+      return bits[1] ? 1 : 0;
+    end
+    return bits[2] ? 3 : 2;
+  endfunction
+
+  function automatic void lru_touch(int set, int way);
+    model_lru[set][0] = (way < 2);
+    if (way < 2) begin
+      model_lru[set][1] = (way == 0);
+    end else begin
+      model_lru[set][2] = (way == 2);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int set = 0; set < SETS; set++) begin
+      model_lru[set] = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        model_ways[set][way].valid = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      model_sp[entry].valid = 1'b0;
+    end
+    model_sp_next = 0;
+    model_epoch   = '0;
+    fence_out     = 1'b0;
+    miss_count    = 0;
+    expected_rsps.delete();
+    expected_reports.delete();
+    expected_misses.delete();
+    prev_lookup_valid = 1'b0;
+    prev_fill_valid   = 1'b0;
+  endfunction
+
+  function automatic bit fence_active();
+    return fence_out && (cycle > fence_cycle);
+  endfunction
+
+  function automatic void remove_covered();
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (model_ways[set][way].valid && model_covers(fence_now, model_ways[set][way].tag,
+                                                       model_ways[set][way].xlate, 1'b1)) begin
+          model_ways[set][way].valid = 1'b0;
+        end
+      end
+    end
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      if (model_sp[entry].valid && model_covers(fence_now, model_sp[entry].tag,
+                                                model_sp[entry].xlate, 1'b0)) begin
+        model_sp[entry].valid = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void model_fill_ways(walk_ans_t ans);
+    int set;
+    int way;
+    set = set_of(ans.tag.vpn);
+    way = -1;
+    for (int index = 0; index < WAYS; index++) begin
+      if ((way < 0) && model_hit(ans.tag, model_ways[set][index])) begin
+        way = index;
+      end
+    end
+    for (int index = 0; index < WAYS; index++) begin
+      if ((way < 0) && !model_ways[set][index].valid) begin
+        way = index;
+      end
+    end
+    if (way < 0) begin
+      way = lru_victim(model_lru[set]);
+    end
+    model_ways[set][way].valid = 1'b1;
+    model_ways[set][way].tag   = ans.tag;
+    model_ways[set][way].xlate = ans.result.xlate;
+    lru_touch(set, way);
+  endfunction
+
+  function automatic void model_fill_superpage(walk_ans_t ans);
+    int entry;
+    entry = -1;
+    for (int index = 0; index < SUPERPAGES; index++) begin
+      if ((entry < 0) && model_hit(ans.tag, model_sp[index])
+          && (model_sp[index].xlate.level == ans.result.xlate.level)) begin
+        entry = index;
+      end
+    end
+    for (int index = 0; index < SUPERPAGES; index++) begin
+      if ((entry < 0) && !model_sp[index].valid) begin
+        entry = index;
+      end
+    end
+    if (entry < 0) begin
+      entry         = model_sp_next;
+      model_sp_next = (model_sp_next + 1) % SUPERPAGES;
+    end
+    model_sp[entry].valid = 1'b1;
+    model_sp[entry].tag   = ans.tag;
+    model_sp[entry].xlate = ans.result.xlate;
+  endfunction
+
+  // Stage of the lookup or fill taken in the previous cycle.
+  function automatic void model_compare_stage(bit broadcast_now);
+    if (prev_lookup_valid) begin
+      entry_tag_t    key;
+      int            set;
+      int            way;
+      int            entry;
+      expected_rsp_t expected;
+      key   = key_of(prev_lookup.miss.ctx, prev_lookup.miss.vpn);
+      set   = set_of(prev_lookup.miss.vpn);
+      way   = -1;
+      entry = -1;
+      for (int index = 0; index < WAYS; index++) begin
+        if ((way < 0) && model_hit(key, model_ways[set][index])) begin
+          way = index;
+        end
+      end
+      for (int index = 0; index < SUPERPAGES; index++) begin
+        if ((entry < 0) && model_hit(key, model_sp[index])) begin
+          entry = index;
+        end
+      end
+      if (fence_active()) begin
+        sweep_lookups++;
+      end
+      if (prev_lookup.miss.refetch || ((way < 0) && (entry < 0))) begin
+        expected_misses.push_back(prev_lookup);
+      end else begin
+        hits++;
+        expected.cycle                                   = cycle + 1;
+        expected.rsp                                     = '0;
+        expected.rsp.waiters.valid[prev_lookup.port]     = 1'b1;
+        expected.rsp.waiters.mshr[prev_lookup.port]      = prev_lookup.miss.mshr;
+        expected.rsp.epoch                               = model_epoch;
+        expected.rsp.result.fault                        = FAULT_NONE;
+        if (way >= 0) begin
+          expected.rsp.result.xlate = model_ways[set][way].xlate;
+          lru_touch(set, way);
+        end else begin
+          expected.rsp.result.xlate = model_sp[entry].xlate;
+        end
+        expected_rsps.push_back(expected);
+      end
+    end
+
+    if (prev_fill_valid) begin
+      expected_report_t report_expected;
+      report_expected.cycle          = cycle + 1;
+      report_expected.report.entry   = prev_fill.entry;
+      report_expected.report.dropped = !prev_fill_keep;
+      expected_reports.push_back(report_expected);
+      if (prev_fill_keep) begin
+        expected_rsp_t expected;
+        expected.cycle             = cycle + 1;
+        expected.rsp.waiters       = prev_fill.waiters;
+        expected.rsp.epoch         = prev_fill.epoch;
+        expected.rsp.from_walk     = 1'b1;
+        expected.rsp.result        = prev_fill.result;
+        expected_rsps.push_back(expected);
+        if ((prev_fill.result.fault == FAULT_NONE) && (prev_fill.result.xlate.level == LEVEL_4K)
+            && !broadcast_now && !(fence_active()
+            && model_covers(fence_now, prev_fill.tag, prev_fill.result.xlate, 1'b1))) begin
+          model_fill_ways(prev_fill);
+        end
+      end
+    end
+  endfunction
+
+  // STIMULUS
+  function automatic logic [VPN_W-1:0] random_vpn();
+    logic [VPN_W-1:0] upper;
+    int               set;
+    upper = uppers[$urandom_range(UPPERS - 1)];
+    set   = ($urandom_range(3) == 0) ? $urandom_range(SETS - 1) : $urandom_range(1);
+    return (upper << (BANK_W + SET_W)) | VPN_W'(set << BANK_W) | VPN_W'(HOME_BANK);
+  endfunction
+
+  function automatic ctx_t random_context();
+    return contexts[$urandom_range(CONTEXTS - 1)];
+  endfunction
+
+  function automatic bank_req_t random_lookup();
+    bank_req_t request;
+    request               = '0;
+    request.port          = PORT_W'($urandom_range(NUM_PORTS - 1));
+    request.miss.mshr     = MSHR_W'($urandom());
+    request.miss.prefetch = ($urandom_range(7) == 0);
+    request.miss.refetch  = ($urandom_range(15) == 0);
+    request.miss.vpn      = random_vpn();
+    request.miss.ctx      = random_context();
+    return request;
+  endfunction
+
+  function automatic walk_ans_t random_fill();
+    walk_ans_t ans;
+    ctx_t      ctx;
+    int        pick;
+    ctx = random_context();
+    ans = '0;
+    // Half the fills answer a miss that the bank sent, like the tracker.
+    if ((expected_misses.size() != 0) && $urandom_range(1)) begin
+      ans.tag = key_of(expected_misses[0].miss.ctx, expected_misses[0].miss.vpn);
+    end else begin
+      ans.tag = key_of(ctx, random_vpn());
+    end
+    ans.entry = TRACKER_W'($urandom());
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ans.waiters.valid[port] = ($urandom_range(3) == 0);
+      ans.waiters.mshr[port]  = MSHR_W'($urandom());
+    end
+    pick = $urandom_range(19);
+    ans.result.xlate.level = (pick < 12) ? LEVEL_4K : (pick < 15) ? LEVEL_2M
+                           : (pick < 18) ? LEVEL_1G : LEVEL_512G;
+    ans.result.xlate.guest_level = ans.result.xlate.level;
+    if (ans.tag.v && $urandom_range(1)) begin
+      ans.result.xlate.guest_level = level_e'($urandom_range(3, int'(ans.result.xlate.level)));
+    end
+    ans.result.xlate.is_global = ($urandom_range(4) == 0);
+    ans.result.xlate.ppn       = {$urandom(), $urandom()};
+    ans.result.xlate.ppn       = ans.result.xlate.ppn & level_vpn_mask(ans.result.xlate.level);
+    ans.result.xlate.s1_perm   = perm_t'($urandom());
+    ans.result.xlate.g_perm    = perm_t'($urandom());
+    ans.result.gpa             = {$urandom(), $urandom()};
+    ans.result.implicit        = $urandom_range(1);
+    ans.result.s1_perm_valid   = $urandom_range(1);
+    ans.result.fault           = ($urandom_range(9) == 0) ? fault_e'($urandom_range(3, 1)) : FAULT_NONE;
+    ans.epoch                  = ($urandom_range(7) == 0) ? EPOCH_W'($urandom()) : model_epoch;
+    return ans;
+  endfunction
+
+  function automatic fence_t random_fence();
+    fence_t fence;
+    ctx_t   ctx;
+    int     pick;
+    ctx   = random_context();
+    fence = '0;
+    pick  = $urandom_range(2);
+    fence.kind     = (pick == 0) ? FENCE_SFENCE_VMA : (pick == 1) ? FENCE_HFENCE_VVMA : FENCE_HFENCE_GVMA;
+    fence.has_addr = $urandom_range(1);
+    fence.addr     = XLEN'(random_vpn()) << PAGE_OFFSET_W;
+    if ($urandom_range(3) == 0) begin
+      fence.addr[PAGE_OFFSET_W+:BANK_W] = BANK_W'($urandom());
+    end
+    fence.has_asid = ($urandom_range(2) == 0);
+    fence.asid     = ctx.asid;
+    fence.has_vmid = (fence.kind == FENCE_HFENCE_VVMA) ? ($urandom_range(7) != 0) : $urandom_range(1);
+    fence.vmid     = ctx.vmid;
+    return fence;
+  endfunction
+
+  function automatic int fence_bound(fence_t fence);
+    bit fast;
+    fast = ((fence.kind == FENCE_SFENCE_VMA) && !fence.has_addr && !fence.has_asid)
+        || ((fence.kind == FENCE_HFENCE_GVMA) && !fence.has_vmid)
+        || ((fence.kind == FENCE_HFENCE_VVMA) && !fence.has_addr && !fence.has_asid && !fence.has_vmid);
+    if (fast) begin
+      return 2;
+    end
+    if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
+      return 3;
+    end
+    return 2 * SETS + 2;
+  endfunction
+
+  function automatic bit fence_sweeps(fence_t fence);
+    return fence_bound(fence) > 3;
+  endfunction
+
+  // OUTPUT CHECKS
+  task automatic check_outputs();
+    if (rsp_valid) begin
+      check(expected_rsps.size() != 0 && expected_rsps[0].cycle == cycle, "answer not expected");
+      if (expected_rsps.size() != 0 && expected_rsps[0].cycle == cycle) begin
+        check(rsp == expected_rsps[0].rsp, $sformatf("answer %p, expected %p", rsp, expected_rsps[0].rsp));
+        void'(expected_rsps.pop_front());
+      end
+    end else begin
+      check(expected_rsps.size() == 0 || expected_rsps[0].cycle > cycle, "expected answer missing");
+      if (expected_rsps.size() != 0 && expected_rsps[0].cycle <= cycle) begin
+        void'(expected_rsps.pop_front());
+      end
+    end
+
+    if (report_valid) begin
+      check(expected_reports.size() != 0 && expected_reports[0].cycle == cycle, "fill report not expected");
+      if (expected_reports.size() != 0 && expected_reports[0].cycle == cycle) begin
+        check(report == expected_reports[0].report,
+              $sformatf("fill report %p, expected %p", report, expected_reports[0].report));
+        void'(expected_reports.pop_front());
+      end
+    end else begin
+      check(expected_reports.size() == 0 || expected_reports[0].cycle > cycle, "fill report missing");
+      if (expected_reports.size() != 0 && expected_reports[0].cycle <= cycle) begin
+        void'(expected_reports.pop_front());
+      end
+    end
+
+    check(miss_valid == (expected_misses.size() != 0),
+          $sformatf("miss valid %0d with %0d misses expected", miss_valid, expected_misses.size()));
+
+    if (inv_ack) begin
+      check(fence_out, "acknowledge without a broadcast");
+      if (fence_out) begin
+        check(cycle - fence_cycle <= fence_bound(fence_now) + 2 * fence_fills,
+              $sformatf("acknowledge %0d cycles after the broadcast", cycle - fence_cycle));
+        if (fence_bound(fence_now) == 2) begin
+          check(cycle - fence_cycle == 2, "one-cycle clear not acknowledged two cycles later");
+        end
+      end
+      fence_out = 1'b0;
+    end else if (fence_out) begin
+      check(cycle - fence_cycle <= fence_bound(fence_now) + 2 * fence_fills, "acknowledge late");
+    end
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    o_done       = 1'b0;
+    rst_n        = 1'b0;
+    lookup_valid = 1'b0;
+    lookup       = '0;
+    fill_valid   = 1'b0;
+    fill         = '0;
+    miss_ready   = 1'b0;
+    inv_valid    = 1'b0;
+    inv          = '0;
+    passed       = 0;
+    failed       = 0;
+    cycle        = 0;
+    lookups      = 0;
+    hits         = 0;
+    fills        = 0;
+    fences       = 0;
+    sweeps       = 0;
+    sweep_lookups = 0;
+    resets       = 0;
+    first_accesses = 0;
+    reset_left   = 3;
+    reset_end_cycle = 0;
+    room_previous = 1'b0;
+    slot_previous = 1'b0;
+    closed_previous = 1'b0;
+    fill_previous_cycle = 1'b0;
+    fence_fills  = 0;
+    fence_cycle  = 0;
+    fence_now    = '0;
+    phase        = 0;
+    model_reset();
+
+    for (int index = 0; index < CONTEXTS; index++) begin
+      contexts[index]         = '0;
+      contexts[index].v       = (index >= 2);
+      contexts[index].s1_mode = (index == 5) ? MODE_BARE : MODE_SV48;
+      contexts[index].asid    = ASID_W'(1 + (index % 3));
+      contexts[index].s1_root = PPN_W'(index);
+      contexts[index].g_mode  = MODE_SV48;
+      contexts[index].vmid    = VMID_W'(1 + (index % 2));
+      contexts[index].g_root  = PPN_W'(index + 8);
+      contexts[index]         = ctx_normalize(contexts[index]);
+    end
+    for (int index = 0; index < UPPERS; index++) begin
+      uppers[index] = VPN_W'($urandom_range(3)) | (VPN_W'(index) << 12) | (VPN_W'(index % 2) << 25);
+    end
+
+    while (cycle < CYCLES) begin
+      bit        take_lookup;
+      bit        take_fill;
+      bit        broadcast;
+      bit        fill_keep_now;
+      bit        fill_ways_now;
+      bit        must_open;
+      bit        room;
+      fence_t    new_fence;
+      walk_ans_t fill_now;
+      bank_req_t lookup_now;
+
+      @(posedge i_clk);
+      #1;
+      cycle++;
+      if (cycle % 2000 == 0) begin
+        phase = $urandom_range(3);
+      end
+
+      // RESET
+      if (reset_left == 0 && $urandom_range(2999) == 0) begin
+        reset_left = $urandom_range(3, 1);
+        resets++;
+      end
+      rst_n = (reset_left == 0);
+      #1;
+
+      if (!rst_n) begin
+        check(!slot_open && !rsp_valid && !miss_valid && !report_valid && !inv_ack,
+              "outputs active in reset");
+        // Inputs in reset are ignored, whatever they hold.
+        lookup_valid = $urandom_range(1);
+        lookup       = random_lookup();
+        fill_valid   = $urandom_range(1);
+        fill         = random_fill();
+        inv_valid    = $urandom_range(1);
+        inv.fence    = random_fence();
+        inv.epoch    = EPOCH_W'($urandom());
+        miss_ready   = $urandom_range(1);
+        reset_left--;
+        model_reset();
+        slot_previous = 1'b0;
+        closed_previous = 1'b0;
+        room_previous = 1'b0;
+        if (reset_left == 0) begin
+          reset_end_cycle = cycle + 1;
+        end
+        continue;
+      end
+
+      check_outputs();
+
+      // INPUTS
+      take_lookup = 1'b0;
+      take_fill   = 1'b0;
+      if (slot_previous) begin
+        int pick;
+        pick = $urandom_range(99);
+        case (phase)
+          0: begin
+            take_lookup = pick < 60;
+            take_fill   = !take_lookup && pick < 80;
+          end
+          1: begin
+            take_lookup = pick < 30;
+            take_fill   = !take_lookup && pick < 75;
+          end
+          2: begin
+            take_lookup = pick < 85;
+            take_fill   = !take_lookup && pick < 95;
+          end
+          default: begin
+            take_lookup = pick < 40;
+            take_fill   = !take_lookup && pick < 55;
+          end
+        endcase
+        // First slot the bank offers after a reset.
+        if (cycle == reset_end_cycle + 1) begin
+          if (!take_lookup && !take_fill) begin
+            take_lookup = $urandom_range(1);
+            take_fill   = !take_lookup;
+          end
+          first_accesses++;
+        end
+      end
+
+      broadcast = !fence_out && ($urandom_range((phase == 3) ? 40 : 400) == 0);
+      new_fence = random_fence();
+
+      lookup_now    = random_lookup();
+      fill_now      = random_fill();
+      lookup_valid  = take_lookup;
+      lookup        = lookup_now;
+      fill_valid    = take_fill;
+      fill          = fill_now;
+      inv_valid     = broadcast;
+      inv.fence     = new_fence;
+      inv.epoch     = model_epoch + 1'b1;
+      miss_ready    = (phase == 1) ? ($urandom_range(9) == 0) : ($urandom_range(3) != 0);
+      #1;
+
+      fill_keep_now = take_fill && (fill_now.epoch == (broadcast ? inv.epoch : model_epoch));
+      fill_ways_now = fill_keep_now && (fill_now.result.fault == FAULT_NONE)
+          && (fill_now.result.xlate.level == LEVEL_4K);
+
+      // SLOT RULES
+      must_open = !fence_out && !broadcast && !fill_ways_now
+          && (miss_count + int'(prev_lookup_valid) + int'(take_lookup) + 1 <= MISS_DEPTH);
+      if (must_open) begin
+        check(slot_open, "slot closed in an idle bank with room for misses");
+      end
+      room = miss_count + int'(prev_lookup_valid) + int'(take_lookup) + 1 <= MISS_DEPTH;
+      if (fence_out && fence_sweeps(fence_now) && !take_fill && !fill_previous_cycle
+          && room && room_previous) begin
+        check(slot_open || !closed_previous, "sweep closed two slots running");
+      end
+      if (fence_out && take_fill) begin
+        fence_fills++;
+      end
+
+      // MISS QUEUE
+      if (miss_valid && miss_ready) begin
+        if (expected_misses.size() != 0) begin
+          check(miss == expected_misses[0],
+                $sformatf("miss %p, expected %p", miss, expected_misses[0]));
+          void'(expected_misses.pop_front());
+          miss_count--;
+        end
+      end
+
+      // MODEL
+      if (fence_out && (cycle == fence_cycle + 1)) begin
+        remove_covered();
+      end
+      begin
+        int pushed;
+        pushed = expected_misses.size();
+        model_compare_stage(broadcast);
+        miss_count += expected_misses.size() - pushed;
+      end
+      if (fill_keep_now && (fill_now.result.fault == FAULT_NONE)
+          && (fill_now.result.xlate.level != LEVEL_4K) && !broadcast
+          && !(fence_active() && model_covers(fence_now, fill_now.tag, fill_now.result.xlate, 1'b0))) begin
+        model_fill_superpage(fill_now);
+      end
+      if (broadcast) begin
+        fence_out   = 1'b1;
+        fence_cycle = cycle;
+        fence_now   = new_fence;
+        fence_fills = int'(take_fill);
+        model_epoch = inv.epoch;
+        fences++;
+        if (fence_sweeps(new_fence)) begin
+          sweeps++;
+        end
+      end
+
+      prev_lookup_valid   = take_lookup;
+      prev_lookup         = lookup_now;
+      prev_fill_valid     = take_fill;
+      prev_fill_keep      = fill_keep_now;
+      prev_fill           = fill_now;
+      lookups            += int'(take_lookup);
+      fills              += int'(take_fill);
+      slot_previous       = slot_open;
+      closed_previous     = !slot_open;
+      room_previous       = room;
+      fill_previous_cycle = take_fill;
+    end
+
+    lookup_valid = 1'b0;
+    fill_valid   = 1'b0;
+    inv_valid    = 1'b0;
+    check(lookups > CYCLES / 10 && hits > CYCLES / 50 && fills > CYCLES / 20 && sweeps > 2
+          && resets > 2 && first_accesses > 2, "stimulus too thin");
+    $display("%s: %0d lookups, %0d hits, %0d fills, %0d fences, %0d sweeps, %0d lookups during cleanup, %0d resets",
+             NAME, lookups, hits, fills, fences, sweeps, sweep_lookups, resets);
+    o_passed = passed;
+    o_failed = failed;
+    o_done   = 1'b1;
+  end
+
+endmodule

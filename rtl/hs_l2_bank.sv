@@ -1,0 +1,567 @@
+// L2 TLB bank: 4 KiB set-associative array, superpage array, fills, miss queue and invalidation.
+module hs_l2_bank
+  import hs_pkg::VPN_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::PPN_W, hs_pkg::EPOCH_W;
+  import hs_pkg::bank_req_t, hs_pkg::walk_ans_t, hs_pkg::bank_rsp_t, hs_pkg::fill_report_t;
+  import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::entry_tag_t, hs_pkg::xlate_t, hs_pkg::perm_t;
+  import hs_pkg::level_e, hs_pkg::LEVEL_4K, hs_pkg::FAULT_NONE, hs_pkg::ctx_tag;
+#(
+  parameter int unsigned NUM_BANKS  = hs_pkg::NUM_BANKS,
+  parameter int unsigned SETS       = hs_pkg::L2_SETS,
+  parameter int unsigned WAYS       = hs_pkg::L2_WAYS,
+  parameter int unsigned SUPERPAGES = hs_pkg::L2_SUPERPAGES,
+  parameter int unsigned MISS_DEPTH = hs_pkg::BANK_MISS_DEPTH
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // SLOT
+  output logic      o_slot_open,
+  input  logic      i_lookup_valid,
+  input  bank_req_t i_lookup,
+  input  logic      i_fill_valid,
+  input  walk_ans_t i_fill,
+
+  // ANSWER
+  output logic      o_rsp_valid,
+  output bank_rsp_t o_rsp,
+
+  // MISS
+  output logic      o_miss_valid,
+  input  logic      i_miss_ready,
+  output bank_req_t o_miss,
+
+  // FILL REPORT
+  output logic         o_fill_report_valid,
+  output fill_report_t o_fill_report,
+
+  // INVALIDATION
+  input  logic i_inv_valid,
+  input  inv_t i_inv,
+  output logic o_inv_ack
+);
+
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned COUNT_W = $clog2(MISS_DEPTH + 1);
+  localparam int unsigned STORED_VPN_W = VPN_W - SET_W;
+
+  // One word of a way RAM. The V bit lives in flops beside the valid bit.
+  typedef struct packed {
+    logic [STORED_VPN_W-1:0] vpn;          // VPN without the set index
+    level_e                  guest_level;
+    logic                    vs_bare;
+    logic [ASID_W-1:0]       asid;
+    logic [VMID_W-1:0]       vmid;
+    logic                    is_global;
+    logic [PPN_W-1:0]        ppn;
+    perm_t                   s1_perm;
+    perm_t                   g_perm;
+  } way_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(way_entry_t);
+
+  // ENTRY PACKING
+  // A way word keeps the VPN without its set index, which the address gives.
+  localparam logic [VPN_W-1:0] BANK_MASK = ~({VPN_W{1'b1}} << BANK_W);
+
+  function automatic logic [WAY_W-1:0] first_way(logic [WAYS-1:0] vector);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int index = WAYS - 1; index >= 0; index--) begin
+      if (vector[index]) begin
+        way = WAY_W'(index);
+      end
+    end
+    return way;
+  endfunction
+
+  // INPUTS
+  logic                       lookup_in;
+  logic                       fill_in;
+  logic                       fill_keep;
+  logic                       fill_cache;
+  logic                       fill_write_next;
+  logic                       fill_superpage;
+  logic                       fill_in_covered;
+  entry_tag_t                 lookup_key;
+  entry_tag_t                 input_key;
+  logic         [  SET_W-1:0] input_set;
+
+  // INVALIDATION CONTROL
+  logic         [EPOCH_W-1:0] epoch;
+  logic         [EPOCH_W-1:0] epoch_now;
+  logic                       inv_active;
+  fence_t                     inv_fence;
+  logic                       clear_v0;
+  logic                       clear_v1;
+  logic                       clear_splintered;
+  logic                       inv_read_want;
+  logic                       inv_read;
+  logic         [  SET_W-1:0] inv_read_set;
+  logic                       inv_compare;
+  logic         [  SET_W-1:0] inv_compare_set;
+
+  // COMPARE STAGE
+  logic                       s1_lookup_r;
+  bank_req_t                  s1_req_r;
+  logic                       s1_fill_r;  // a fill, kept or dropped
+  logic                       s1_fill_keep_r;
+  logic                       s1_fill_write_r;  // this slot is the fill's RAM write
+  walk_ans_t                  s1_ans_r;
+  logic         [  SET_W-1:0] s1_set_r;
+  entry_tag_t                 s1_key;
+  logic         [  SET_W-1:0] data_set;
+  logic                       s1_fill_covered;
+
+  // 4 KIB ARRAY
+  logic         [   WAYS-1:0] valid_r                                               [SETS];
+  logic         [   WAYS-1:0] valid_nxt                                             [SETS];
+  logic         [   WAYS-1:0] v_copy_r                                              [SETS];
+  logic         [   WAYS-1:0] splintered_r                                          [SETS];
+  logic         [   WAYS-1:0] ram_en;
+  logic                       ram_we;
+  logic         [  SET_W-1:0] ram_addr;
+  logic         [ENTRY_W-1:0] ram_wdata;
+  way_entry_t                 write_entry;
+  logic         [ENTRY_W-1:0] ram_rdata                                             [WAYS];
+  way_entry_t                 way_entry                                             [WAYS];
+  entry_tag_t                 way_tag                                               [WAYS];
+  xlate_t                     way_xlate                                             [WAYS];
+  logic         [   WAYS-1:0] way_match;
+  logic         [   WAYS-1:0] way_fence;
+  logic         [   WAYS-1:0] way_covered;
+  logic         [   WAYS-1:0] way_live;
+  logic         [   WAYS-1:0] way_hit;
+  logic                       hit_4k;
+  logic         [  WAY_W-1:0] hit_way;
+  logic         [  WAY_W-1:0] write_way;
+  logic         [  WAY_W-1:0] lru_victim;
+  logic                       write_now;
+  logic                       read_input;
+
+  // SUPERPAGE ARRAY
+  logic                       sp_hit;
+  xlate_t                     sp_hit_xlate;
+
+  // OUTCOME
+  logic                       hit;
+  logic                       answer_hit;
+  logic                       miss_push;
+  xlate_t                     hit_xlate;
+  logic         [COUNT_W-1:0] miss_count;
+  logic                       miss_room;
+  logic                       rsp_valid_r;
+  logic                       rsp_valid_nxt;
+  bank_rsp_t                  rsp_r;
+  bank_rsp_t                  rsp_nxt;
+  logic                       report_valid_r;
+  fill_report_t               report_r;
+
+  // INPUT DECODE
+  // A fill is checked against the epoch that includes a broadcast in the same
+  // cycle, because the walk behind it may be covered by that broadcast.
+  assign lookup_in = i_rst_n && i_lookup_valid;
+  assign fill_in = i_rst_n && i_fill_valid;
+  assign fill_keep = fill_in && (i_fill.epoch == epoch_now);
+  assign fill_cache = fill_keep && (i_fill.result.fault == FAULT_NONE);
+  assign fill_write_next = fill_cache && (i_fill.result.xlate.level == LEVEL_4K);
+  assign lookup_key = ctx_tag(i_lookup.miss.ctx, i_lookup.miss.vpn);
+  assign input_key = lookup_in ? lookup_key : i_fill.tag;
+  assign input_set = lookup_in ? i_lookup.miss.vpn[BANK_W+:SET_W] : i_fill.tag.vpn[BANK_W+:SET_W];
+
+  hs_l2_fence_match u_fill_in_fence (
+    .i_fence      (inv_fence),
+    .i_vpn        (i_fill.tag.vpn),
+    .i_v          (i_fill.tag.v),
+    .i_asid       (i_fill.tag.asid),
+    .i_vmid       (i_fill.tag.vmid),
+    .i_level      (i_fill.result.xlate.level),
+    .i_guest_level(i_fill.result.xlate.guest_level),
+    .i_global     (i_fill.result.xlate.is_global),
+    .o_covered    (fill_in_covered)
+  );
+
+  // A fill covered by the invalidation still being cleaned up is answered but
+  // not cached, so that the result never depends on how far a sweep has got.
+  assign fill_superpage = fill_cache && (i_fill.result.xlate.level != LEVEL_4K)
+      && !i_inv_valid && !(inv_active && fill_in_covered);
+
+  // INVALIDATION CONTROL
+  hs_l2_inv_ctrl #(
+    .NUM_BANKS(NUM_BANKS),
+    .SETS     (SETS)
+  ) u_inv_ctrl (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_inv_valid       (i_inv_valid),
+    .i_inv             (i_inv),
+    .o_inv_ack         (o_inv_ack),
+    .o_epoch           (epoch),
+    .o_epoch_now       (epoch_now),
+    .o_active          (inv_active),
+    .o_fence           (inv_fence),
+    .o_clear_v0        (clear_v0),
+    .o_clear_v1        (clear_v1),
+    .o_clear_splintered(clear_splintered),
+    .i_write_next      (fill_write_next),
+    .o_read_want       (inv_read_want),
+    .o_read            (inv_read),
+    .o_read_set        (inv_read_set),
+    .o_compare         (inv_compare),
+    .o_compare_set     (inv_compare_set)
+  );
+
+  // SLOT
+  // Close the next slot for a 4 KiB fill, whose same-tag check reads the set
+  // in this slot and writes the chosen way in the next one. Close it also for
+  // a set read, and while the lookups in flight could fill the miss queue.
+  always_comb begin
+    int unsigned in_flight;
+    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + 1;
+    miss_room = in_flight <= MISS_DEPTH;
+  end
+
+  assign o_slot_open = i_rst_n && !fill_write_next && !inv_read_want && miss_room;
+
+  // COMPARE STAGE REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_lookup_r     <= 1'b0;
+      s1_fill_r       <= 1'b0;
+      s1_fill_keep_r  <= 1'b0;
+      s1_fill_write_r <= 1'b0;
+    end else begin
+      s1_lookup_r     <= lookup_in;
+      s1_fill_r       <= fill_in;
+      s1_fill_keep_r  <= fill_keep;
+      s1_fill_write_r <= fill_write_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_in) begin
+      s1_req_r <= i_lookup;
+    end
+    if (fill_in) begin
+      s1_ans_r <= i_fill;
+    end
+    if (lookup_in || fill_in) begin
+      s1_set_r <= input_set;
+    end
+  end
+
+  // WAY WORD
+  always_comb begin
+    write_entry.vpn         = STORED_VPN_W'(((s1_ans_r.tag.vpn >> (BANK_W + SET_W)) << BANK_W)
+        | (s1_ans_r.tag.vpn & BANK_MASK));
+    write_entry.guest_level = s1_ans_r.result.xlate.guest_level;
+    write_entry.vs_bare = s1_ans_r.tag.vs_bare;
+    write_entry.asid = s1_ans_r.tag.asid;
+    write_entry.vmid = s1_ans_r.tag.vmid;
+    write_entry.is_global = s1_ans_r.result.xlate.is_global;
+    write_entry.ppn = s1_ans_r.result.xlate.ppn;
+    write_entry.s1_perm = s1_ans_r.result.xlate.s1_perm;
+    write_entry.g_perm = s1_ans_r.result.xlate.g_perm;
+  end
+
+  // RAM SLOT
+  // One operation a cycle: the write of a fill, a set read of the
+  // invalidation, or the read of this cycle's lookup or fill.
+  assign read_input = lookup_in || fill_in;
+
+  always_comb begin
+    ram_we    = 1'b0;
+    ram_en    = '0;
+    ram_addr  = input_set;
+    ram_wdata = write_entry;
+    if (s1_fill_write_r) begin
+      ram_we   = 1'b1;
+      ram_addr = s1_set_r;
+      if (write_now) begin
+        ram_en[write_way] = 1'b1;
+      end
+    end else if (inv_read) begin
+      ram_en   = '1;
+      ram_addr = inv_read_set;
+    end else if (read_input) begin
+      ram_en = '1;
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    hs_ram_1p #(
+      .DEPTH(SETS),
+      .WIDTH(ENTRY_W)
+    ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en[way]),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata[way])
+    );
+
+    assign way_entry[way] = way_entry_t'(ram_rdata[way]);
+
+    always_comb begin
+      way_tag[way].vpn           = ((VPN_W'(way_entry[way].vpn) >> BANK_W) << (BANK_W + SET_W))
+          | (VPN_W'(data_set) << BANK_W) | (VPN_W'(way_entry[way].vpn) & BANK_MASK);
+      way_tag[way].v = v_copy_r[data_set][way];
+      way_tag[way].vs_bare = way_entry[way].vs_bare;
+      way_tag[way].asid = way_entry[way].asid;
+      way_tag[way].vmid = way_entry[way].vmid;
+      way_xlate[way].level = LEVEL_4K;
+      way_xlate[way].guest_level = way_entry[way].guest_level;
+      way_xlate[way].is_global = way_entry[way].is_global;
+      way_xlate[way].ppn = way_entry[way].ppn;
+      way_xlate[way].s1_perm = way_entry[way].s1_perm;
+      way_xlate[way].g_perm = way_entry[way].g_perm;
+    end
+
+    hs_l2_entry_match u_match (
+      .i_key   (s1_key),
+      .i_tag   (way_tag[way]),
+      .i_level (LEVEL_4K),
+      .i_global(way_entry[way].is_global),
+      .o_match (way_match[way])
+    );
+
+    hs_l2_fence_match u_fence_match (
+      .i_fence      (inv_fence),
+      .i_vpn        (way_tag[way].vpn),
+      .i_v          (way_tag[way].v),
+      .i_asid       (way_tag[way].asid),
+      .i_vmid       (way_tag[way].vmid),
+      .i_level      (LEVEL_4K),
+      .i_guest_level(way_entry[way].guest_level),
+      .i_global     (way_entry[way].is_global),
+      .o_covered    (way_fence[way])
+    );
+  end
+
+  // TAG COMPARE
+  // Covered entries count as empty until the cleanup is done, for hits and for
+  // replacement alike, whether or not a set read has cleared them yet.
+  assign data_set = inv_compare ? inv_compare_set : s1_set_r;
+  assign s1_key = s1_lookup_r ? ctx_tag(s1_req_r.miss.ctx, s1_req_r.miss.vpn) : s1_ans_r.tag;
+  assign way_covered = {WAYS{inv_active}}
+      & (way_fence | ({WAYS{clear_splintered}} & splintered_r[data_set]));
+  assign way_live = valid_r[data_set] & ~way_covered;
+  assign way_hit = way_live & way_match;
+  assign hit_4k = |way_hit;
+  assign hit_way = first_way(way_hit);
+
+  // FILL WRITE
+  // Same tag first, then the lowest empty way, then the pseudo-LRU victim.
+  assign write_way = hit_4k ? hit_way : ((|(~way_live)) ? first_way(~way_live) : lru_victim);
+
+  hs_l2_fence_match u_fill_fence (
+    .i_fence      (inv_fence),
+    .i_vpn        (s1_ans_r.tag.vpn),
+    .i_v          (s1_ans_r.tag.v),
+    .i_asid       (s1_ans_r.tag.asid),
+    .i_vmid       (s1_ans_r.tag.vmid),
+    .i_level      (LEVEL_4K),
+    .i_guest_level(s1_ans_r.result.xlate.guest_level),
+    .i_global     (s1_ans_r.result.xlate.is_global),
+    .o_covered    (s1_fill_covered)
+  );
+
+  // A broadcast in the write cycle cancels the write, since the one-cycle
+  // clears of that broadcast come later.
+  assign write_now = s1_fill_write_r && !i_inv_valid && !(inv_active && (s1_fill_covered
+      || (clear_splintered && (s1_ans_r.result.xlate.guest_level != LEVEL_4K))));
+
+  hs_l2_plru #(
+    .SETS(SETS),
+    .WAYS(WAYS)
+  ) u_plru (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_set   (s1_set_r),
+    .o_victim(lru_victim),
+    .i_touch (write_now || (answer_hit && hit_4k)),
+    .i_way   (write_now ? write_way : hit_way)
+  );
+
+  // VALID BITS
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      valid_nxt[set] = valid_r[set];
+      if (clear_v0) begin
+        valid_nxt[set] = valid_nxt[set] & v_copy_r[set];
+      end
+      if (clear_v1) begin
+        valid_nxt[set] = valid_nxt[set] & ~v_copy_r[set];
+      end
+      if (clear_splintered) begin
+        valid_nxt[set] = valid_nxt[set] & ~splintered_r[set];
+      end
+    end
+    if (inv_compare) begin
+      valid_nxt[inv_compare_set] = valid_nxt[inv_compare_set] & ~way_covered;
+    end
+    if (write_now) begin
+      valid_nxt[s1_set_r][write_way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        valid_r[set] <= '0;
+      end
+    end else begin
+      for (int set = 0; set < SETS; set++) begin
+        valid_r[set] <= valid_nxt[set];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_now) begin
+      v_copy_r[s1_set_r][write_way]     <= s1_ans_r.tag.v;
+      splintered_r[s1_set_r][write_way] <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+    end
+  end
+
+  // SUPERPAGE ARRAY
+  hs_l2_superpages #(
+    .SUPERPAGES(SUPERPAGES)
+  ) u_superpages (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_key       (input_key),
+    .i_lookup    (lookup_in),
+    .o_hit       (sp_hit),
+    .o_hit_xlate (sp_hit_xlate),
+    .i_fill      (fill_superpage),
+    .i_fill_xlate(i_fill.result.xlate),
+    .i_inv_active(inv_active),
+    .i_inv_fence (inv_fence)
+  );
+
+  // OUTCOME
+  // A 4 KiB hit is taken ahead of a superpage hit. A refetch always misses.
+  assign hit        = hit_4k || sp_hit;
+  assign answer_hit = s1_lookup_r && !s1_req_r.miss.refetch && hit;
+  assign miss_push  = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
+  assign hit_xlate  = hit_4k ? way_xlate[hit_way] : sp_hit_xlate;
+
+  always_comb begin
+    rsp_valid_nxt = answer_hit || s1_fill_keep_r;
+    rsp_nxt       = '0;
+    if (s1_fill_keep_r) begin
+      rsp_nxt.waiters   = s1_ans_r.waiters;
+      rsp_nxt.epoch     = s1_ans_r.epoch;
+      rsp_nxt.from_walk = 1'b1;
+      rsp_nxt.result    = s1_ans_r.result;
+    end else begin
+      rsp_nxt.waiters.valid[s1_req_r.port] = 1'b1;
+      rsp_nxt.waiters.mshr[s1_req_r.port]  = s1_req_r.miss.mshr;
+      rsp_nxt.epoch                        = epoch;
+      rsp_nxt.result.fault                 = FAULT_NONE;
+      rsp_nxt.result.xlate                 = hit_xlate;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r    <= 1'b0;
+      report_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r    <= rsp_valid_nxt;
+      report_valid_r <= s1_fill_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_valid_nxt) begin
+      rsp_r <= rsp_nxt;
+    end
+    if (s1_fill_r) begin
+      report_r.entry   <= s1_ans_r.entry;
+      report_r.dropped <= !s1_fill_keep_r;
+    end
+  end
+
+  assign o_rsp_valid         = i_rst_n && rsp_valid_r;
+  assign o_rsp               = rsp_r;
+  assign o_fill_report_valid = i_rst_n && report_valid_r;
+  assign o_fill_report       = report_r;
+
+  // MISS QUEUE
+  hs_l2_miss_queue #(
+    .DEPTH(MISS_DEPTH)
+  ) u_miss_queue (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_push    (miss_push),
+    .i_push_req(s1_req_r),
+    .o_valid   (o_miss_valid),
+    .i_ready   (i_miss_ready),
+    .o_req     (o_miss),
+    .o_count   (miss_count)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (ENTRY_W <= 128)
+    else $fatal(1, "hs_l2_bank: a way word must fit two 64-bit macros");
+    assert ((SETS >= 2) && ((SETS & (SETS - 1)) == 0) && ((NUM_BANKS & (NUM_BANKS - 1)) == 0))
+    else $fatal(1, "hs_l2_bank: SETS and NUM_BANKS must be powers of two");
+    assert (MISS_DEPTH >= 2)
+    else $fatal(1, "hs_l2_bank: the miss queue needs two slots");
+  end
+
+  a_slot_respected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lookup_valid || i_fill_valid) |-> $past(
+      o_slot_open
+  ))
+  else $error("hs_l2_bank: lookup or fill in a closed slot");
+
+  a_lookup_or_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lookup_valid && i_fill_valid))
+  else $error("hs_l2_bank: lookup and fill in one slot");
+
+  a_one_ram_operation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {s1_fill_write_r, inv_read, read_input}
+  ))
+  else $error("hs_l2_bank: two RAM operations in one slot");
+
+  a_lookup_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_in |=> (answer_hit != miss_push))
+  else $error("hs_l2_bank: lookup without exactly one answer or miss");
+
+  a_fill_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_keep |-> ##2 o_rsp_valid && o_rsp.from_walk)
+  else $error("hs_l2_bank: kept fill not answered");
+
+  a_answer_has_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> $past(
+      lookup_in || fill_keep, 2
+  ))
+  else $error("hs_l2_bank: answer without a lookup or fill");
+
+  a_fill_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_in |-> ##2 o_fill_report_valid)
+  else $error("hs_l2_bank: fill without a report");
+
+  a_report_has_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_report_valid |-> $past(
+      fill_in, 2
+  ))
+  else $error("hs_l2_bank: report without a fill");
+
+  a_miss_never_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    miss_push |-> (miss_count != COUNT_W'(MISS_DEPTH)))
+  else $error("hs_l2_bank: miss pushed into a full queue");
+`endif
+
+endmodule

@@ -1,0 +1,65 @@
+// Tree pseudo-LRU state of every set of the L2 4 KiB array.
+module hs_l2_plru #(
+  parameter  int unsigned SETS  = hs_pkg::L2_SETS,
+  parameter  int unsigned WAYS  = hs_pkg::L2_WAYS,
+  localparam int unsigned SET_W = $clog2(SETS),
+  localparam int unsigned WAY_W = $clog2(WAYS),
+  localparam int unsigned NODES = WAYS - 1
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic [SET_W-1:0] i_set,
+  output logic [WAY_W-1:0] o_victim,  // of i_set
+  input  logic             i_touch,   // i_way of i_set was used
+  input  logic [WAY_W-1:0] i_way
+);
+
+  // Node n has children 2n+1 (lower ways) and 2n+2 (upper ways). A node bit
+  // points at the half that holds the next victim.
+  logic [NODES-1:0] tree_r   [SETS];
+  logic [NODES-1:0] tree;
+  logic [NODES-1:0] tree_nxt;
+
+  assign tree = tree_r[i_set];
+
+  always_comb begin
+    int unsigned node;
+    o_victim = '0;
+    node     = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      o_victim = (o_victim << 1) | WAY_W'(tree[node]);
+      node     = 2 * node + 1 + int'(tree[node]);
+    end
+  end
+
+  always_comb begin
+    int unsigned node;
+    logic        upper;
+    tree_nxt = tree;
+    node     = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      upper          = i_way[WAY_W-1-level];
+      tree_nxt[node] = !upper;
+      node           = 2 * node + 1 + int'(upper);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        tree_r[set] <= '0;
+      end
+    end else if (i_touch) begin
+      tree_r[i_set] <= tree_nxt;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert ((WAYS >= 2) && ((WAYS & (WAYS - 1)) == 0))
+    else $fatal(1, "hs_l2_plru: WAYS must be a power of two");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,174 @@
+// Fully associative superpage array of one L2 bank.
+module hs_l2_superpages
+  import hs_pkg::entry_tag_t, hs_pkg::xlate_t, hs_pkg::fence_t, hs_pkg::level_e, hs_pkg::LEVEL_4K;
+#(
+  parameter  int unsigned SUPERPAGES = hs_pkg::L2_SUPERPAGES,
+  localparam int unsigned INDEX_W    = (SUPERPAGES > 1) ? $clog2(SUPERPAGES) : 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // COMPARE KEY
+  // A lookup key, or in a fill cycle the fill's own tag.
+  input entry_tag_t i_key,
+
+  // LOOKUP STAGE
+  input  logic   i_lookup,    // a lookup compares in this cycle
+  output logic   o_hit,       // the lookup of the previous cycle
+  output xlate_t o_hit_xlate,
+
+  // FILL
+  input logic   i_fill,       // write this cycle
+  input xlate_t i_fill_xlate,
+
+  // INVALIDATION
+  input logic   i_inv_active,
+  input fence_t i_inv_fence
+);
+
+  entry_tag_t                  tags_r      [SUPERPAGES];
+  xlate_t                      xlates_r    [SUPERPAGES];
+  logic       [SUPERPAGES-1:0] valid_r;
+  logic       [SUPERPAGES-1:0] valid_nxt;
+  logic       [SUPERPAGES-1:0] match;
+  logic       [SUPERPAGES-1:0] covered;
+  logic       [SUPERPAGES-1:0] live;
+  logic       [SUPERPAGES-1:0] same_tag;
+  logic       [SUPERPAGES-1:0] free;
+  logic       [SUPERPAGES-1:0] hit_r;
+  logic       [SUPERPAGES-1:0] hit_live;
+  logic       [SUPERPAGES-1:0] write_sel;
+  logic       [   INDEX_W-1:0] victim_r;
+  logic       [   INDEX_W-1:0] victim_nxt;
+  logic       [   INDEX_W-1:0] hit_index;
+  logic       [   INDEX_W-1:0] same_index;
+  logic       [   INDEX_W-1:0] free_index;
+  logic       [   INDEX_W-1:0] write_index;
+  logic                        use_victim;
+
+  // COMPARE
+  for (genvar entry = 0; entry < SUPERPAGES; entry++) begin : g_entry
+    hs_l2_entry_match u_match (
+      .i_key   (i_key),
+      .i_tag   (tags_r[entry]),
+      .i_level (xlates_r[entry].level),
+      .i_global(xlates_r[entry].is_global),
+      .o_match (match[entry])
+    );
+
+    hs_l2_fence_match u_fence_match (
+      .i_fence      (i_inv_fence),
+      .i_vpn        (tags_r[entry].vpn),
+      .i_v          (tags_r[entry].v),
+      .i_asid       (tags_r[entry].asid),
+      .i_vmid       (tags_r[entry].vmid),
+      .i_level      (xlates_r[entry].level),
+      .i_guest_level(xlates_r[entry].guest_level),
+      .i_global     (xlates_r[entry].is_global),
+      .o_covered    (covered[entry])
+    );
+  end
+
+  // Entries covered by the invalidation being cleaned up count as empty, for
+  // hits and for replacement alike.
+  assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered);
+  assign free     = ~live;
+  assign same_tag = match & live & level_equal(i_fill_xlate.level);
+
+  function automatic logic [SUPERPAGES-1:0] level_equal(level_e level);
+    logic [SUPERPAGES-1:0] result;
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      result[entry] = (xlates_r[entry].level == level);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] first_index(logic [SUPERPAGES-1:0] vector);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
+      if (vector[entry]) begin
+        index = INDEX_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  // LOOKUP STAGE
+  // The hit vector is taken in the lookup cycle and qualified again in the
+  // next one, so that an entry cleared in between never answers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r <= '0;
+    end else begin
+      hit_r <= i_lookup ? (match & live) : '0;
+    end
+  end
+
+  assign hit_live    = hit_r & live;
+  assign hit_index   = first_index(hit_live);
+  assign o_hit       = |hit_live;
+  assign o_hit_xlate = xlates_r[hit_index];
+
+  // REPLACEMENT
+  // Same tag first, then the lowest empty entry, then the rotating victim.
+  assign same_index  = first_index(same_tag);
+  assign free_index  = first_index(free);
+  assign use_victim  = !(|same_tag) && !(|free);
+  assign write_index = (|same_tag) ? same_index : ((|free) ? free_index : victim_r);
+
+  always_comb begin
+    victim_nxt = victim_r;
+    if (i_fill && use_victim) begin
+      victim_nxt = (victim_r == INDEX_W'(SUPERPAGES - 1)) ? '0 : victim_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    write_sel = '0;
+    if (i_fill) begin
+      write_sel[write_index] = 1'b1;
+    end
+  end
+
+  // STATE
+  always_comb begin
+    valid_nxt = valid_r;
+    if (i_inv_active) begin
+      valid_nxt = valid_nxt & ~covered;
+    end
+    valid_nxt = valid_nxt | write_sel;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      victim_r <= '0;
+    end else begin
+      valid_r  <= valid_nxt;
+      victim_r <= victim_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      if (write_sel[entry]) begin
+        tags_r[entry]   <= i_key;
+        xlates_r[entry] <= i_fill_xlate;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_fill_not_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> (i_fill_xlate.level != LEVEL_4K))
+  else $error("hs_l2_superpages: 4 KiB fill");
+
+  a_lookup_not_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lookup && i_fill))
+  else $error("hs_l2_superpages: lookup and fill in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/hs_pkg.sv
+rtl/hs_ram_2p.sv
+rtl/hs_tracker_rr.sv
+rtl/hs_tracker_age.sv
+rtl/hs_tracker_pending.sv
+rtl/hs_miss_tracker.sv
+dv/unit/miss_tracker/tb_miss_tracker.sv

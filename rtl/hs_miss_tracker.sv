@@ -1,0 +1,620 @@
+// Miss tracker: coalesces L2 misses by page and context and hands each one to a walk.
+module hs_miss_tracker
+  import hs_pkg::VPN_W, hs_pkg::PORT_W, hs_pkg::MSHR_W, hs_pkg::EPOCH_W, hs_pkg::TRACKER_W;
+  import hs_pkg::MAX_PORTS, hs_pkg::ctx_t, hs_pkg::bank_req_t, hs_pkg::waiters_t;
+  import hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t, hs_pkg::walk_result_t;
+  import hs_pkg::fill_report_t, hs_pkg::entry_tag_t, hs_pkg::ctx_normalize, hs_pkg::ctx_tag;
+#(
+    parameter int unsigned NUM_BANKS     = hs_pkg::NUM_BANKS,
+    parameter int unsigned ENTRIES       = hs_pkg::TRACKER_ENTRIES,
+    parameter int unsigned PENDING_DEPTH = hs_pkg::PENDING_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // BANK MISSES
+    input  logic      [NUM_BANKS-1:0] i_miss_valid,
+    output logic      [NUM_BANKS-1:0] o_miss_ready,
+    input  bank_req_t [NUM_BANKS-1:0] i_miss,
+
+    // WALKER POOL
+    output logic       o_walk_req_valid,
+    input  logic       i_walk_req_ready,
+    output walk_req_t  o_walk_req,
+    input  logic       i_walk_done_valid,
+    input  walk_done_t i_walk_done,
+
+    // SCHEDULER AND FILL REPORTS
+    output logic                         o_walk_ans_valid,
+    input  logic                         i_walk_ans_ready,
+    output walk_ans_t                    o_walk_ans,
+    input  logic         [NUM_BANKS-1:0] i_fill_report_valid,
+    input  fill_report_t [NUM_BANKS-1:0] i_fill_report
+);
+
+  localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE    = 3'd0,
+    ENTRY_QUEUED  = 3'd1,  // waiting for a walk context
+    ENTRY_REQUEST = 3'd2,  // in the walk request register
+    ENTRY_WALKING = 3'd3,
+    ENTRY_DONE    = 3'd4,  // walk result stored, answer not yet offered
+    ENTRY_OFFERED = 3'd5,  // in the answer register
+    ENTRY_FILLING = 3'd6   // answer taken, waiting for the fill report
+  } entry_state_e;
+
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    ctx_t             ctx;
+  } key_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [MSHR_W-1:0] mshr;
+    key_t              key;
+  } tracked_miss_t;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    walk_result_t       result;
+  } stored_result_t;
+
+  localparam int unsigned MISS_BITS = $bits(tracked_miss_t);
+  localparam int unsigned RESULT_BITS = $bits(stored_result_t);
+
+  // HELPERS
+  function automatic logic [ENTRIES-1:0] first_entry(logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] result;
+    logic               found;
+    result = '0;
+    found  = 1'b0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      result[index] = bits[index] && !found;
+      found         = found || bits[index];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TRACKER_W-1:0] entry_index(logic [ENTRIES-1:0] onehot);
+    logic [TRACKER_W-1:0] result;
+    result = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (onehot[index]) begin
+        result = result | TRACKER_W'(index);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] entry_onehot(logic [TRACKER_W-1:0] index);
+    logic [ENTRIES-1:0] result;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      result[entry] = (index == TRACKER_W'(entry));
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MAX_PORTS-1:0] port_onehot(logic [PORT_W-1:0] port);
+    logic [MAX_PORTS-1:0] result;
+    for (int index = 0; index < MAX_PORTS; index++) begin
+      result[index] = (port == PORT_W'(index));
+    end
+    return result;
+  endfunction
+
+  // ENTRY STATE
+  entry_state_e   [    ENTRIES-1:0] state_r;
+  entry_state_e   [    ENTRIES-1:0] state_nxt;
+  key_t           [    ENTRIES-1:0] key_r;
+  waiters_t       [    ENTRIES-1:0] waiters_r;
+  waiters_t       [    ENTRIES-1:0] waiters_nxt;
+
+  logic           [    ENTRIES-1:0] free;
+  logic           [    ENTRIES-1:0] queued;
+  logic           [    ENTRIES-1:0] done;
+  logic           [    ENTRIES-1:0] requesting;
+  logic           [    ENTRIES-1:0] filling;
+  logic           [    ENTRIES-1:0] open;
+
+  // BANK INTAKE
+  logic           [  NUM_BANKS-1:0] bank_grant;
+  logic                             intake_open;
+  tracked_miss_t                    intake_miss;
+  logic                             new_valid_r;
+  tracked_miss_t                    new_miss_r;
+  logic           [    COUNT_W-1:0] pending_count;
+
+  // PENDING HEAD
+  logic                             retry_valid;
+  tracked_miss_t                    retry_miss;
+  logic           [  MISS_BITS-1:0] retry_bits;
+  logic                             retry_pop;
+
+  // COMPARE AND DECIDE
+  logic           [    ENTRIES-1:0] new_match;
+  logic           [    ENTRIES-1:0] retry_match;
+  logic           [    ENTRIES-1:0] new_join;
+  logic           [    ENTRIES-1:0] retry_join;
+  logic           [    ENTRIES-1:0] free_first;
+  logic                             retry_alloc;
+  logic                             new_alloc;
+  logic                             new_push;
+  logic           [    ENTRIES-1:0] alloc;
+  tracked_miss_t                    alloc_miss;
+
+  // WALK REQUEST
+  logic           [    ENTRIES-1:0] oldest_queued;
+  logic                             walk_req_load;
+  logic                             walk_req_fire;
+  logic                             walk_req_valid_r;
+  logic           [  TRACKER_W-1:0] walk_req_entry_r;
+  key_t                             walk_req_key_r;
+  logic           [    ENTRIES-1:0] walk_req_onehot;
+  logic           [    ENTRIES-1:0] walk_done_onehot;
+
+  // ANSWER
+  logic           [    ENTRIES-1:0] answer_pick;
+  logic           [  TRACKER_W-1:0] answer_pick_index;
+  logic                             answer_load;
+  logic                             answer_take;
+  logic                             answer_valid_r;
+  logic           [  TRACKER_W-1:0] answer_entry_r;
+  entry_tag_t                       answer_tag_r;
+  waiters_t                         answer_waiters_r;
+  logic           [    ENTRIES-1:0] answer_onehot;
+  logic           [RESULT_BITS-1:0] result_write_bits;
+  logic           [RESULT_BITS-1:0] result_read_bits;
+  stored_result_t                   result_write;
+  stored_result_t                   result_read;
+
+  // FILL REPORTS
+  logic           [    ENTRIES-1:0] report_free;
+  logic           [    ENTRIES-1:0] report_retry;
+  logic           [    ENTRIES-1:0] enqueue;
+
+  // STATE VECTORS
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      free[entry] = (state_r[entry] == ENTRY_FREE);
+      queued[entry] = (state_r[entry] == ENTRY_QUEUED);
+      done[entry] = (state_r[entry] == ENTRY_DONE);
+      requesting[entry] = (state_r[entry] == ENTRY_REQUEST);
+      filling[entry] = (state_r[entry] == ENTRY_FILLING);
+      // The answer taken in this cycle closes its entry at once, so a miss
+      // compared now either is already in it or starts a new entry.
+      open[entry]   = (state_r[entry] != ENTRY_FREE) && (state_r[entry] != ENTRY_FILLING) &&
+                      !(answer_take && answer_onehot[entry]);
+    end
+  end
+
+  // BANK INTAKE
+  // A miss is taken only when the pending FIFO has room for it and for the
+  // miss already registered, because either may still need a pending slot.
+  assign intake_open = i_rst_n && ((pending_count + COUNT_W'(new_valid_r)) < COUNT_W'(PENDING_DEPTH));
+
+  hs_tracker_rr #(
+      .WIDTH(NUM_BANKS)
+  ) u_bank_rr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(i_miss_valid & {NUM_BANKS{intake_open}}),
+      .i_advance(1'b1),
+      .o_grant  (bank_grant)
+  );
+
+  assign o_miss_ready = bank_grant;
+
+  always_comb begin
+    bank_req_t chosen;
+    chosen = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank_grant[bank]) begin
+        chosen = chosen | i_miss[bank];
+      end
+    end
+    intake_miss.port    = chosen.port;
+    intake_miss.mshr    = chosen.miss.mshr;
+    intake_miss.key.vpn = chosen.miss.vpn;
+    intake_miss.key.ctx = ctx_normalize(chosen.miss.ctx);
+  end
+
+  // Prefetch and refetch only steer the scheduler and the bank.
+  logic unused_hints;
+  always_comb begin
+    unused_hints = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      unused_hints = unused_hints ^ i_miss[bank].miss.prefetch ^ i_miss[bank].miss.refetch;
+    end
+  end
+
+  // The incoming miss is registered before the wide key compare.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_valid_r <= 1'b0;
+    end else begin
+      new_valid_r <= |bank_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|bank_grant) begin
+      new_miss_r <= intake_miss;
+    end
+  end
+
+  // PENDING FIFO
+  hs_tracker_pending #(
+      .DEPTH(PENDING_DEPTH),
+      .WIDTH(MISS_BITS)
+  ) u_pending (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (new_push),
+      .i_push_data (new_miss_r),
+      .o_head_valid(retry_valid),
+      .o_head      (retry_bits),
+      .i_pop       (retry_pop),
+      .o_count     (pending_count)
+  );
+
+  assign retry_miss = tracked_miss_t'(retry_bits);
+
+  // KEY COMPARE
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      new_match[entry]   = open[entry] && (key_r[entry] == new_miss_r.key);
+      retry_match[entry] = open[entry] && (key_r[entry] == retry_miss.key);
+    end
+  end
+
+  // JOIN, ALLOCATE OR WAIT
+  // The pending head is older than the registered miss, so it has the first
+  // claim on a free entry, and the registered miss queues behind it whenever
+  // the FIFO is not empty.
+  assign free_first = first_entry(free);
+  assign new_join = new_valid_r ? first_entry(new_match) : '0;
+  assign retry_join = retry_valid ? first_entry(retry_match) : '0;
+  assign retry_alloc = retry_valid && !(|retry_match) && (|free);
+  assign retry_pop = retry_valid && ((|retry_match) || (|free));
+  assign new_alloc   = new_valid_r && !(|new_match) && !retry_valid && (pending_count == '0) &&
+                       (|free);
+  assign new_push = new_valid_r && !(|new_match) && !new_alloc;
+  assign alloc = (retry_alloc || new_alloc) ? free_first : '0;
+  assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
+
+  // WAITERS
+  always_comb begin
+    logic [MAX_PORTS-1:0] new_port;
+    logic [MAX_PORTS-1:0] retry_port;
+    logic [MAX_PORTS-1:0] alloc_port;
+    new_port   = port_onehot(new_miss_r.port);
+    retry_port = port_onehot(retry_miss.port);
+    alloc_port = port_onehot(alloc_miss.port);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      waiters_nxt[entry] = waiters_r[entry];
+      if (alloc[entry]) begin
+        waiters_nxt[entry].valid = alloc_port;
+        waiters_nxt[entry].mshr  = '0;
+      end
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        if (alloc[entry] && alloc_port[port]) begin
+          waiters_nxt[entry].mshr[port] = alloc_miss.mshr;
+        end
+        if (new_join[entry] && new_port[port]) begin
+          waiters_nxt[entry].valid[port] = 1'b1;
+          waiters_nxt[entry].mshr[port]  = new_miss_r.mshr;
+        end
+        if (retry_join[entry] && retry_port[port]) begin
+          waiters_nxt[entry].valid[port] = 1'b1;
+          waiters_nxt[entry].mshr[port]  = retry_miss.mshr;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    waiters_r <= waiters_nxt;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (alloc[entry]) begin
+        key_r[entry] <= alloc_miss.key;
+      end
+    end
+  end
+
+  // WALK REQUEST
+  hs_tracker_age #(
+      .ENTRIES(ENTRIES)
+  ) u_age (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enqueue(enqueue),
+      .i_queued (queued),
+      .o_oldest (oldest_queued)
+  );
+
+  assign walk_req_fire   = o_walk_req_valid && i_walk_req_ready;
+  assign walk_req_load   = (!walk_req_valid_r || walk_req_fire) && (|oldest_queued);
+  assign walk_req_onehot = entry_onehot(walk_req_entry_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_req_valid_r <= 1'b0;
+    end else if (!walk_req_valid_r || walk_req_fire) begin
+      walk_req_valid_r <= |oldest_queued;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_req_load) begin
+      walk_req_entry_r <= entry_index(oldest_queued);
+      walk_req_key_r   <= key_r[entry_index(oldest_queued)];
+    end
+  end
+
+  assign o_walk_req_valid = walk_req_valid_r && i_rst_n;
+  assign o_walk_req.entry = walk_req_entry_r;
+  assign o_walk_req.vpn = walk_req_key_r.vpn;
+  assign o_walk_req.ctx = walk_req_key_r.ctx;
+
+  // WALK RESULTS
+  assign walk_done_onehot = (i_walk_done_valid && i_rst_n) ? entry_onehot(i_walk_done.entry) : '0;
+  assign result_write.epoch = i_walk_done.epoch;
+  assign result_write.result = i_walk_done.result;
+  assign result_write_bits = result_write;
+
+  hs_ram_2p #(
+      .DEPTH(ENTRIES),
+      .WIDTH(RESULT_BITS)
+  ) u_results (
+      .i_clk  (i_clk),
+      .i_re   (answer_load),
+      .i_raddr(answer_pick_index),
+      .o_rdata(result_read_bits),
+      .i_we   (|walk_done_onehot),
+      .i_waddr(i_walk_done.entry),
+      .i_wdata(result_write_bits)
+  );
+
+  assign result_read = stored_result_t'(result_read_bits);
+
+  // ANSWER
+  hs_tracker_rr #(
+      .WIDTH(ENTRIES)
+  ) u_answer_rr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(done),
+      .i_advance(answer_load),
+      .o_grant  (answer_pick)
+  );
+
+  assign answer_take       = o_walk_ans_valid && i_walk_ans_ready;
+  assign answer_load       = (!answer_valid_r || answer_take) && (|done) && i_rst_n;
+  assign answer_pick_index = entry_index(answer_pick);
+  assign answer_onehot     = entry_onehot(answer_entry_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_valid_r <= 1'b0;
+    end else if (!answer_valid_r || answer_take) begin
+      answer_valid_r <= |done;
+    end
+  end
+
+  // The offered waiters follow every join until the scheduler takes the answer.
+  always_ff @(posedge i_clk) begin
+    if (answer_load) begin
+      answer_entry_r   <= answer_pick_index;
+      answer_tag_r     <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
+      answer_waiters_r <= waiters_nxt[answer_pick_index];
+    end else begin
+      answer_waiters_r <= waiters_nxt[answer_entry_r];
+    end
+  end
+
+  assign o_walk_ans_valid   = answer_valid_r && i_rst_n;
+  assign o_walk_ans.entry   = answer_entry_r;
+  assign o_walk_ans.epoch   = result_read.epoch;
+  assign o_walk_ans.tag     = answer_tag_r;
+  assign o_walk_ans.waiters = answer_waiters_r;
+  assign o_walk_ans.result  = result_read.result;
+
+  // FILL REPORTS
+  always_comb begin
+    report_free  = '0;
+    report_retry = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (i_fill_report_valid[bank] && i_rst_n) begin
+        if (i_fill_report[bank].dropped) begin
+          report_retry = report_retry | entry_onehot(i_fill_report[bank].entry);
+        end else begin
+          report_free = report_free | entry_onehot(i_fill_report[bank].entry);
+        end
+      end
+    end
+  end
+
+  // STATE UPDATE
+  assign enqueue = alloc | (report_retry & filling);
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      state_nxt[entry] = state_r[entry];
+      case (state_r[entry])
+        ENTRY_FREE: begin
+          if (alloc[entry]) begin
+            state_nxt[entry] = ENTRY_QUEUED;
+          end
+        end
+        ENTRY_QUEUED: begin
+          if (walk_req_load && oldest_queued[entry]) begin
+            state_nxt[entry] = ENTRY_REQUEST;
+          end
+        end
+        ENTRY_REQUEST: begin
+          if (walk_req_fire && walk_req_onehot[entry]) begin
+            state_nxt[entry] = ENTRY_WALKING;
+          end
+        end
+        ENTRY_WALKING: begin
+          if (walk_done_onehot[entry]) begin
+            state_nxt[entry] = ENTRY_DONE;
+          end
+        end
+        ENTRY_DONE: begin
+          if (answer_load && answer_pick[entry]) begin
+            state_nxt[entry] = ENTRY_OFFERED;
+          end
+        end
+        ENTRY_OFFERED: begin
+          if (answer_take && answer_onehot[entry]) begin
+            state_nxt[entry] = ENTRY_FILLING;
+          end
+        end
+        ENTRY_FILLING: begin
+          if (report_free[entry]) begin
+            state_nxt[entry] = ENTRY_FREE;
+          end else if (report_retry[entry]) begin
+            state_nxt[entry] = ENTRY_QUEUED;
+          end
+        end
+        default: begin
+          state_nxt[entry] = ENTRY_FREE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {ENTRIES{ENTRY_FREE}};
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (ENTRIES <= (1 << TRACKER_W))
+    else $fatal(1, "hs_miss_tracker: entry field too narrow for %0d entries", ENTRIES);
+    assert (NUM_BANKS >= 1)
+    else $fatal(1, "hs_miss_tracker: no bank");
+  end
+
+  // Checker views of the ports and of the joins.
+  typedef struct packed {
+    logic [TRACKER_W-1:0] entry;
+    logic [EPOCH_W-1:0]   epoch;
+    entry_tag_t           tag;
+    walk_result_t         result;
+  } answer_fixed_t;
+
+  answer_fixed_t                 answer_fixed;
+  logic          [MAX_PORTS-1:0] answer_waiters_now;
+  logic          [MAX_PORTS-1:0] answer_waiters_q;
+  logic                          waiter_lost;
+  logic                          new_rejoin;
+  logic                          retry_rejoin;
+  logic                          same_port;
+  logic          [NUM_BANKS-1:0] miss_hold;
+  logic          [NUM_BANKS-1:0] miss_changed;
+  bank_req_t     [NUM_BANKS-1:0] miss_q;
+  logic                          request_hold;
+  logic                          answer_hold;
+  int unsigned                   requesting_entries;
+
+  assign answer_fixed.entry  = o_walk_ans.entry;
+  assign answer_fixed.epoch  = o_walk_ans.epoch;
+  assign answer_fixed.tag    = o_walk_ans.tag;
+  assign answer_fixed.result = o_walk_ans.result;
+  assign answer_waiters_now  = o_walk_ans.waiters.valid;
+  assign new_rejoin          = waiters_r[entry_index(new_join)].valid[new_miss_r.port];
+  assign retry_rejoin        = waiters_r[entry_index(retry_join)].valid[retry_miss.port];
+  assign same_port           = (new_miss_r.port == retry_miss.port);
+  assign miss_hold           = i_miss_valid & ~o_miss_ready;
+  assign request_hold        = o_walk_req_valid && !i_walk_req_ready;
+  assign answer_hold         = o_walk_ans_valid && !i_walk_ans_ready;
+  assign requesting_entries  = $countones(requesting);
+  assign waiter_lost         = (answer_waiters_q & ~answer_waiters_now) != '0;
+
+  always_ff @(posedge i_clk) begin
+    answer_waiters_q <= answer_waiters_now;
+    miss_q           <= i_miss;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      miss_changed[bank] = (i_miss[bank] != miss_q[bank]);
+    end
+  end
+
+  // bank misses and fill reports
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
+    a_miss_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_miss_valid[bank] && !o_miss_ready[bank] |=> i_miss_valid[bank]);
+    a_miss_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_hold[bank] |=> !miss_changed[bank]);
+    a_report_filling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_report_valid[bank] |-> filling[i_fill_report[bank].entry]);
+    for (genvar other = bank + 1; other < NUM_BANKS; other++) begin : g_pair
+      a_one_report_per_entry :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_fill_report_valid[bank] && i_fill_report_valid[other] |->
+        i_fill_report[bank].entry != i_fill_report[other].entry);
+    end
+  end
+
+  // Entries and pending slots cover every L1 MSHR, so intake never waits for room.
+  a_intake_never_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_miss_valid) |-> intake_open);
+  a_one_miss_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_miss_ready));
+
+  // joins
+  a_join_new_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|new_join) |-> !new_rejoin);
+  a_join_retry_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|retry_join) |-> !retry_rejoin);
+  a_join_two_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|new_join) && (new_join == retry_join) |-> !same_port);
+
+  // walk requests and results
+  a_walk_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_req_valid && !i_walk_req_ready |=> o_walk_req_valid);
+  a_walk_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_hold |=> $stable(o_walk_req));
+  a_walk_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_req_valid |-> requesting[walk_req_entry_r]);
+  a_one_request_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) requesting_entries == 32'(walk_req_valid_r));
+  a_walk_done_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
+
+  // answers
+  a_answer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid && !i_walk_ans_ready |=> o_walk_ans_valid);
+  a_answer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_hold |=> $stable(answer_fixed));
+  a_answer_waiters_grow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_hold |=> !waiter_lost);
+  a_answer_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid |-> state_r[answer_entry_r] == ENTRY_OFFERED);
+  a_answer_has_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid |-> (|answer_waiters_now));
+  a_answer_waiters_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);
+`endif
+
+endmodule

@@ -1,0 +1,190 @@
+// Request scheduler: per-port miss queues matched to the L2 banks by a pipelined Candidate-Conflict Arbiter.
+module hs_sched #(
+    parameter  int unsigned NUM_PORTS   = hs_pkg::NUM_PORTS,
+    parameter  int unsigned NUM_BANKS   = hs_pkg::NUM_BANKS,
+    parameter  int unsigned QUEUE_DEPTH = hs_pkg::PORT_QUEUE_DEPTH,
+    localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
+    localparam int unsigned SLOT_W      = $clog2(QUEUE_DEPTH)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // L1 MISS PORTS
+    input  logic              [NUM_PORTS-1:0] i_miss_valid,
+    input  hs_pkg::miss_req_t [NUM_PORTS-1:0] i_miss,
+    output logic              [NUM_PORTS-1:0] o_miss_credit,
+
+    // BANK SLOTS
+    input  logic              [NUM_BANKS-1:0] i_slot_open,
+    output logic              [NUM_BANKS-1:0] o_lookup_valid,
+    output hs_pkg::bank_req_t [NUM_BANKS-1:0] o_lookup,
+
+    // WALK ANSWERS
+    input  logic                              i_walk_ans_valid,
+    output logic                              o_walk_ans_ready,
+    input  hs_pkg::walk_ans_t                 i_walk_ans,
+    output logic              [NUM_BANKS-1:0] o_fill_valid,
+    output hs_pkg::walk_ans_t                 o_fill
+);
+
+  localparam int unsigned PORT_W = hs_pkg::PORT_W;
+  localparam int unsigned NOMINEES = 2;
+  localparam int unsigned GRANT_BOUND = QUEUE_DEPTH * NUM_PORTS;
+  localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 1);
+  localparam int unsigned PRIO_W = 4;
+  localparam int unsigned KEY_W = PRIO_W + WAIT_W + PORT_W;
+  localparam int unsigned COUNT_W = $clog2(NUM_PORTS + 1);
+
+  // PORT ROTATION
+  // Ties in priority and wait go to the port nearest after the rotating pointer.
+  logic [   PORT_W-1:0]             rotation_r;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] tie;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rotation_r <= '0;
+    else if (rotation_r == PORT_W'(NUM_PORTS - 1)) rotation_r <= '0;
+    else rotation_r <= rotation_r + PORT_W'(1);
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (PORT_W'(p) >= rotation_r) tie[p] = ~(PORT_W'(p) - rotation_r);
+      else tie[p] = ~(PORT_W'(p) + PORT_W'(NUM_PORTS) - rotation_r);
+    end
+  end
+
+  // PORT QUEUES AND NOMINATION
+  logic              [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]             dequeue;
+  hs_pkg::miss_req_t [NUM_PORTS-1:0]                              dequeue_miss;
+  logic              [NUM_PORTS-1:0][  NUM_BANKS-1:0]             bank_request;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]             nominee_valid;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][SLOT_W-1:0] nominee_slot;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][BANK_W-1:0] nominee_bank;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][ KEY_W-1:0] nominee_key;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
+    hs_sched_queue #(
+        .NUM_BANKS  (NUM_BANKS),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .NOMINEES   (NOMINEES),
+        .PRIO_W     (PRIO_W),
+        .WAIT_W     (WAIT_W),
+        .GRANT_BOUND(GRANT_BOUND),
+        .INSTRUCTION(port % 2 == 1)
+    ) u_queue (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_miss_valid   (i_miss_valid[port]),
+        .i_miss         (i_miss[port]),
+        .i_tie          (tie[port]),
+        .i_dequeue      (dequeue[port]),
+        .o_dequeue_miss (dequeue_miss[port]),
+        .o_bank_request (bank_request[port]),
+        .o_nominee_valid(nominee_valid[port]),
+        .o_nominee_slot (nominee_slot[port]),
+        .o_nominee_bank (nominee_bank[port]),
+        .o_nominee_key  (nominee_key[port])
+    );
+  end
+
+  // CANDIDATE COUNTS
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] bank_count_nxt;
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] bank_count_r;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_count_nxt[b] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bank_count_nxt[b] = bank_count_nxt[b] + COUNT_W'(bank_request[p][b]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bank_count_r <= '0;
+    else bank_count_r <= bank_count_nxt;
+  end
+
+  // BANK ORDER AND SHORT LISTS
+  logic [NUM_PORTS-1:0]                               grant_valid;
+  logic [NUM_PORTS-1:0][   SLOT_W-1:0]                grant_slot;
+  logic [NUM_BANKS-1:0][   BANK_W-1:0]                position_bank;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                list_valid;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot;
+
+  hs_sched_rank #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_BANKS  (NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .NOMINEES   (NOMINEES),
+      .KEY_W      (KEY_W)
+  ) u_rank (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_nominee_valid(nominee_valid),
+      .i_nominee_slot (nominee_slot),
+      .i_nominee_bank (nominee_bank),
+      .i_nominee_key  (nominee_key),
+      .i_bank_count   (bank_count_r),
+      .i_grant_valid  (grant_valid),
+      .i_grant_slot   (grant_slot),
+      .o_position_bank(position_bank),
+      .o_list_valid   (list_valid),
+      .o_list_port    (list_port),
+      .o_list_slot    (list_slot)
+  );
+
+  // RESOLUTION AND BANK SLOTS
+  hs_sched_resolve #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_BANKS  (NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_resolve (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_position_bank (position_bank),
+      .i_list_valid    (list_valid),
+      .i_list_port     (list_port),
+      .i_list_slot     (list_slot),
+      .i_slot_open     (i_slot_open),
+      .i_walk_ans_valid(i_walk_ans_valid),
+      .o_walk_ans_ready(o_walk_ans_ready),
+      .i_walk_ans      (i_walk_ans),
+      .o_dequeue       (dequeue),
+      .i_dequeue_miss  (dequeue_miss),
+      .o_grant_valid   (grant_valid),
+      .o_grant_slot    (grant_slot),
+      .o_lookup_valid  (o_lookup_valid),
+      .o_lookup        (o_lookup),
+      .o_fill_valid    (o_fill_valid),
+      .o_fill          (o_fill)
+  );
+
+  // CREDITS
+  // A credit returns in the cycle its request reaches the bank input.
+  assign o_miss_credit = grant_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (NUM_PORTS <= hs_pkg::MAX_PORTS && NUM_PORTS >= 2)
+    else $fatal(1, "port fields are sized for MAX_PORTS");
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_bank
+    a_lookup_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lookup_valid[b] |-> o_lookup[b].miss.vpn[BANK_W-1:0] == BANK_W'(b));
+
+    a_lookup_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lookup_valid[b] |-> |(o_miss_credit & (NUM_PORTS'(1) << o_lookup[b].port)));
+  end
+
+  a_fill_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |o_fill_valid |-> o_fill_valid[o_fill.tag.vpn[BANK_W-1:0]]);
+`endif
+
+endmodule

@@ -1,0 +1,220 @@
+// Miss queue of one lookup port, with request ageing and the nomination of its two oldest requests.
+module hs_sched_queue #(
+    parameter  int unsigned NUM_BANKS   = hs_pkg::NUM_BANKS,
+    parameter  int unsigned QUEUE_DEPTH = hs_pkg::PORT_QUEUE_DEPTH,
+    parameter  int unsigned NOMINEES    = 2,
+    parameter  int unsigned PRIO_W      = 4,
+    parameter  int unsigned WAIT_W      = 7,
+    parameter  int unsigned GRANT_BOUND = 64,
+    parameter  bit          INSTRUCTION = 1'b0,
+    localparam int unsigned PORT_W      = hs_pkg::PORT_W,
+    localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
+    localparam int unsigned SLOT_W      = $clog2(QUEUE_DEPTH),
+    localparam int unsigned KEY_W       = PRIO_W + WAIT_W + PORT_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_miss_valid,
+    input hs_pkg::miss_req_t i_miss,
+    input logic [PORT_W-1:0] i_tie,  // rotating port order, higher wins
+    input logic [QUEUE_DEPTH-1:0] i_dequeue,  // one-hot slot granted this cycle
+    output hs_pkg::miss_req_t o_dequeue_miss,
+    output logic [NUM_BANKS-1:0] o_bank_request,  // banks named by the next nominees
+    output logic [NOMINEES-1:0] o_nominee_valid,
+    output logic [NOMINEES-1:0][SLOT_W-1:0] o_nominee_slot,
+    output logic [NOMINEES-1:0][BANK_W-1:0] o_nominee_bank,
+    output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key
+);
+
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+
+  // Class weights 4, 2 and 1, kept as exponents
+  localparam logic [PRIO_W-1:0] EXP_INSTRUCTION = PRIO_W'(2);
+  localparam logic [PRIO_W-1:0] EXP_DATA = PRIO_W'(1);
+  localparam logic [PRIO_W-1:0] EXP_PREFETCH = PRIO_W'(0);
+
+  function automatic logic [PRIO_W-1:0] bit_length(logic [WAIT_W-1:0] value);
+    logic [PRIO_W-1:0] length;
+    length = '0;
+    for (int unsigned b = 0; b < WAIT_W; b++) begin
+      if (value[b]) length = PRIO_W'(b + 1);
+    end
+    return length;
+  endfunction
+
+  // QUEUE STATE
+  logic [QUEUE_DEPTH-1:0] valid_r;
+  logic [QUEUE_DEPTH-1:0] valid_nxt;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_r;  // [s][j]: slot j entered before slot s
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_nxt;
+  logic [QUEUE_DEPTH-1:0][WAIT_W-1:0] wait_r;
+  logic [QUEUE_DEPTH-1:0][WAIT_W-1:0] wait_nxt;
+  hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] entry_r;
+  hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] entry_nxt;
+
+  logic [QUEUE_DEPTH-1:0] enqueue;
+
+  // FREE SLOT
+  always_comb begin
+    enqueue = '0;
+    for (int s = QUEUE_DEPTH - 1; s >= 0; s--) begin
+      if (!valid_r[s]) enqueue = QUEUE_DEPTH'(1) << s;
+    end
+    if (!i_miss_valid) enqueue = '0;
+  end
+
+  // QUEUE UPDATE
+  always_comb begin
+    valid_nxt = (valid_r & ~i_dequeue) | enqueue;
+    older_nxt = older_r;
+    entry_nxt = entry_r;
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (wait_r[s] != WAIT_MAX) wait_nxt[s] = wait_r[s] + WAIT_W'(1);
+      else wait_nxt[s] = wait_r[s];
+      if (enqueue[s]) begin
+        older_nxt[s] = valid_r;
+        wait_nxt[s]  = '0;
+        entry_nxt[s] = i_miss;
+      end
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (enqueue[j]) older_nxt[s][j] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      older_r <= '0;
+      wait_r  <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      older_r <= older_nxt;
+      wait_r  <= wait_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_r <= entry_nxt;
+  end
+
+  // GRANTED PAYLOAD
+  always_comb begin
+    o_dequeue_miss = '0;
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (i_dequeue[s]) o_dequeue_miss = o_dequeue_miss | entry_r[s];
+    end
+  end
+
+  // AGE RANK
+  logic [QUEUE_DEPTH-1:0][COUNT_W-1:0] ahead;
+
+  always_comb begin
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      ahead[s] = '0;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        ahead[s] = ahead[s] + COUNT_W'(valid_r[j] && older_r[s][j]);
+      end
+    end
+  end
+
+  // NOMINATION
+  logic [NOMINEES-1:0]             nominee_valid_nxt;
+  logic [NOMINEES-1:0][SLOT_W-1:0] nominee_slot_nxt;
+  logic [NOMINEES-1:0][BANK_W-1:0] nominee_bank_nxt;
+  logic [NOMINEES-1:0][ KEY_W-1:0] nominee_key_nxt;
+  logic [NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
+  logic [NOMINEES-1:0]             nominee_prefetch;
+  logic [NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
+
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      nominee_valid_nxt[n] = 1'b0;
+      nominee_slot_nxt[n]  = '0;
+      nominee_bank_nxt[n]  = '0;
+      nominee_wait[n]      = '0;
+      nominee_prefetch[n]  = 1'b0;
+      for (int s = 0; s < QUEUE_DEPTH; s++) begin
+        if (valid_r[s] && ahead[s] == COUNT_W'(n)) begin
+          nominee_valid_nxt[n] = 1'b1;
+          nominee_slot_nxt[n]  = nominee_slot_nxt[n] | SLOT_W'(s);
+          nominee_bank_nxt[n]  = nominee_bank_nxt[n] | entry_r[s].vpn[BANK_W-1:0];
+          nominee_wait[n]      = nominee_wait[n] | wait_r[s];
+          nominee_prefetch[n]  = nominee_prefetch[n] | entry_r[s].prefetch;
+        end
+      end
+    end
+  end
+
+  // PRIORITY
+  // The weight doubles each time the wait sets a new high bit, so in the log
+  // domain it is the class exponent plus the bit length of the wait.
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      if (nominee_prefetch[n]) nominee_prio[n] = EXP_PREFETCH;
+      else if (INSTRUCTION) nominee_prio[n] = EXP_INSTRUCTION;
+      else nominee_prio[n] = EXP_DATA;
+      nominee_prio[n]    = nominee_prio[n] + bit_length(nominee_wait[n]);
+      nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
+    end
+  end
+
+  always_comb begin
+    o_bank_request = '0;
+    for (int n = 0; n < NOMINEES; n++) begin
+      if (nominee_valid_nxt[n]) o_bank_request[nominee_bank_nxt[n]] = 1'b1;
+    end
+  end
+
+  // NOMINEE REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_nominee_valid <= '0;
+    end else begin
+      o_nominee_valid <= nominee_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_nominee_slot <= nominee_slot_nxt;
+    o_nominee_bank <= nominee_bank_nxt;
+    o_nominee_key  <= nominee_key_nxt;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (QUEUE_DEPTH == (1 << SLOT_W))
+    else $fatal(1, "QUEUE_DEPTH must be a power of two");
+    assert (NUM_BANKS == (1 << BANK_W) && NUM_BANKS >= 2)
+    else $fatal(1, "NUM_BANKS must be a power of two of at least two");
+    assert (2 + WAIT_W < (1 << PRIO_W))
+    else $fatal(1, "priority does not fit its width");
+    assert (GRANT_BOUND < (1 << WAIT_W))
+    else $fatal(1, "wait counter must reach the grant bound");
+  end
+
+  // Credits keep the queue from overflowing
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_miss_valid |-> !(&valid_r));
+
+  a_dequeue_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_dequeue));
+
+  a_dequeue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_dequeue & ~valid_r) == '0);
+
+  for (genvar s = 0; s < QUEUE_DEPTH; s++) begin : g_assert_slot
+    // A request still queued after GRANT_BOUND - 1 cycles reaches its bank too late
+    a_grant_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[s] |-> wait_r[s] < WAIT_W'(GRANT_BOUND));
+  end
+
+  a_nominee_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_nominee_valid[1] |-> o_nominee_valid[0] && o_nominee_slot[1] != o_nominee_slot[0]);
+`endif
+
+endmodule

@@ -1,0 +1,223 @@
+// Second matching stage of the scheduler: bank order and the short candidate list of every bank.
+module hs_sched_rank #(
+    parameter  int unsigned NUM_PORTS   = hs_pkg::NUM_PORTS,
+    parameter  int unsigned NUM_BANKS   = hs_pkg::NUM_BANKS,
+    parameter  int unsigned QUEUE_DEPTH = hs_pkg::PORT_QUEUE_DEPTH,
+    parameter  int unsigned NOMINEES    = 2,
+    parameter  int unsigned KEY_W       = 15,
+    localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
+    localparam int unsigned SLOT_W      = $clog2(QUEUE_DEPTH),
+    localparam int unsigned COUNT_W     = $clog2(NUM_PORTS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_valid,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] i_nominee_slot,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][BANK_W-1:0] i_nominee_bank,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] i_nominee_key,
+    input logic [NUM_BANKS-1:0][COUNT_W-1:0] i_bank_count,
+    input logic [NUM_PORTS-1:0] i_grant_valid,  // granted last cycle
+    input logic [NUM_PORTS-1:0][SLOT_W-1:0] i_grant_slot,
+    output logic [NUM_BANKS-1:0][BANK_W-1:0] o_position_bank,
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0] o_list_valid,  // [position][rank]
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] o_list_port,  // one-hot
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] o_list_slot
+);
+
+  localparam int unsigned RANK_W = $clog2(NUM_PORTS);
+
+  // BANK ROTATION
+  logic [BANK_W-1:0] rotation_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rotation_r <= '0;
+    else rotation_r <= rotation_r + BANK_W'(1);
+  end
+
+  // GRANTED LAST CYCLE
+  // Those requests are still among the nominations, so they are dropped
+  // before ranking and the lists keep room for live candidates.
+  logic [NUM_PORTS-1:0][NOMINEES-1:0] live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < NOMINEES; n++) begin
+        live[p][n] = i_nominee_valid[p][n]
+          && !(i_grant_valid[p] && i_grant_slot[p] == i_nominee_slot[p][n]);
+      end
+    end
+  end
+
+  // KEY COMPARES
+  // Keys are compared straight from the registers, in parallel with the
+  // masking, and the choice of candidates only selects among the results.
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above;  // [q][m][p][n]
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over;  // [p][n][m]
+
+  always_comb begin
+    key_above    = '0;
+    nominee_over = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < NOMINEES; n++) begin
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          for (int m = 0; m < NOMINEES; m++) begin
+            if (q != p) key_above[q][m][p][n] = i_nominee_key[q][m] > i_nominee_key[p][n];
+          end
+        end
+        // the older nominee wins a tie
+        for (int m = 0; m < NOMINEES; m++) begin
+          nominee_over[p][n][m] = i_nominee_key[p][n] > i_nominee_key[p][m]
+            || (i_nominee_key[p][n] == i_nominee_key[p][m] && n < m);
+        end
+      end
+    end
+  end
+
+  // CANDIDATE PER PORT AND BANK
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NOMINEES-1:0] for_bank;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NOMINEES-1:0] choice;  // one-hot nominee
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0]               candidate;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][  SLOT_W-1:0] candidate_slot;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        candidate_slot[b][p] = '0;
+        for (int n = 0; n < NOMINEES; n++) begin
+          for_bank[b][p][n] = live[p][n] && i_nominee_bank[p][n] == BANK_W'(b);
+        end
+        for (int n = 0; n < NOMINEES; n++) begin
+          choice[b][p][n] = for_bank[b][p][n];
+          for (int m = 0; m < NOMINEES; m++) begin
+            if (m != n && for_bank[b][p][m] && !nominee_over[p][n][m]) choice[b][p][n] = 1'b0;
+          end
+          if (choice[b][p][n]) candidate_slot[b][p] = candidate_slot[b][p] | i_nominee_slot[p][n];
+        end
+        candidate[b][p] = |for_bank[b][p];
+      end
+    end
+  end
+
+  // RANK WITHIN EACH BANK
+  // Keys differ between ports in their rotating tie field, so ranks are distinct.
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][     RANK_W:0] ahead;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot;
+  logic                                               above;
+
+  always_comb begin
+    above = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        ahead[b][p] = '0;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          above = 1'b0;
+          for (int m = 0; m < NOMINEES; m++) begin
+            for (int n = 0; n < NOMINEES; n++) begin
+              above = above | (choice[b][q][m] && choice[b][p][n] && key_above[q][m][p][n]);
+            end
+          end
+          if (q != p && candidate[b][q] && above) ahead[b][p] = ahead[b][p] + (RANK_W + 1)'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int r = 0; r < NUM_BANKS; r++) begin
+        list_slot[b][r] = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          list_port[b][r][p] = candidate[b][p] && ahead[b][p] == (RANK_W + 1)'(r);
+          if (list_port[b][r][p]) list_slot[b][r] = list_slot[b][r] | candidate_slot[b][p];
+        end
+      end
+    end
+  end
+
+  // BANK ORDER
+  // Fewest candidates first, and equal counts in an order that rotates every cycle.
+  logic [NUM_BANKS-1:0][BANK_W-1:0] tie;
+  logic [NUM_BANKS-1:0][BANK_W-1:0] position;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tie[b] = BANK_W'(b) - rotation_r;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      position[b] = '0;
+      for (int c = 0; c < NUM_BANKS; c++) begin
+        if (i_bank_count[c] < i_bank_count[b]
+            || (i_bank_count[c] == i_bank_count[b] && tie[c] < tie[b])) begin
+          position[b] = position[b] + BANK_W'(1);
+        end
+      end
+    end
+  end
+
+  // LISTS BY POSITION
+  logic [NUM_BANKS-1:0][   BANK_W-1:0]                position_bank_nxt;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                list_valid_nxt;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port_nxt;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot_nxt;
+
+  always_comb begin
+    position_bank_nxt = '0;
+    list_port_nxt     = '0;
+    list_slot_nxt     = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (position[b] == BANK_W'(k)) begin
+          position_bank_nxt[k] = position_bank_nxt[k] | BANK_W'(b);
+          list_port_nxt[k]     = list_port_nxt[k] | list_port[b];
+          list_slot_nxt[k]     = list_slot_nxt[k] | list_slot[b];
+        end
+      end
+      for (int r = 0; r < NUM_BANKS; r++) begin
+        list_valid_nxt[k][r] = |list_port_nxt[k][r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_list_valid <= '0;
+    end else begin
+      o_list_valid <= list_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_position_bank <= position_bank_nxt;
+    o_list_port     <= list_port_nxt;
+    o_list_slot     <= list_slot_nxt;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0] position_seen;
+
+  always_comb begin
+    position_seen = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      position_seen[o_position_bank[k]] = 1'b1;
+    end
+  end
+
+  a_order_permutation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> &position_seen);
+
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_assert_position
+    for (genvar r = 0; r < NUM_BANKS; r++) begin : g_assert_rank
+      a_list_onehot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_list_port[k][r]));
+      if (r > 0) begin : g_packed
+        a_list_packed :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_list_valid[k][r] |-> o_list_valid[k][r-1]);
+      end
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/hs_tlb.f
++incdir+dv/top
+dv/top/tb_mem_pkg.sv
+dv/top/tb_model_pkg.sv
+dv/top/tb_env_pkg.sv
+dv/top/tb_top.sv

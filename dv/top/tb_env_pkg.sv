@@ -1,0 +1,802 @@
+// Agents, memory slave, far end, scoreboard and coverage of the top-level testbench.
+package tb_env_pkg;
+  import hs_pkg::*;
+  import tb_mem_pkg::*;
+  import tb_model_pkg::*;
+
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int L1_HIT_CYCLES = 2;
+  localparam int L2_HIT_CYCLES = 10;
+
+  typedef enum int {
+    PATH_NO_WALK,
+    PATH_L1_HIT,
+    PATH_L2_HIT,
+    PATH_WALK,
+    PATH_REFETCH
+  } path_e;
+
+  typedef struct {
+    ctx_t      ctx;
+    bit [63:0] vaddr;  // base of the leaf
+    int        level;  // pages below it that traffic may touch
+  } target_t;
+
+  function automatic longint unsigned page_key(ctx_t ctx, bit [63:0] vaddr);
+    ctx_t normal;
+    bit [63:0] key;
+    normal = ctx_normalize(ctx);
+    key = vaddr >> 12;
+    key ^= {normal.asid, normal.vmid, normal.v, normal.s1_mode, normal.g_mode, 29'd0};
+    key ^= 64'(normal.s1_root) * 64'h9E37_79B9_7F4A_7C15;
+    key ^= 64'(normal.g_root) * 64'hC2B2_AE3D_27D4_EB4F;
+    return key;
+  endfunction
+
+  // COVERAGE
+  class tb_coverage;
+    int mode_mix;
+    int s1_level;
+    int g_level;
+    int fault_stage;
+    int reason;
+    int access;
+    int path;
+    int pair_access;
+
+    covergroup cg_answer;
+      cp_mode_mix: coverpoint mode_mix {
+        bins v0[] = {[0:2]};
+        bins v1[] = {[4:12]};
+      }
+      cp_s1_level: coverpoint s1_level {
+        bins bare = {-1};
+        bins size[] = {[0:3]};
+      }
+      cp_g_level: coverpoint g_level {
+        bins bare = {-1};
+        bins size[] = {[0:3]};
+      }
+      cp_levels: cross cp_s1_level, cp_g_level;
+      cp_fault_stage: coverpoint fault_stage {
+        bins none = {0};
+        bins page_first = {5};
+        bins guest_implicit = {10};
+        bins guest_final = {11};
+        bins access_first = {13};
+        bins access_implicit = {14};
+        bins access_final = {15};
+      }
+      cp_reason: coverpoint reason {
+        bins reason[] = {[0:12]};
+      }
+      cp_access: coverpoint access {
+        bins kind[] = {[0:4]};
+      }
+      cp_path: coverpoint path {
+        bins path[] = {[0:4]};
+      }
+      cp_access_fault: cross cp_access, cp_fault_stage;
+    endgroup
+
+    covergroup cg_coalesce;
+      cp_pair: coverpoint pair_access {
+        bins pair[] = {[0:15]};
+      }
+    endgroup
+
+    function new();
+      cg_answer = new();
+      cg_coalesce = new();
+    endfunction
+
+    function void sample_answer(lookup_req_t request, model_rsp_t model, path_e kind);
+      mode_mix = request.ctx.v ? 4 + 3 * int'(request.ctx.s1_mode) + int'(request.ctx.g_mode)
+                               : int'(request.ctx.s1_mode);
+      s1_level = model.s1_level;
+      g_level = model.g_level;
+      fault_stage = 4 * int'(model.rsp.fault) + int'(model.stage);
+      reason = int'(model.reason);
+      access = request.hlvx ? 4 : int'(request.access);
+      path = int'(kind);
+      cg_answer.sample();
+    endfunction
+
+    function void sample_pair(access_e first, access_e second);
+      pair_access = 4 * int'(first) + int'(second);
+      cg_coalesce.sample();
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  typedef struct {
+    bit              valid;
+    lookup_req_t     request;
+    longint unsigned accept_cycle;
+    bit              paired;
+    access_e         pair_access;
+    bit              seen_before;
+  } pending_t;
+
+  class tb_scoreboard;
+    tb_ref_model     model;
+    tb_memory        mem;
+    tb_coverage      coverage;
+    pending_t        pending[NUM_PORTS][TAGS];
+    int              outstanding;
+    int              passed;
+    int              failed;
+    int              printed;
+    bit              translated[longint unsigned];
+
+    // Statistics
+    int              answers;
+    int              path_count[5];
+    int              window_answers;
+    int              window_slow_answers;
+    int              window_max_slow;
+    longint unsigned window_latency_sum;
+    int              max_no_walk_latency;
+
+    function new(tb_memory mem);
+      this.mem = mem;
+      model = new(mem);
+      coverage = new();
+    endfunction
+
+    function void pass();
+      passed++;
+    endfunction
+
+    function void fail(string message);
+      failed++;
+      if (printed < 40) begin
+        printed++;
+        $error("%s", message);
+      end
+    endfunction
+
+    function void check(bit condition, string message);
+      if (condition) pass();
+      else fail(message);
+    endfunction
+
+    function string describe(lookup_req_t request);
+      return $sformatf({"va=%h acc=%0d s=%0d sum=%0d mxr=%0d vsmxr=%0d hlvx=%0d v=%0d ",
+                        "s1=%0d asid=%h root=%h g=%0d vmid=%h groot=%h"},
+                       request.vaddr, int'(request.access), request.priv_s, request.sum,
+                       request.mxr, request.vs_mxr, request.hlvx, request.ctx.v,
+                       int'(request.ctx.s1_mode), request.ctx.asid, request.ctx.s1_root,
+                       int'(request.ctx.g_mode), request.ctx.vmid, request.ctx.g_root);
+    endfunction
+
+    static function string describe_rsp(lookup_rsp_t rsp);
+      return $sformatf("fault=%0d ppn=%h gpa=%h implicit=%0d", int'(rsp.fault), rsp.ppn, rsp.gpa,
+                       rsp.implicit);
+    endfunction
+
+    function void accept(int port, lookup_req_t request, longint unsigned cycle);
+      pending_t entry;
+      if (pending[port][request.tag].valid)
+        fail($sformatf("port %0d tag %0d accepted twice", port, request.tag));
+      entry.valid = 1;
+      entry.request = request;
+      entry.accept_cycle = cycle;
+      entry.paired = 0;
+      entry.pair_access = ACCESS_LOAD;
+      entry.seen_before = translated.exists(page_key(request.ctx, request.vaddr));
+      pending[port][request.tag] = entry;
+      outstanding++;
+    endfunction
+
+    function void mark_pair(int port, int tag, access_e other);
+      pending[port][tag].paired = 1;
+      pending[port][tag].pair_access = other;
+    endfunction
+
+    function int answer(int port, lookup_rsp_t rsp, longint unsigned cycle, bit in_window);
+      pending_t entry;
+      model_rsp_t legal[$];
+      bit matched;
+      int latency;
+      path_e kind;
+      lookup_rsp_t seen;
+      if (!pending[port][rsp.tag].valid) begin
+        fail($sformatf("port %0d answer with tag %0d and no lookup outstanding (%s)", port,
+                       rsp.tag, describe_rsp(rsp)));
+        return -1;
+      end
+      entry = pending[port][rsp.tag];
+      pending[port][rsp.tag].valid = 0;
+      outstanding--;
+      answers++;
+      latency = int'(cycle - entry.accept_cycle);
+      model.legal_answers(entry.request, entry.accept_cycle, cycle, legal);
+      seen = rsp;
+      seen.tag = '0;
+      matched = 0;
+      foreach (legal[i]) if (legal[i].rsp == seen) matched = 1;
+      if (matched) begin
+        pass();
+      end else begin
+        string expected;
+        expected = "";
+        foreach (legal[i]) expected = {expected, " {", describe_rsp(legal[i].rsp), "}"};
+        fail($sformatf("port %0d tag %0d %s: expected%s, seen {%s}, latency %0d", port, rsp.tag,
+                       describe(entry.request), expected, describe_rsp(rsp), latency));
+      end
+
+      // Answers the L1 gives alone come exactly two cycles after acceptance
+      if (legal[0].no_walk) begin
+        check(latency == L1_HIT_CYCLES,
+              $sformatf("port %0d tag %0d %s: walk-free answer after %0d cycles, expected %0d",
+                        port, rsp.tag, describe(entry.request), latency, L1_HIT_CYCLES));
+        if (latency > max_no_walk_latency) max_no_walk_latency = latency;
+      end
+
+      if (legal[0].no_walk) kind = PATH_NO_WALK;
+      else if (latency <= L1_HIT_CYCLES) kind = PATH_L1_HIT;
+      else if (entry.seen_before && legal[0].stage == STAGE_G_FINAL &&
+               legal[0].reason == REASON_PERMISSION) kind = PATH_REFETCH;
+      else if (entry.seen_before && latency <= L2_HIT_CYCLES + 2) kind = PATH_L2_HIT;
+      else kind = PATH_WALK;
+      path_count[kind]++;
+      coverage.sample_answer(entry.request, legal[0], kind);
+      if (entry.paired && kind == PATH_WALK)
+        coverage.sample_pair(entry.request.access, entry.pair_access);
+      if (legal[0].rsp.fault == FAULT_NONE)
+        translated[page_key(entry.request.ctx, entry.request.vaddr)] = 1;
+
+      if (in_window) begin
+        window_answers++;
+        if (latency > L1_HIT_CYCLES) begin
+          window_slow_answers++;
+          window_latency_sum += longint'(latency);
+          if (latency > window_max_slow) window_max_slow = latency;
+        end
+      end
+      return latency;
+    endfunction
+
+    function void open_window();
+      window_answers = 0;
+      window_slow_answers = 0;
+      window_max_slow = 0;
+      window_latency_sum = 0;
+    endfunction
+
+    // Reset abandons every lookup in flight
+    function void abandon();
+      foreach (pending[port, tag]) pending[port][tag].valid = 0;
+      outstanding = 0;
+    endfunction
+
+    function void report_missing(longint unsigned cycle);
+      foreach (pending[port, tag]) begin
+        if (pending[port][tag].valid)
+          fail($sformatf("port %0d tag %0d %s accepted in cycle %0d: no answer by cycle %0d",
+                         port, tag, describe(pending[port][tag].request),
+                         pending[port][tag].accept_cycle, cycle));
+      end
+    endfunction
+
+    function longint unsigned oldest(longint unsigned cycle);
+      longint unsigned age;
+      age = 0;
+      foreach (pending[port, tag])
+        if (pending[port][tag].valid && cycle - pending[port][tag].accept_cycle > age)
+          age = cycle - pending[port][tag].accept_cycle;
+      return age;
+    endfunction
+  endclass
+
+  // TRAFFIC
+  class tb_traffic;
+    target_t targets[$];
+    int      store_percent;
+    int      amo_percent;
+    int      user_percent;
+    int      attribute_percent;  // chance of random SUM, MXR, HLVX
+    int      prefetch_percent;
+    int      spread_pages;       // 4 KiB pages touched inside a larger leaf
+
+    // Distinct pages of one context in a scrambled order
+    bit          sweep_enable;
+    ctx_t        sweep_ctx;
+    bit [63:0]   sweep_base;
+    int unsigned sweep_pages;
+    int unsigned sweep_next;
+
+    function new();
+      store_percent = 25;
+      amo_percent = 5;
+      user_percent = 50;
+      attribute_percent = 30;
+      prefetch_percent = 5;
+      spread_pages = 4;
+    endfunction
+
+    function void add(ctx_t ctx, bit [63:0] vaddr, int level);
+      target_t target;
+      target.ctx = ctx;
+      target.vaddr = vaddr;
+      target.level = level;
+      targets.push_back(target);
+    endfunction
+
+    function lookup_req_t make(int port, target_t target);
+      lookup_req_t request;
+      int pick;
+      bit [63:0] offset;
+      request = '0;
+      request.ctx = target.ctx;
+      offset = 64'($urandom_range(4095));
+      if (target.level > 0 && spread_pages > 1) begin
+        bit [63:0] pages;
+        pages = 64'd1 << (LEVEL_VPN_W * target.level);
+        if (pages > 64'(spread_pages)) pages = 64'(spread_pages);
+        offset += 64'($urandom_range(32'(pages) - 1)) << 12;
+      end
+      request.vaddr = target.vaddr + offset;
+      pick = $urandom_range(99);
+      if (port % 2 == 1) request.access = ACCESS_FETCH;
+      else if (pick < amo_percent) request.access = ACCESS_AMO;
+      else if (pick < amo_percent + store_percent) request.access = ACCESS_STORE;
+      else request.access = ACCESS_LOAD;
+      request.priv_s = $urandom_range(99) >= user_percent;
+      if ($urandom_range(99) < attribute_percent) begin
+        request.sum = 1'($urandom);
+        request.mxr = 1'($urandom);
+        request.vs_mxr = 1'($urandom);
+        request.hlvx = request.ctx.v && request.access == ACCESS_LOAD && $urandom_range(3) == 0;
+      end
+      request.prefetch = $urandom_range(99) < prefetch_percent;
+      return request;
+    endfunction
+
+    function lookup_req_t next(int port);
+      if (sweep_enable) begin
+        target_t target;
+        longint unsigned page;
+        page = (longint'(sweep_next) * 64'd40503) % longint'(sweep_pages);
+        sweep_next++;
+        target.ctx = sweep_ctx;
+        target.vaddr = sweep_base + (64'(page) << 12);
+        target.level = 0;
+        return make(port, target);
+      end
+      return make(port, targets[$urandom_range(targets.size() - 1)]);
+    endfunction
+  endclass
+
+  // LOOKUP AGENT
+  class tb_lookup_agent;
+    int                        port;
+    std::mailbox #(lookup_req_t) items;
+    tb_traffic                 traffic;
+    int                        budget;
+    int                        idle_percent;
+    int                        max_outstanding;
+    bit                        presenting;
+    lookup_req_t               current;
+    bit                        tag_busy[TAGS];
+    int                        busy;
+
+    function new(int port);
+      this.port = port;
+      items = new();
+      idle_percent = 0;
+      max_outstanding = TAGS;
+    endfunction
+
+    function void accepted();
+      presenting = 0;
+      tag_busy[current.tag] = 1;
+      busy++;
+    endfunction
+
+    function void answered(int tag);
+      if (tag_busy[tag]) begin
+        tag_busy[tag] = 0;
+        busy--;
+      end
+    endfunction
+
+    function void abandon();
+      foreach (tag_busy[i]) tag_busy[i] = 0;
+      busy = 0;
+    endfunction
+
+    function void drop_pending();
+      lookup_req_t item;
+      presenting = 0;
+      budget = 0;
+      while (items.try_get(item) > 0) begin
+      end
+    endfunction
+
+    function bit idle();
+      return !presenting && items.num() == 0 && budget == 0;
+    endfunction
+
+    // Valid for the next cycle
+    function bit drive();
+      if (!presenting && busy < max_outstanding && $urandom_range(99) >= idle_percent) begin
+        lookup_req_t item;
+        bit have;
+        have = 0;
+        if (items.try_get(item) > 0) have = 1;
+        else if (traffic != null && budget > 0) begin
+          item = traffic.next(port);
+          budget--;
+          have = 1;
+        end
+        if (have) begin
+          int start;
+          start = $urandom_range(TAGS - 1);
+          for (int i = 0; i < TAGS; i++) begin
+            int tag;
+            tag = (start + i) % TAGS;
+            if (!tag_busy[tag]) begin
+              item.tag = TAG_W'(tag);
+              current = item;
+              presenting = 1;
+              break;
+            end
+          end
+          if (!presenting) $fatal(1, "port %0d has no free tag", port);
+        end
+      end
+      return presenting;
+    endfunction
+  endclass
+
+  // FENCE AGENT
+  class tb_fence_agent;
+    int                   core;
+    std::mailbox #(fence_t) items;
+    bit                   active;
+    bit                   cooldown;
+    fence_t               current;
+    longint unsigned      issue_cycle;
+    int                   completed;
+    longint unsigned      latencies[$];
+
+    function new(int core);
+      this.core = core;
+      items = new();
+    endfunction
+
+    function bit drive();
+      if (!active && !cooldown && items.try_get(current) > 0) active = 1;
+      cooldown = 0;
+      return active;
+    endfunction
+
+    function bit idle();
+      return !active && items.num() == 0;
+    endfunction
+  endclass
+
+  // CROSS-CLUSTER FAR END
+  // Answers each outgoing request a fixed time after it sees it, in order,
+  // and is never reset with the block.
+  class tb_xc_far_end;
+    localparam int ACK_DELAY = 16;
+    int                   count;
+    bit                   counting;
+    bit                   acking;
+    xc_req_t              seen;
+    bit                   ack_valid;
+    xc_ack_t              ack;
+    int                   requests_seen;
+    int                   resyncs_seen;
+    fence_t               acked[$];
+
+    // Incoming requests toward the block
+    std::mailbox #(fence_t) to_send;
+    bit                   req_valid;
+    xc_req_t              req;
+    bit                   next_toggle;
+    int                   incoming_done;
+
+    function new();
+      to_send = new();
+    endfunction
+
+    function void abandon_acked();
+      acked.delete();
+    endfunction
+  endclass
+
+  // AXI4 SLAVE MEMORY
+  typedef struct {
+    bit [AXI_ID_W-1:0] id;
+    bit [55:0]         addr;
+    int                beats;
+    int                sent;
+    longint unsigned   ready_cycle;
+  } axi_read_t;
+
+  class tb_axi_slave;
+    tb_memory          mem;
+    int                latency;
+    int                jitter;
+    int                ar_ready_percent;
+    int                r_valid_percent;
+    bit                out_of_order;
+    axi_read_t         reads[$];
+    bit                id_busy[1 << AXI_ID_W];
+    bit                ar_ready;
+    bit                r_valid;
+    int                r_index;
+    bit [AXI_ID_W-1:0] r_id;
+    bit [63:0]         r_data;
+    bit [1:0]          r_resp;
+    bit                r_last;
+    int                ar_count;
+    int                beat_count;
+    int                error_beats;
+    int                line_reads;
+
+    function new(tb_memory mem);
+      this.mem = mem;
+      latency = 10;
+      jitter = 4;
+      ar_ready_percent = 100;
+      r_valid_percent = 100;
+      out_of_order = 1;
+    endfunction
+
+    function void abandon();
+      reads.delete();
+      foreach (id_busy[i]) id_busy[i] = 0;
+      r_valid = 0;
+      ar_ready = 0;
+    endfunction
+  endclass
+
+  // PAGE-TABLE WORLD
+  localparam bit [55:0] HOST_S1_TABLES = 56'h0001_0000_0000;
+  localparam bit [55:0] HOST_G_TABLES = 56'h0001_1000_0000;
+  localparam bit [55:0] HOST_BARE_GUEST_TABLES = 56'h0001_2000_0000;
+  localparam bit [55:0] TABLE_POOL_BYTES = 56'h0000_0100_0000;
+  localparam bit [55:0] GUEST_POOL_GPA = 56'h0000_8000_0000;
+  localparam bit [55:0] GUEST_POOL_OFFSET = 56'h0004_0000_0000;
+  localparam bit [55:0] GUEST_DATA_GPA = 56'h0000_1000_0000;
+  localparam bit [55:0] GUEST_DATA_BYTES = 56'h0000_3000_0000;
+
+  class tb_vm;
+    bit [VMID_W-1:0] vmid;
+    mode_e           g_mode;
+    bit [55:0]       g_root;
+    tb_pt_builder    guest_tables;
+  endclass
+
+  typedef struct {
+    bit [55:0] addr;
+    scope_t    scope;
+    ctx_t      ctx;
+    bit [63:0] pte;
+  } leaf_rec_t;
+
+  class tb_world;
+    tb_memory     mem;
+    tb_traffic    traffic;
+    tb_pt_builder s1_tables;
+    tb_pt_builder g_tables;
+    leaf_rec_t    leaves[$];
+    int           vm_count;
+
+    function new(tb_memory mem, tb_traffic traffic);
+      this.mem = mem;
+      this.traffic = traffic;
+      s1_tables = new(mem, SPACE_S1, HOST_S1_TABLES, HOST_S1_TABLES + 2 * TABLE_POOL_BYTES, 0);
+      g_tables = new(mem, SPACE_G, HOST_G_TABLES, HOST_G_TABLES + 2 * TABLE_POOL_BYTES, 0);
+    endfunction
+
+    static function bit [63:0] level_size(int level);
+      return level_bytes(level);
+    endfunction
+
+    function tb_vm new_vm(mode_e g_mode, bit [VMID_W-1:0] vmid);
+      tb_vm vm;
+      vm = new();
+      vm.vmid = vmid;
+      vm.g_mode = g_mode;
+      if (g_mode == MODE_BARE) begin
+        bit [55:0] base;
+        base = HOST_BARE_GUEST_TABLES + 56'(vm_count) * TABLE_POOL_BYTES;
+        vm.guest_tables = new(mem, SPACE_VS, base, base + TABLE_POOL_BYTES, 0);
+      end else begin
+        bit [55:0] base;
+        base = GUEST_POOL_GPA + 56'(vm_count) * TABLE_POOL_BYTES;
+        vm.g_root = g_tables.new_root(g_mode);
+        vm.guest_tables = new(mem, SPACE_VS, base, base + TABLE_POOL_BYTES, GUEST_POOL_OFFSET);
+        for (bit [55:0] gpa = base; gpa < base + TABLE_POOL_BYTES; gpa += 56'h20_0000)
+          void'(g_tables.map(vm.g_root, g_mode, 64'(gpa), 1,
+                             make_pte(44'((gpa + GUEST_POOL_OFFSET) >> 12),
+                                      PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D)));
+      end
+      vm_count++;
+      return vm;
+    endfunction
+
+    function ctx_t new_ctx(bit v, mode_e s1_mode, bit [ASID_W-1:0] asid, tb_vm vm);
+      ctx_t ctx;
+      ctx = '0;
+      ctx.v = v;
+      ctx.s1_mode = s1_mode;
+      ctx.asid = asid;
+      if (v) begin
+        ctx.g_mode = vm.g_mode;
+        ctx.vmid = vm.vmid;
+        ctx.g_root = vm.g_root[55:12];
+        if (s1_mode != MODE_BARE) ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
+      end else if (s1_mode != MODE_BARE) begin
+        ctx.s1_root = s1_tables.new_root(s1_mode)[55:12];
+      end
+      return ctx;
+    endfunction
+
+    function tb_pt_builder tables_of(ctx_t ctx, tb_vm vm);
+      return ctx.v ? vm.guest_tables : s1_tables;
+    endfunction
+
+    // First-stage PTE at any level; returns its host address, 0 on a clash
+    function bit [55:0] map_leaf(ctx_t ctx, tb_vm vm, bit [63:0] vaddr, int level,
+                                 bit [63:0] pte);
+      bit [55:0] addr;
+      leaf_rec_t record;
+      addr = tables_of(ctx, vm).map(56'(ctx.s1_root) << 12, ctx.s1_mode, vaddr, level, pte);
+      if (addr == 0) return 0;
+      record.addr = addr;
+      record.ctx = ctx;
+      record.pte = pte;
+      record.scope.space = ctx.v ? SPACE_VS : SPACE_S1;
+      record.scope.leaf = 1;
+      record.scope.base = vaddr & ~(level_size(level) - 1);
+      record.scope.level = level;
+      record.scope.asid = ctx.asid;
+      record.scope.global_page = pte[5];
+      record.scope.vmid = ctx.vmid;
+      leaves.push_back(record);
+      return addr;
+    endfunction
+
+    function bit [55:0] map_g(tb_vm vm, bit [55:0] gpa, int level, bit [63:0] pte);
+      bit [55:0] addr;
+      leaf_rec_t record;
+      addr = g_tables.map(vm.g_root, vm.g_mode, 64'(gpa), level, pte);
+      if (addr == 0) return 0;
+      record.addr = addr;
+      record.ctx = '0;
+      record.ctx.v = 1;
+      record.ctx.vmid = vm.vmid;
+      record.pte = pte;
+      record.scope.space = SPACE_G;
+      record.scope.leaf = 1;
+      record.scope.base = 64'(gpa) & ~(level_size(level) - 1);
+      record.scope.level = level;
+      record.scope.asid = 0;
+      record.scope.global_page = 0;
+      record.scope.vmid = vm.vmid;
+      leaves.push_back(record);
+      return addr;
+    endfunction
+
+    static function bit [63:0] canonical(mode_e mode, bit [63:0] vaddr);
+      int msb;
+      msb = (mode == MODE_SV48) ? 47 : 38;
+      return $signed(vaddr << (63 - msb)) >>> (63 - msb);
+    endfunction
+
+    static function int random_level(mode_e mode);
+      int pick;
+      pick = $urandom_range(99);
+      if (pick < 60) return 0;
+      if (pick < 85) return 1;
+      if (pick < 95 || mode != MODE_SV48) return 2;
+      return 3;
+    endfunction
+
+    // Mostly usable leaves, with every permission and encoding mix now and then
+    static function bit [63:0] random_flags(bit g_stage);
+      bit [63:0] flags;
+      int pick;
+      pick = $urandom_range(99);
+      flags = PTE_V | PTE_A | PTE_D | PTE_U;
+      if (pick < 40) flags |= PTE_R | PTE_W | PTE_X;
+      else if (pick < 55) flags |= PTE_R | PTE_W;
+      else if (pick < 65) flags |= PTE_R;
+      else if (pick < 75) flags |= PTE_X;
+      else if (pick < 85) flags |= PTE_R | PTE_X;
+      else if (pick < 88) flags |= PTE_W;
+      else flags |= PTE_R | PTE_W | PTE_X;
+      if (g_stage) begin
+        if ($urandom_range(99) < 5) flags &= ~PTE_U;
+      end else begin
+        if ($urandom_range(99) < 50) flags &= ~PTE_U;
+        if ($urandom_range(99) < 15) flags |= PTE_G;
+      end
+      if ($urandom_range(99) < 5) flags &= ~PTE_A;
+      if ($urandom_range(99) < 15) flags &= ~PTE_D;
+      if ($urandom_range(99) < 3) flags |= 64'd1 << (54 + $urandom_range(9));
+      return flags;
+    endfunction
+
+    static function bit [43:0] random_frame(int level, bit misaligned);
+      bit [43:0] ppn;
+      ppn = {12'd0, $urandom} & ~((44'd1 << (LEVEL_VPN_W * level)) - 1);
+      ppn[36] = 1'b1;
+      if (misaligned && level > 0) ppn |= 44'd1 << $urandom_range(LEVEL_VPN_W * level - 1);
+      return ppn;
+    endfunction
+
+    // Random leaves of one context, with their G-stage mappings
+    function void populate(ctx_t ctx, tb_vm vm, int count);
+      bit g_paged;
+      g_paged = ctx.v && ctx.g_mode != MODE_BARE;
+      if (ctx.s1_mode == MODE_BARE) begin
+        for (int i = 0; i < count; i++) begin
+          bit [63:0] vaddr;
+          vaddr = {$urandom, $urandom} & 64'h00FF_FFFF_FFFF_F000;
+          if (g_paged) begin
+            int level;
+            bit [55:0] gpa;
+            level = random_level(vm.g_mode == MODE_SV48 ? MODE_SV48 : MODE_SV39);
+            if (level > 2) level = 2;
+            gpa = (GUEST_DATA_GPA + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
+                  ~56'(level_size(level) - 1);
+            void'(map_g(vm, gpa, level, make_pte(random_frame(level, $urandom_range(19) == 0),
+                                                 random_flags(1))));
+            vaddr = 64'(gpa);
+            if ($urandom_range(19) == 0) vaddr[50 + $urandom_range(5)] = 1'b1;
+            traffic.add(ctx, vaddr, level);
+          end else begin
+            if ($urandom_range(19) == 0) vaddr[56 + $urandom_range(7)] = 1'b1;
+            traffic.add(ctx, vaddr, 0);
+          end
+        end
+        return;
+      end
+      for (int i = 0; i < count; i++) begin
+        int level;
+        bit [63:0] vaddr;
+        bit [63:0] flags;
+        bit [43:0] ppn;
+        level = random_level(ctx.s1_mode);
+        vaddr = canonical(ctx.s1_mode, {$urandom, $urandom}) & ~(level_size(level) - 1);
+        flags = random_flags(0);
+        if (!ctx.v || !g_paged) begin
+          ppn = random_frame(level, $urandom_range(19) == 0);
+        end else begin
+          bit [55:0] gpa;
+          int g_level;
+          gpa = (GUEST_DATA_GPA + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
+                ~56'(level_size(level) - 1);
+          if ($urandom_range(29) == 0) gpa[41 + $urandom_range(12)] = 1'b1;
+          ppn = gpa[55:12];
+          if ($urandom_range(19) == 0 && level > 0) ppn[0] = 1'b1;
+          g_level = random_level(vm.g_mode);
+          if (g_level > 2) g_level = 2;
+          if ($urandom_range(9) != 0)
+            void'(map_g(vm, gpa & ~56'(level_size(g_level) - 1), g_level,
+                        make_pte(random_frame(g_level, $urandom_range(29) == 0),
+                                 random_flags(1))));
+        end
+        if (map_leaf(ctx, vm, vaddr, level, make_pte(ppn, flags)) != 0)
+          traffic.add(ctx, vaddr, level);
+      end
+
+      // Unmapped and non-canonical addresses
+      for (int i = 0; i < count / 8 + 1; i++) begin
+        bit [63:0] vaddr;
+        vaddr = canonical(ctx.s1_mode, {$urandom, $urandom}) & ~64'hFFF;
+        if ($urandom_range(1) == 0) vaddr[63 - $urandom_range(10)] ^= 1'b1;
+        traffic.add(ctx, vaddr, 0);
+      end
+    endfunction
+  endclass
+
+endpackage

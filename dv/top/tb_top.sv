@@ -1,0 +1,342 @@
+// Top-level testbench of hs_tlb: agents, memory, far end, scoreboard and tests.
+module tb_top;
+  import hs_pkg::*;
+  import tb_mem_pkg::*;
+  import tb_model_pkg::*;
+  import tb_env_pkg::*;
+
+  // DUT SIGNALS
+  logic                           clk;
+  logic                           rst_n;
+  logic        [NUM_PORTS-1:0]    lookup_valid;
+  logic        [NUM_PORTS-1:0]    lookup_ready;
+  lookup_req_t [NUM_PORTS-1:0]    lookup;
+  logic        [NUM_PORTS-1:0]    answer_valid;
+  lookup_rsp_t [NUM_PORTS-1:0]    answer;
+  logic        [NUM_CORES-1:0]    fence_valid;
+  fence_t      [NUM_CORES-1:0]    fence;
+  logic        [NUM_CORES-1:0]    fence_done;
+  logic                           xc_enable;
+  logic                           xc_req_valid_out;
+  xc_req_t                        xc_req_out;
+  logic                           xc_ack_valid_in;
+  xc_ack_t                        xc_ack_in;
+  logic                           xc_req_valid_in;
+  xc_req_t                        xc_req_in;
+  logic                           xc_ack_valid_out;
+  xc_ack_t                        xc_ack_out;
+  logic                           axi_arvalid;
+  logic                           axi_arready;
+  logic        [AXI_ID_W-1:0]     axi_arid;
+  logic        [AXI_ADDR_W-1:0]   axi_araddr;
+  logic        [7:0]              axi_arlen;
+  logic        [2:0]              axi_arsize;
+  logic        [1:0]              axi_arburst;
+  logic        [3:0]              axi_arcache;
+  logic        [2:0]              axi_arprot;
+  logic                           axi_rvalid;
+  logic                           axi_rready;
+  logic        [AXI_ID_W-1:0]     axi_rid;
+  logic        [AXI_DATA_W-1:0]   axi_rdata;
+  logic        [1:0]              axi_rresp;
+  logic                           axi_rlast;
+
+  hs_tlb dut (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_lookup_valid  (lookup_valid),
+    .o_lookup_ready  (lookup_ready),
+    .i_lookup        (lookup),
+    .o_answer_valid  (answer_valid),
+    .o_answer        (answer),
+    .i_fence_valid   (fence_valid),
+    .i_fence         (fence),
+    .o_fence_done    (fence_done),
+    .i_xc_enable     (xc_enable),
+    .o_xc_req_valid  (xc_req_valid_out),
+    .o_xc_req        (xc_req_out),
+    .i_xc_ack_valid  (xc_ack_valid_in),
+    .i_xc_ack        (xc_ack_in),
+    .i_xc_req_valid  (xc_req_valid_in),
+    .i_xc_req        (xc_req_in),
+    .o_xc_ack_valid  (xc_ack_valid_out),
+    .o_xc_ack        (xc_ack_out),
+    .o_axi_arvalid   (axi_arvalid),
+    .i_axi_arready   (axi_arready),
+    .o_axi_arid      (axi_arid),
+    .o_axi_araddr    (axi_araddr),
+    .o_axi_arlen     (axi_arlen),
+    .o_axi_arsize    (axi_arsize),
+    .o_axi_arburst   (axi_arburst),
+    .o_axi_arcache   (axi_arcache),
+    .o_axi_arprot    (axi_arprot),
+    .i_axi_rvalid    (axi_rvalid),
+    .o_axi_rready    (axi_rready),
+    .i_axi_rid       (axi_rid),
+    .i_axi_rdata     (axi_rdata),
+    .i_axi_rresp     (axi_rresp),
+    .i_axi_rlast     (axi_rlast)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ENVIRONMENT
+  tb_memory        mem;
+  tb_scoreboard    sb;
+  tb_traffic       traffic;
+  tb_world         world;
+  tb_axi_slave     axi;
+  tb_xc_far_end    far;
+  tb_lookup_agent  agents[NUM_PORTS];
+  tb_fence_agent   fencers[NUM_CORES];
+
+  longint unsigned cycle;
+  longint unsigned last_reset_cycle;
+  longint unsigned watchdog_cycles;
+  longint unsigned no_answer_cycles;
+  bit              window_open;
+  int              window_ar_count;
+  bit              expect_xc_resync;
+  int              reset_count;
+  string           test_name;
+  longint unsigned last_latency[NUM_PORTS];
+  longint unsigned last_accept[NUM_PORTS];
+
+  // CYCLE STEP
+  // Everything is sampled as it was before the edge and driven with
+  // nonblocking assignments, so the order against the design is fixed.
+  always @(posedge clk) begin
+    cycle++;
+    mem.now = cycle;
+    if (cycle > watchdog_cycles) $fatal(1, "watchdog: test %s passed cycle %0d", test_name, cycle);
+
+    if (!rst_n) begin
+      sb.check(lookup_ready == '0 && answer_valid == '0 && fence_done == '0 &&
+               !xc_req_valid_out && !xc_ack_valid_out && !axi_arvalid && !axi_rready,
+               $sformatf("cycle %0d: a port is not quiet in reset (ready %h answer %h fence %h xc %b%b ar %b r %b)",
+                         cycle, lookup_ready, answer_valid, fence_done, xc_req_valid_out,
+                         xc_ack_valid_out, axi_arvalid, axi_rready));
+      last_reset_cycle = cycle;
+      sb.abandon();
+      foreach (agents[p]) agents[p].abandon();
+      axi.abandon();
+      far.abandon_acked();
+      expect_xc_resync = 1;
+    end else begin
+      step_checks();
+      step_lookups();
+      step_fences();
+      step_far_end();
+      step_axi();
+    end
+    drive();
+  end
+
+  function automatic void step_checks();
+    if ($isunknown({lookup_ready, answer_valid, fence_done, xc_req_valid_out, xc_ack_valid_out,
+                    axi_arvalid, axi_rready}))
+      sb.fail($sformatf("cycle %0d: unknown value on a valid or ready output", cycle));
+    if (!axi_rready) sb.fail($sformatf("cycle %0d: o_axi_rready low outside reset", cycle));
+    if (cycle == last_reset_cycle + 2)
+      sb.check(lookup_ready == '1,
+               $sformatf("cycle %0d: first cycle after reset, o_lookup_ready %h", cycle, lookup_ready));
+    if (sb.oldest(cycle) > no_answer_cycles) begin
+      sb.report_missing(cycle);
+      $fatal(1, "lookup unanswered for %0d cycles", no_answer_cycles);
+    end
+  endfunction
+
+  function automatic void step_lookups();
+    longint unsigned keys[NUM_PORTS];
+    bit accepted[NUM_PORTS];
+    foreach (agents[p]) begin
+      accepted[p] = 0;
+      if (lookup_valid[p] && lookup_ready[p]) begin
+        sb.accept(p, lookup[p], cycle);
+        last_accept[p] = cycle;
+        agents[p].accepted();
+        accepted[p] = 1;
+        keys[p] = page_key(lookup[p].ctx, lookup[p].vaddr);
+      end
+    end
+
+    // Same page and context on two ports in one cycle
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (p != q && accepted[p] && accepted[q] && keys[p] == keys[q])
+          sb.mark_pair(p, lookup[p].tag, lookup[q].access);
+
+    foreach (agents[p]) begin
+      if (answer_valid[p]) begin
+        last_latency[p] = longint'(sb.answer(p, answer[p], cycle, window_open));
+        agents[p].answered(answer[p].tag);
+      end
+    end
+  endfunction
+
+  function automatic void step_fences();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (fence_done[c]) begin
+        if (!fencers[c].active || !fence_valid[c]) begin
+          sb.fail($sformatf("cycle %0d: o_fence_done[%0d] with no fence outstanding", cycle, c));
+        end else begin
+          int found;
+          void'(mem.retire(fencers[c].current, fencers[c].issue_cycle, cycle));
+          fencers[c].latencies.push_back(cycle - fencers[c].issue_cycle);
+          fencers[c].completed++;
+          fencers[c].active = 0;
+          fencers[c].cooldown = 1;
+          if (xc_enable) begin
+            found = -1;
+            foreach (far.acked[i]) if (found < 0 && far.acked[i] == fencers[c].current) found = i;
+            if (found < 0)
+              sb.fail($sformatf("cycle %0d: core %0d fence done before the far end acknowledged it",
+                                cycle, c));
+            else begin
+              far.acked.delete(found);
+              sb.pass();
+            end
+          end else begin
+            sb.pass();
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void step_far_end();
+    // Outgoing requests
+    if (far.acking) begin
+      far.acking = 0;
+      far.ack_valid = 0;
+    end else if (far.counting) begin
+      far.count--;
+      if (far.count == 0) begin
+        far.counting = 0;
+        far.acking = 1;
+        far.ack_valid = 1;
+        far.ack.toggle = far.seen.toggle;
+        far.ack.resync = far.seen.resync;
+        if (!far.seen.resync) far.acked.push_back(far.seen.fence);
+      end
+    end else if (xc_req_valid_out) begin
+      if (!xc_enable) sb.fail($sformatf("cycle %0d: cross-cluster request with the port disabled", cycle));
+      far.seen = xc_req_out;
+      far.counting = 1;
+      far.count = tb_xc_far_end::ACK_DELAY - 1;
+      far.requests_seen++;
+      if (xc_req_out.resync) far.resyncs_seen++;
+      if (expect_xc_resync)
+        sb.check(xc_req_out.resync,
+                 $sformatf("cycle %0d: first cross-cluster request after reset is not a resync", cycle));
+      expect_xc_resync = 0;
+    end
+
+    // Incoming requests
+    if (xc_ack_valid_out) begin
+      if (far.req_valid && xc_ack_out.toggle == far.req.toggle && xc_ack_out.resync == far.req.resync) begin
+        far.req_valid = 0;
+        far.incoming_done++;
+        sb.pass();
+      end else begin
+        sb.fail($sformatf("cycle %0d: cross-cluster acknowledge %b%b matches no request", cycle,
+                          xc_ack_out.resync, xc_ack_out.toggle));
+      end
+    end
+    if (!far.req_valid) begin
+      fence_t item;
+      if (far.to_send.try_get(item) > 0) begin
+        far.req_valid = 1;
+        far.req.fence = item;
+        far.req.resync = 0;
+        far.req.toggle = far.next_toggle;
+        far.next_toggle = !far.next_toggle;
+      end
+    end
+  endfunction
+
+  function automatic void step_axi();
+    if (axi_arvalid && axi.ar_ready) begin
+      axi_read_t read;
+      sb.check(axi_arsize == 3'd3 && axi_arburst == 2'd1 && axi_arcache == 4'hF && axi_arprot == 3'b001 &&
+               ((axi_arlen == 8'd0 && axi_araddr[2:0] == 0) || (axi_arlen == 8'd7 && axi_araddr[5:0] == 0)),
+               $sformatf("cycle %0d: AR id %0d addr %h len %0d size %0d burst %0d cache %h prot %0d",
+                         cycle, axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst,
+                         axi_arcache, axi_arprot));
+      if (axi.id_busy[axi_arid])
+        sb.fail($sformatf("cycle %0d: second read on AXI ID %0d", cycle, axi_arid));
+      read.id = axi_arid;
+      read.addr = axi_araddr;
+      read.beats = int'(axi_arlen) + 1;
+      read.sent = 0;
+      read.ready_cycle = cycle + longint'(axi.latency) + longint'($urandom_range(axi.jitter));
+      axi.reads.push_back(read);
+      axi.id_busy[axi_arid] = 1;
+      axi.ar_count++;
+      if (axi_arlen != 0) axi.line_reads++;
+      if (window_open) window_ar_count++;
+    end
+    if (axi.r_valid && axi_rready) begin
+      axi.beat_count++;
+      if (axi.r_resp != RESP_OKAY) axi.error_beats++;
+      axi.reads[axi.r_index].sent++;
+      if (axi.reads[axi.r_index].sent == axi.reads[axi.r_index].beats) begin
+        axi.id_busy[axi.reads[axi.r_index].id] = 0;
+        axi.reads.delete(axi.r_index);
+      end
+      axi.r_valid = 0;
+    end
+  endfunction
+
+  function automatic void choose_beat();
+    int candidates[$];
+    if (axi.r_valid) return;
+    foreach (axi.reads[i]) if (axi.reads[i].ready_cycle <= cycle + 1) candidates.push_back(i);
+    if (candidates.size() == 0 || $urandom_range(99) >= axi.r_valid_percent) return;
+    axi.r_index = axi.out_of_order ? candidates[$urandom_range(candidates.size() - 1)] : candidates[0];
+    begin
+      axi_read_t read;
+      bit [55:0] addr;
+      read = axi.reads[axi.r_index];
+      addr = read.addr + 56'(read.sent) * 8;
+      axi.r_valid = 1;
+      axi.r_id = read.id;
+      axi.r_data = mem.read(addr);
+      axi.r_resp = mem.resp(addr);
+      axi.r_last = read.sent == read.beats - 1;
+    end
+  endfunction
+
+  // Inputs for the next cycle
+  task automatic drive();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lookup_valid[p] <= agents[p].drive();
+      lookup[p] <= agents[p].current;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      bit active;
+      active = fencers[c].drive();
+      if (active && !fence_valid[c]) fencers[c].issue_cycle = cycle + 1;
+      fence_valid[c] <= active;
+      fence[c] <= fencers[c].current;
+    end
+    xc_ack_valid_in <= far.ack_valid;
+    xc_ack_in <= far.ack;
+    xc_req_valid_in <= far.req_valid;
+    xc_req_in <= far.req;
+    if (rst_n) begin
+      axi.ar_ready = $urandom_range(99) < axi.ar_ready_percent;
+      choose_beat();
+    end
+    axi_arready <= axi.ar_ready;
+    axi_rvalid <= axi.r_valid;
+    axi_rid <= axi.r_id;
+    axi_rdata <= axi.r_data;
+    axi_rresp <= axi.r_resp;
+    axi_rlast <= axi.r_last;
+  endtask
+
+`include "tb_top_tests.svh"
+
+endmodule

@@ -1,0 +1,930 @@
+  // TEST HELPERS
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic reset_block(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    reset_count++;
+  endtask
+
+  function automatic lookup_req_t make_req(ctx_t ctx, bit [63:0] vaddr, access_e access,
+                                           bit priv_s = 1'b0);
+    lookup_req_t request;
+    request = '0;
+    request.ctx = ctx;
+    request.vaddr = vaddr;
+    request.access = access;
+    request.priv_s = priv_s;
+    return request;
+  endfunction
+
+  function automatic void send(int port, lookup_req_t request);
+    void'(agents[port].items.try_put(request));
+  endfunction
+
+  function automatic bit all_idle();
+    foreach (agents[p]) if (!agents[p].idle()) return 0;
+    return sb.outstanding == 0;
+  endfunction
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while (!all_idle() && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!all_idle()) begin
+      sb.report_missing(cycle);
+      sb.fail($sformatf("traffic did not drain within %0d cycles", limit));
+      foreach (agents[p]) agents[p].drop_pending();
+    end
+  endtask
+
+  // One lookup alone; returns its latency
+  task automatic single(int port, lookup_req_t request, output longint unsigned latency);
+    send(port, request);
+    drain(20000);
+    latency = last_latency[port];
+  endtask
+
+  task automatic wait_fences(int limit);
+    int waited;
+    bit busy;
+    waited = 0;
+    busy = 1;
+    while (busy && waited < limit) begin
+      busy = 0;
+      foreach (fencers[c]) if (!fencers[c].idle()) busy = 1;
+      if (far.req_valid || far.to_send.num() != 0) busy = 1;
+      if (busy) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (busy) begin
+      foreach (fencers[c])
+        if (!fencers[c].idle())
+          sb.fail($sformatf("core %0d fence kind %0d addr %h not done within %0d cycles", c,
+                            fencers[c].current.kind, fencers[c].current.addr, limit));
+      if (far.req_valid) sb.fail("incoming cross-cluster request not acknowledged");
+    end
+  endtask
+
+  function automatic void start_traffic(int per_port, int idle_percent);
+    foreach (agents[p]) begin
+      agents[p].traffic = traffic;
+      agents[p].budget = per_port;
+      agents[p].idle_percent = idle_percent;
+    end
+  endfunction
+
+  function automatic fence_t make_fence(fence_e kind, bit has_addr, bit [63:0] addr, bit has_asid,
+                                        bit [ASID_W-1:0] asid, bit has_vmid,
+                                        bit [VMID_W-1:0] vmid);
+    fence_t item;
+    item = '0;
+    item.kind = kind;
+    item.has_addr = has_addr;
+    item.addr = addr;
+    item.has_asid = has_asid;
+    item.asid = asid;
+    item.has_vmid = has_vmid;
+    item.vmid = vmid;
+    return item;
+  endfunction
+
+  // The fence that covers a write to this leaf
+  function automatic fence_t covering_fence(leaf_rec_t leaf, bit by_address);
+    case (leaf.scope.space)
+      SPACE_S1:
+        return make_fence(FENCE_SFENCE_VMA, by_address, leaf.scope.base, !leaf.scope.global_page,
+                          leaf.scope.asid, 0, 0);
+      SPACE_VS:
+        return make_fence(FENCE_HFENCE_VVMA, by_address, leaf.scope.base, !leaf.scope.global_page,
+                          leaf.scope.asid, 1, leaf.scope.vmid);
+      default:
+        return make_fence(FENCE_HFENCE_GVMA, by_address, leaf.scope.base, 0, 0, 1,
+                          leaf.scope.vmid);
+    endcase
+  endfunction
+
+  // A changed copy of a leaf: other frame, other permissions, or invalid
+  function automatic bit [63:0] mutate(bit [63:0] pte);
+    case ($urandom_range(3))
+      0: return pte ^ (64'd1 << (10 + 9 * 3 + $urandom_range(5)));
+      1: return pte ^ (64'd1 << (1 + $urandom_range(2)));
+      2: return pte & ~PTE_V;
+      default: return pte ^ PTE_D;
+    endcase
+  endfunction
+
+  task automatic mutate_random_leaf(bit fenced, int fence_limit);
+    leaf_rec_t leaf;
+    bit [63:0] value;
+    if (world.leaves.size() == 0) return;
+    leaf = world.leaves[$urandom_range(world.leaves.size() - 1)];
+    value = mutate(mem.read(leaf.addr));
+    mem.write(leaf.addr, value, leaf.scope);
+    if (fenced) begin
+      int core;
+      core = $urandom_range(NUM_CORES - 1);
+      void'(fencers[core].items.try_put(covering_fence(leaf, $urandom_range(1))));
+      wait_fences(fence_limit);
+    end
+  endtask
+
+  // The mixed world used by the random tests
+  tb_vm vm_sv39x4;
+  tb_vm vm_sv48x4;
+  tb_vm vm_bare;
+
+  function automatic void build_mixed_world(int leaves);
+    ctx_t ctx;
+    vm_sv39x4 = world.new_vm(MODE_SV39, 14'h005);
+    vm_sv48x4 = world.new_vm(MODE_SV48, 14'h006);
+    vm_bare = world.new_vm(MODE_BARE, 14'h007);
+    ctx = world.new_ctx(0, MODE_SV39, 16'h0001, null);
+    world.populate(ctx, null, leaves);
+    ctx = world.new_ctx(0, MODE_SV48, 16'h0002, null);
+    world.populate(ctx, null, leaves);
+    ctx = world.new_ctx(0, MODE_BARE, 16'h0000, null);
+    world.populate(ctx, null, leaves / 4);
+    ctx = world.new_ctx(1, MODE_SV39, 16'h0003, vm_sv39x4);
+    world.populate(ctx, vm_sv39x4, leaves);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h0004, vm_sv48x4);
+    world.populate(ctx, vm_sv48x4, leaves);
+    ctx = world.new_ctx(1, MODE_SV39, 16'h0008, vm_sv48x4);
+    world.populate(ctx, vm_sv48x4, leaves);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm_sv48x4);
+    world.populate(ctx, vm_sv48x4, leaves / 2);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm_sv39x4);
+    world.populate(ctx, vm_sv39x4, leaves / 2);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h0009, vm_bare);
+    world.populate(ctx, vm_bare, leaves);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm_bare);
+    world.populate(ctx, vm_bare, leaves / 4);
+  endfunction
+
+  // TESTS
+  task automatic test_smoke();
+    tb_vm vm39;
+    tb_vm vm48;
+    tb_vm vmb;
+    ctx_t bare;
+    ctx_t sv39;
+    ctx_t sv48;
+    ctx_t g39;
+    ctx_t g48;
+    ctx_t vs_bare;
+    ctx_t g_bare;
+    ctx_t both_bare;
+    lookup_req_t requests[$];
+    longint unsigned latency;
+    bit [63:0] user_rwx;
+    user_rwx = PTE_LEAF_ALL;
+    vm39 = world.new_vm(MODE_SV39, 14'h011);
+    vm48 = world.new_vm(MODE_SV48, 14'h012);
+    vmb = world.new_vm(MODE_BARE, 14'h013);
+    bare = world.new_ctx(0, MODE_BARE, 0, null);
+    sv39 = world.new_ctx(0, MODE_SV39, 16'h0021, null);
+    sv48 = world.new_ctx(0, MODE_SV48, 16'h0022, null);
+    g39 = world.new_ctx(1, MODE_SV39, 16'h0023, vm39);
+    g48 = world.new_ctx(1, MODE_SV48, 16'h0024, vm48);
+    vs_bare = world.new_ctx(1, MODE_BARE, 0, vm48);
+    g_bare = world.new_ctx(1, MODE_SV39, 16'h0025, vmb);
+    both_bare = world.new_ctx(1, MODE_BARE, 0, vmb);
+
+    void'(world.map_leaf(sv39, null, 64'h0000_0000_1234_5000, 0, make_pte(44'h00_0123_4567, user_rwx)));
+    void'(world.map_leaf(sv39, null, 64'h0000_0000_4020_0000, 1, make_pte(44'h00_0abc_de00, user_rwx)));
+    void'(world.map_leaf(sv39, null, 64'hFFFF_FFC0_4000_0000, 2, make_pte(44'h00_0780_0000, PTE_V | PTE_R | PTE_X | PTE_A)));
+    void'(world.map_leaf(sv48, null, 64'h0000_1234_5678_9000, 0, make_pte(44'h00_0555_5555, user_rwx)));
+    void'(world.map_leaf(sv48, null, 64'h0000_7F80_0000_0000, 3, make_pte(44'h00_8000_0000, user_rwx)));
+    void'(world.map_leaf(g39, vm39, 64'h0000_0000_0040_3000, 0, make_pte(44'h00_0002_0003, user_rwx)));
+    void'(world.map_g(vm39, 56'h0000_2000_3000, 0, make_pte(44'h00_0777_0003, user_rwx)));
+    void'(world.map_leaf(g48, vm48, 64'h0000_0100_0020_0000, 1, make_pte(44'h00_0003_0000, user_rwx)));
+    void'(world.map_g(vm48, 56'h0000_3000_0000, 1, make_pte(44'h00_0999_0000, user_rwx)));
+    void'(world.map_g(vm48, 56'h0000_1000_5000, 0, make_pte(44'h00_0666_0005, user_rwx)));
+    void'(world.map_leaf(g_bare, vmb, 64'h0000_0000_0010_0000, 0, make_pte(44'h00_0044_4444, user_rwx)));
+
+    requests.push_back(make_req(bare, 64'h0000_00AB_CDEF_1234, ACCESS_LOAD));
+    requests.push_back(make_req(bare, 64'h0100_0000_0000_1000, ACCESS_LOAD));
+    requests.push_back(make_req(sv39, 64'h0000_0000_1234_5678, ACCESS_LOAD));
+    requests.push_back(make_req(sv39, 64'h0000_0000_1234_5678, ACCESS_STORE));
+    requests.push_back(make_req(sv39, 64'h0000_0000_403F_F008, ACCESS_LOAD));
+    requests.push_back(make_req(sv39, 64'hFFFF_FFC0_4123_4000, ACCESS_LOAD, 1));
+    requests.push_back(make_req(sv39, 64'hFFFF_FFC0_4123_4000, ACCESS_STORE, 1));
+    requests.push_back(make_req(sv39, 64'h0000_0040_0000_0000, ACCESS_LOAD));
+    requests.push_back(make_req(sv39, 64'h0000_0000_7777_7000, ACCESS_LOAD));
+    requests.push_back(make_req(sv48, 64'h0000_1234_5678_9ABC, ACCESS_LOAD));
+    requests.push_back(make_req(sv48, 64'h0000_7F81_2345_6000, ACCESS_STORE));
+    requests.push_back(make_req(sv48, 64'h0001_0000_0000_0000, ACCESS_LOAD));
+    requests.push_back(make_req(g39, 64'h0000_0000_0040_3ABC, ACCESS_LOAD));
+    requests.push_back(make_req(g39, 64'h0000_0000_0040_4000, ACCESS_LOAD));
+    requests.push_back(make_req(g48, 64'h0000_0100_0023_4560, ACCESS_STORE));
+    requests.push_back(make_req(vs_bare, 64'h0000_0000_1000_5010, ACCESS_LOAD));
+    requests.push_back(make_req(vs_bare, 64'h0000_0000_1000_6010, ACCESS_LOAD));
+    requests.push_back(make_req(vs_bare, 64'h0004_0000_0000_0000, ACCESS_LOAD));
+    requests.push_back(make_req(g_bare, 64'h0000_0000_0010_0FF8, ACCESS_LOAD));
+    requests.push_back(make_req(both_bare, 64'h0000_1111_2222_3000, ACCESS_LOAD));
+
+    reset_block(5);
+    foreach (requests[i]) begin
+      model_rsp_t expected[$];
+      single(2 * (i % NUM_CORES), requests[i], latency);
+      // The same page again, now from the L1
+      sb.model.legal_answers(requests[i], cycle, cycle, expected);
+      single(2 * (i % NUM_CORES), requests[i], latency);
+      if (expected[0].rsp.fault == FAULT_NONE)
+        sb.check(latency == L1_HIT_CYCLES,
+                 $sformatf("smoke lookup %0d repeated: L1 hit answered after %0d cycles", i, latency));
+    end
+
+    // Fetch on an instruction port
+    single(1, make_req(sv39, 64'h0000_0000_1234_5000, ACCESS_FETCH), latency);
+    single(3, make_req(sv39, 64'hFFFF_FFC0_4000_0000, ACCESS_FETCH, 1), latency);
+    single(5, make_req(g48, 64'h0000_0100_0020_0000, ACCESS_FETCH), latency);
+  endtask
+
+  task automatic test_random();
+    build_mixed_world(40);
+    axi.latency = 20;
+    axi.jitter = 20;
+    axi.ar_ready_percent = 80;
+    reset_block(5);
+    start_traffic(300, 20);
+    for (int i = 0; i < 30; i++) begin
+      wait_cycles(100);
+      mutate_random_leaf(0, 0);
+    end
+    drain(40000);
+  endtask
+
+  // Guest superpages split over smaller host pages
+  task automatic test_guest_2m_host_4k();
+    tb_vm vm;
+    ctx_t guest;
+    bit [63:0] flags;
+    flags = PTE_LEAF_ALL;
+    vm = world.new_vm(MODE_SV39, 14'h021);
+    guest = world.new_ctx(1, MODE_SV39, 16'h0031, vm);
+
+    // Guest 2 MiB page over host 4 KiB pages, some pieces missing or read-only
+    void'(world.map_leaf(guest, vm, 64'h0000_0000_0060_0000, 1, make_pte(44'h00_0002_0000, flags)));
+    for (int i = 0; i < 512; i++) begin
+      bit [63:0] g_flags;
+      g_flags = flags;
+      if (i % 37 == 5) continue;
+      if (i % 11 == 3) g_flags &= ~PTE_W;
+      void'(world.map_g(vm, 56'h0000_2000_0000 + 56'(i) * 4096, 0,
+                        make_pte(44'h00_0500_0000 + 44'((i * 97) % 512) * 2, g_flags)));
+    end
+    traffic.add(guest, 64'h0000_0000_0060_0000, 1);
+
+    // Guest 1 GiB page over host 2 MiB pages
+    void'(world.map_leaf(guest, vm, 64'h0000_0000_8000_0000, 2, make_pte(44'h00_0004_0000, flags)));
+    for (int i = 0; i < 512; i++)
+      void'(world.map_g(vm, 56'h0000_4000_0000 + 56'(i) * 56'h20_0000, 1,
+                        make_pte(44'h00_0600_0000 + 44'((i * 131) % 512) * 512, flags)));
+    traffic.add(guest, 64'h0000_0000_8000_0000, 2);
+    traffic.spread_pages = 512;
+    traffic.attribute_percent = 10;
+
+    reset_block(5);
+    start_traffic(200, 10);
+    drain(40000);
+    // Second pass hits in the L1 and L2
+    start_traffic(200, 10);
+    drain(40000);
+  endtask
+
+  // Two cores missing on one page in one cycle
+  task automatic pair(int port_a, lookup_req_t a, int port_b, lookup_req_t b);
+    @(negedge clk);
+    send(port_a, a);
+    send(port_b, b);
+    drain(20000);
+    sb.check(last_accept[port_a] == last_accept[port_b],
+             $sformatf("pair on ports %0d and %0d accepted in cycles %0d and %0d", port_a, port_b,
+                       last_accept[port_a], last_accept[port_b]));
+  endtask
+
+  task automatic test_coalesce();
+    tb_vm vm;
+    ctx_t host;
+    ctx_t guest;
+    bit [63:0] clean;
+    bit [63:0] exec_only;
+    bit [63:0] page;
+    clean = PTE_V | PTE_R | PTE_W | PTE_U | PTE_A;
+    exec_only = PTE_V | PTE_X | PTE_U | PTE_A | PTE_D;
+    vm = world.new_vm(MODE_SV48, 14'h031);
+    host = world.new_ctx(0, MODE_SV39, 16'h0041, null);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0042, vm);
+    reset_block(5);
+    for (int round = 0; round < 4; round++) begin
+      for (int order = 0; order < 2; order++) begin
+        int data_a;
+        int data_b;
+        data_a = order ? 6 : 2;
+        data_b = order ? 2 : 6;
+        // V=0, clean page: store and load
+        page = 64'h0000_0000_1000_0000 + 64'(round * 16 + order * 4) * 4096;
+        void'(world.map_leaf(host, null, page, 0, make_pte(44'h00_0100_0000 + 44'(page >> 12), clean)));
+        pair(data_a, make_req(host, page + 8, ACCESS_STORE), data_b, make_req(host, page + 16, ACCESS_LOAD));
+        // V=0, execute-only page: fetch and load
+        page += 4096;
+        void'(world.map_leaf(host, null, page, 0, make_pte(44'h00_0100_0000 + 44'(page >> 12), exec_only)));
+        pair(data_a + 1, make_req(host, page, ACCESS_FETCH), data_b, make_req(host, page + 32, ACCESS_LOAD));
+        // V=1, clean in the G stage
+        page += 4096;
+        void'(world.map_leaf(guest, vm, page, 0, make_pte(44'h00_0001_0000 + 44'(page[23:12]), PTE_LEAF_ALL)));
+        void'(world.map_g(vm, (56'h00_0001_0000 + 56'(page[23:12])) << 12, 0,
+                          make_pte(44'h00_0200_0000 + 44'(page >> 12), clean)));
+        pair(data_a, make_req(guest, page, ACCESS_LOAD), data_b, make_req(guest, page + 8, ACCESS_AMO));
+        // V=1, execute-only in the VS stage, then with MXR
+        page += 4096;
+        void'(world.map_leaf(guest, vm, page, 0, make_pte(44'h00_0001_0000 + 44'(page[23:12]), exec_only)));
+        void'(world.map_g(vm, (56'h00_0001_0000 + 56'(page[23:12])) << 12, 0,
+                          make_pte(44'h00_0200_0000 + 44'(page >> 12), PTE_LEAF_ALL)));
+        begin
+          lookup_req_t load;
+          load = make_req(guest, page, ACCESS_LOAD);
+          load.vs_mxr = round[0];
+          pair(data_a, load, data_b + 1, make_req(guest, page, ACCESS_FETCH));
+        end
+      end
+    end
+  endtask
+
+  // Misaligned superpages in each stage
+  task automatic test_misaligned();
+    tb_vm vm;
+    ctx_t host;
+    ctx_t guest;
+    ctx_t vs_bare;
+    ctx_t guest_bad_table;
+    tb_vm vm_bad;
+    bit [63:0] flags;
+    longint unsigned latency;
+    flags = PTE_LEAF_ALL;
+    vm = world.new_vm(MODE_SV39, 14'h041);
+    host = world.new_ctx(0, MODE_SV48, 16'h0051, null);
+    guest = world.new_ctx(1, MODE_SV39, 16'h0052, vm);
+    vs_bare = world.new_ctx(1, MODE_BARE, 0, vm);
+
+    // V=0: misaligned 2 MiB, 1 GiB and 512 GiB leaves
+    void'(world.map_leaf(host, null, 64'h0000_0000_0020_0000, 1, make_pte(44'h00_0000_0201, flags)));
+    void'(world.map_leaf(host, null, 64'h0000_0000_4000_0000, 2, make_pte(44'h00_0004_0100, flags)));
+    void'(world.map_leaf(host, null, 64'h0000_0080_0000_0000, 3, make_pte(44'h00_0800_1000, flags)));
+    // VS stage: misaligned 2 MiB guest leaf
+    void'(world.map_leaf(guest, vm, 64'h0000_0000_0020_0000, 1, make_pte(44'h00_0001_0010, flags)));
+    // G stage: misaligned 2 MiB host leaf under an aligned guest 4 KiB page
+    void'(world.map_leaf(guest, vm, 64'h0000_0000_0040_0000, 0, make_pte(44'h00_0003_0005, flags)));
+    void'(world.map_g(vm, 56'h0000_3000_0000, 1, make_pte(44'h00_0700_0004, flags)));
+    // G stage: misaligned 1 GiB host leaf seen through a Bare VS stage
+    void'(world.map_g(vm, 56'h0001_0000_0000, 2, make_pte(44'h00_0800_0200, flags)));
+    // G stage: misaligned 2 MiB host leaf over a guest page-table page
+    vm_bad = world.new_vm(MODE_SV39, 14'h042);
+    guest_bad_table = world.new_ctx(1, MODE_SV39, 16'h0053, vm_bad);
+    begin
+      bit [55:0] root_gpa;
+      bit [55:0] table_gpa;
+      root_gpa = 56'(guest_bad_table.s1_root) << 12;
+      table_gpa = 56'h0000_3800_0000;
+      mem.poke(root_gpa + GUEST_POOL_OFFSET + 8 * 3, make_pte(44'(table_gpa >> 12), PTE_V));
+      void'(world.map_g(vm_bad, table_gpa, 1, make_pte(44'h00_0900_0003, flags)));
+    end
+
+    reset_block(5);
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] offset;
+      offset = 64'($urandom_range(511)) << 12 | 64'($urandom_range(4095) & ~7);
+      single(0, make_req(host, 64'h0000_0000_0020_0000 + (offset & 64'h1F_FFFF), ACCESS_LOAD), latency);
+      single(2, make_req(host, 64'h0000_0000_4000_0000 + offset, ACCESS_STORE), latency);
+      single(4, make_req(host, 64'h0000_0080_0000_0000 + offset, ACCESS_LOAD), latency);
+      single(6, make_req(guest, 64'h0000_0000_0020_0000 + (offset & 64'h1F_FFFF), ACCESS_LOAD), latency);
+      single(8, make_req(guest, 64'h0000_0000_0040_0000 + (offset & 64'hFFF), ACCESS_LOAD), latency);
+      single(9, make_req(guest, 64'h0000_0000_0040_0000 + (offset & 64'hFFC), ACCESS_FETCH), latency);
+      single(10, make_req(vs_bare, 64'h0000_0001_0000_0000 + offset, ACCESS_LOAD), latency);
+      single(12, make_req(guest_bad_table, 64'h0000_00C0_0000_0000 + offset, ACCESS_LOAD), latency);
+    end
+  endtask
+
+  task automatic test_axi_backpressure();
+    build_mixed_world(30);
+    axi.latency = 30;
+    axi.jitter = 60;
+    axi.ar_ready_percent = 20;
+    axi.r_valid_percent = 50;
+    reset_block(5);
+    start_traffic(150, 10);
+    drain(60000);
+  endtask
+
+  task automatic test_axi_error();
+    build_mixed_world(30);
+    // Error lines under some leaves and some table pages
+    foreach (world.leaves[i])
+      if ($urandom_range(5) == 0)
+        mem.line_resp[world.leaves[i].addr[55:6]] = $urandom_range(1) ? RESP_SLVERR : RESP_DECERR;
+    for (int i = 0; i < 6; i++)
+      mem.line_resp[(HOST_G_TABLES + 56'($urandom_range(40)) * 4096 + 56'($urandom_range(63)) * 64) >> 6] = RESP_SLVERR;
+    for (int i = 0; i < 6; i++)
+      mem.line_resp[(HOST_S1_TABLES + 56'($urandom_range(40)) * 4096 + 56'($urandom_range(63)) * 64) >> 6] = RESP_DECERR;
+    axi.latency = 15;
+    axi.jitter = 15;
+    reset_block(5);
+    start_traffic(150, 10);
+    drain(40000);
+    sb.check(axi.error_beats > 0, "no error response was returned");
+  endtask
+
+  // Sv39 V=0 context with consecutive 4 KiB pages
+  function automatic ctx_t flat_world(int pages, bit [63:0] base);
+    ctx_t ctx;
+    ctx = world.new_ctx(0, MODE_SV39, 16'h0061, null);
+    for (int i = 0; i < pages; i++)
+      void'(world.map_leaf(ctx, null, base + 64'(i) * 4096, 0,
+                           make_pte(44'h00_0300_0000 + 44'(i), PTE_LEAF_ALL)));
+    return ctx;
+  endfunction
+
+  task automatic warm(ctx_t ctx, bit [63:0] base, int pages);
+    for (int i = 0; i < pages; i++)
+      send(2 * (i % NUM_CORES), make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD));
+    drain(100000);
+  endtask
+
+  // All MSHRs missing on slow memory while other ports hit in the L2
+  task automatic test_mshr_flood();
+    ctx_t ctx;
+    bit [63:0] hot;
+    bit [63:0] cold;
+    int worst;
+    hot = 64'h0000_0000_1000_0000;
+    cold = 64'h0000_0000_2000_0000;
+    ctx = flat_world(256, hot);
+    for (int i = 0; i < 1024; i++)
+      void'(world.map_leaf(ctx, null, cold + 64'(i) * 4096, 0,
+                           make_pte(44'h00_0310_0000 + 44'(i), PTE_LEAF_ALL)));
+    axi.latency = 10;
+    axi.jitter = 0;
+    reset_block(5);
+    warm(ctx, hot, 256);
+
+    // Every port misses four times on distinct pages
+    axi.latency = 600;
+    @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int k = 0; k < L1_MSHRS; k++)
+        send(p, make_req(ctx, cold + 64'(p * L1_MSHRS + k) * 4096,
+                         p % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+    drain(20000);
+
+    // Fourteen ports flood, two ports hit in the L2
+    for (int p = 0; p < NUM_PORTS - 2; p++)
+      for (int k = 0; k < 3 * L1_MSHRS; k++)
+        send(p, make_req(ctx, cold + 64'(64 + p * 3 * L1_MSHRS + k) * 4096,
+                         p % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+    wait_cycles(100);
+    worst = 0;
+    for (int i = 0; i < 200; i++) begin
+      longint unsigned latency;
+      int port;
+      port = NUM_PORTS - 2 + (i % 2);
+      single(port, make_req(ctx, hot + 64'($urandom_range(255)) * 4096,
+                            port % 2 ? ACCESS_FETCH : ACCESS_LOAD), latency);
+      if (int'(latency) > worst) worst = int'(latency);
+      if (sb.outstanding == 0) break;
+    end
+    sb.check(worst <= L2_HIT_CYCLES + 64,
+             $sformatf("L2 hit under a full miss load answered after %0d cycles", worst));
+    $display("FIGURE mshr_flood_l2_hit_answer_time_max %0d %0d make test", worst, L2_HIT_CYCLES + 64);
+    drain(40000);
+  endtask
+
+  // Resets in the middle of traffic
+  task automatic test_reset_traffic();
+    build_mixed_world(30);
+    axi.latency = 20;
+    axi.jitter = 30;
+    reset_block(5);
+    for (int round = 0; round < 4; round++) begin
+      start_traffic(100000, 10);
+      wait_cycles(200 + $urandom_range(600));
+      reset_block(1 + $urandom_range(8));
+    end
+    start_traffic(100, 10);
+    drain(40000);
+    sb.check(reset_count == 5, "reset count");
+  endtask
+
+  // FENCE TESTS
+  task automatic test_fence_basic();
+    build_mixed_world(30);
+    axi.latency = 20;
+    axi.jitter = 20;
+    reset_block(5);
+    start_traffic(100000, 20);
+    for (int i = 0; i < 40; i++) begin
+      wait_cycles(50);
+      mutate_random_leaf(1, 3000);
+    end
+    // Wide fences of every kind
+    void'(fencers[0].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0001, 0, 0)));
+    void'(fencers[1].items.try_put(make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, 14'h005)));
+    void'(fencers[2].items.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, 14'h006)));
+    void'(fencers[3].items.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0)));
+    void'(fencers[4].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
+    wait_fences(5000);
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(40000);
+  endtask
+
+  task automatic test_fence_global();
+    ctx_t ctx;
+    bit [55:0] global_pte;
+    bit [55:0] local_pte;
+    scope_t global_scope;
+    scope_t local_scope;
+    ctx = world.new_ctx(0, MODE_SV39, 16'h0071, null);
+    global_pte = world.map_leaf(ctx, null, 64'h0000_0000_0100_0000, 0,
+                                make_pte(44'h00_0400_0001, PTE_LEAF_ALL | PTE_G));
+    global_scope = world.leaves[world.leaves.size() - 1].scope;
+    local_pte = world.map_leaf(ctx, null, 64'h0000_0000_0100_1000, 0,
+                               make_pte(44'h00_0400_0002, PTE_LEAF_ALL));
+    local_scope = world.leaves[world.leaves.size() - 1].scope;
+    traffic.add(ctx, 64'h0000_0000_0100_0000, 0);
+    traffic.add(ctx, 64'h0000_0000_0100_1000, 0);
+    reset_block(5);
+    start_traffic(100000, 30);
+    wait_cycles(200);
+    for (int i = 0; i < 8; i++) begin
+      mem.write(global_pte, make_pte(44'h00_0400_0100 + 44'(i), PTE_LEAF_ALL | PTE_G), global_scope);
+      mem.write(local_pte, make_pte(44'h00_0400_0200 + 44'(i), PTE_LEAF_ALL), local_scope);
+      // An ASID fence leaves the global page alone, a fence of all ASIDs covers it
+      void'(fencers[i % NUM_CORES].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0071, 0, 0)));
+      wait_fences(3000);
+      wait_cycles(100);
+      void'(fencers[(i + 1) % NUM_CORES].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
+      wait_fences(3000);
+      wait_cycles(100);
+    end
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // A guest superpage over host 4 KiB pages changed and fenced at one address
+  task automatic test_fence_guest_superpage();
+    tb_vm vm;
+    ctx_t guest;
+    bit [55:0] leaf_addr;
+    scope_t scope;
+    vm = world.new_vm(MODE_SV48, 14'h051);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0081, vm);
+    leaf_addr = world.map_leaf(guest, vm, 64'h0000_0000_0060_0000, 1,
+                               make_pte(44'h00_0002_0000, PTE_LEAF_ALL));
+    scope = world.leaves[world.leaves.size() - 1].scope;
+    for (int i = 0; i < 1024; i++)
+      void'(world.map_g(vm, 56'h0000_2000_0000 + 56'(i) * 4096, 0,
+                        make_pte(44'h00_0500_0000 + 44'(i), PTE_LEAF_ALL)));
+    traffic.add(guest, 64'h0000_0000_0060_0000, 1);
+    traffic.spread_pages = 512;
+    axi.latency = 80;
+    reset_block(5);
+    start_traffic(100000, 10);
+    for (int round = 0; round < 6; round++) begin
+      wait_cycles(400);
+      mem.write(leaf_addr, make_pte(round % 2 ? 44'h00_0002_0000 : 44'h00_0002_0200, PTE_LEAF_ALL),
+                scope);
+      void'(fencers[round % NUM_CORES].items.try_put(
+          make_fence(FENCE_HFENCE_VVMA, 1, 64'h0000_0000_0060_0000 + 64'($urandom_range(511)) * 4096,
+                     1, 16'h0081, 1, 14'h051)));
+      wait_fences(3000);
+    end
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // A guest page-table page moved in the G stage while walks use it
+  task automatic test_fence_gvma_table();
+    tb_vm vm;
+    ctx_t guest;
+    bit [55:0] table_gpa;
+    bit [55:0] g_leaf;
+    scope_t scope;
+    vm = world.new_vm(MODE_SV39, 14'h061);
+    guest = world.new_ctx(1, MODE_SV39, 16'h0091, vm);
+    table_gpa = 56'h0000_3000_0000;
+    mem.poke((56'(guest.s1_root) << 12) + GUEST_POOL_OFFSET + 8 * 1, make_pte(44'h00_0003_1000, PTE_V));
+    mem.poke(56'h0004_3100_0000 + 8 * 0, make_pte(44'(table_gpa >> 12), PTE_V));
+    void'(world.map_g(vm, 56'h0000_3100_0000, 0, make_pte(44'h00_0043_1000, PTE_LEAF_ALL)));
+    g_leaf = world.map_g(vm, table_gpa, 0, make_pte(44'h00_0050_0000, PTE_LEAF_ALL));
+    scope = world.leaves[world.leaves.size() - 1].scope;
+    // Two copies of the leaf table, with different frames
+    for (int i = 0; i < 512; i++) begin
+      mem.poke(56'h0000_5000_0000 + 56'(i) * 8, make_pte(44'h00_0001_0000 + 44'(i), PTE_LEAF_ALL));
+      mem.poke(56'h0000_5000_1000 + 56'(i) * 8, make_pte(44'h00_0001_1000 + 44'(i), PTE_LEAF_ALL));
+    end
+    void'(world.map_g(vm, 56'h0000_1000_0000, 2, make_pte(44'h00_0800_0000, PTE_LEAF_ALL)));
+    traffic.add(guest, 64'h0000_0000_4000_0000, 1);
+    traffic.spread_pages = 512;
+    axi.latency = 80;
+    reset_block(5);
+    start_traffic(100000, 10);
+    for (int round = 0; round < 6; round++) begin
+      wait_cycles(300);
+      mem.write(g_leaf, make_pte(round % 2 ? 44'h00_0050_0000 : 44'h00_0050_0001, PTE_LEAF_ALL), scope);
+      void'(fencers[round % NUM_CORES].items.try_put(
+          make_fence(FENCE_HFENCE_GVMA, 1, 64'(table_gpa), 0, 0, 1, 14'h061)));
+      wait_fences(3000);
+    end
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // Reset while an outgoing cross-cluster request waits for the far end
+  task automatic test_xc_reset();
+    build_mixed_world(10);
+    xc_enable = 1'b1;
+    reset_block(5);
+    wait_fences(2000);
+    for (int round = 0; round < 4; round++) begin
+      void'(fencers[round].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
+      wait_cycles(6 + round);
+      reset_block(2);
+      wait_fences(3000);
+    end
+    sb.check(far.resyncs_seen >= 1, "no resync request seen");
+    // Fences from the far end too
+    void'(far.to_send.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, 14'h005)));
+    void'(far.to_send.try_put(make_fence(FENCE_SFENCE_VMA, 1, 64'h1000, 0, 0, 0, 0)));
+    wait_fences(3000);
+  endtask
+
+  // Every core fences at once, with the far end sending too
+  task automatic test_fence_all_cores();
+    build_mixed_world(20);
+    xc_enable = 1'b1;
+    reset_block(5);
+    start_traffic(100000, 20);
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        fence_e kind;
+        kind = fence_e'(c % 3);
+        void'(fencers[c].items.try_put(make_fence(kind, c % 2, 64'(c) << 12, c % 4 == 1,
+                                                  16'(c), kind != FENCE_SFENCE_VMA, 14'h005)));
+      end
+      void'(far.to_send.try_put(make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, 14'h006)));
+      wait_fences(8000);
+    end
+    foreach (fencers[c])
+      sb.check(fencers[c].completed == 3, $sformatf("core %0d completed %0d fences of 3", c,
+                                                     fencers[c].completed));
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // MEASUREMENTS
+  task automatic test_measure_l2_latency();
+    ctx_t ctx;
+    bit [63:0] base;
+    int worst;
+    base = 64'h0000_0000_2000_0000;
+    ctx = flat_world(64, base);
+    axi.latency = 10;
+    axi.jitter = 0;
+    reset_block(5);
+    worst = 0;
+    for (int i = 0; i < 64; i++) begin
+      longint unsigned latency;
+      single(0, make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+      single(2 + 2 * (i % 7), make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+      if (int'(latency) > worst) worst = int'(latency);
+    end
+    $display("FIGURE l2_hit_latency %0d %0d make test", worst, L2_HIT_CYCLES);
+  endtask
+
+  task automatic test_measure_l2_throughput();
+    ctx_t ctx;
+    bit [63:0] base;
+    int window;
+    real rate;
+    base = 64'h0000_0000_2000_0000;
+    ctx = flat_world(1024, base);
+    for (int i = 0; i < 1024; i++) traffic.add(ctx, base + 64'(i) * 4096, 0);
+    traffic.store_percent = 0;
+    traffic.amo_percent = 0;
+    traffic.attribute_percent = 0;
+    traffic.prefetch_percent = 0;
+    traffic.user_percent = 100;
+    axi.latency = 10;
+    axi.jitter = 0;
+    reset_block(5);
+    warm(ctx, base, 1024);
+    start_traffic(100000, 0);
+    wait_cycles(300);
+    window = 3000;
+    sb.open_window();
+    window_open = 1;
+    wait_cycles(window);
+    window_open = 0;
+    rate = real'(sb.window_slow_answers) / real'(window);
+    $display("FIGURE l2_hit_throughput %0.2f 3.4 make test", rate);
+    $display("FIGURE l2_hit_answer_time_max %0d 64 make test", sb.window_max_slow);
+    $display("l2 hit throughput window: %0d answers, %0d past the L1, %0d reads, %0d cycles",
+             sb.window_answers, sb.window_slow_answers, window_ar_count, window);
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // The walk workload: 1 GiB of guest 4 KiB pages over host 2 MiB pages
+  localparam bit [63:0] WALK_VA = 64'h0000_0040_0000_0000;
+  localparam bit [55:0] WALK_DATA_GPA = 56'h0000_4000_0000;
+  localparam bit [55:0] WALK_POOL_GPA = 56'h0001_0000_0000;
+  localparam bit [55:0] WALK_HOST_OFFSET = 56'h0010_0000_0000;
+  localparam int unsigned WALK_PAGES = 262144;
+
+  function automatic ctx_t walk_world();
+    ctx_t ctx;
+    bit [55:0] g_root;
+    bit [55:0] root;
+    bit [55:0] level2;
+    bit [55:0] level1;
+    g_root = world.g_tables.new_root(MODE_SV48);
+    for (bit [55:0] gpa = WALK_DATA_GPA; gpa < WALK_DATA_GPA + 56'h4000_0000; gpa += 56'h20_0000)
+      void'(world.g_tables.map(g_root, MODE_SV48, 64'(gpa), 1,
+                               make_pte(44'((gpa + WALK_HOST_OFFSET) >> 12), PTE_LEAF_ALL)));
+    for (bit [55:0] gpa = WALK_POOL_GPA; gpa < WALK_POOL_GPA + 56'h40_0000; gpa += 56'h20_0000)
+      void'(world.g_tables.map(g_root, MODE_SV48, 64'(gpa), 1,
+                               make_pte(44'((gpa + WALK_HOST_OFFSET) >> 12),
+                                        PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D)));
+    root = WALK_POOL_GPA;
+    level2 = WALK_POOL_GPA + 56'h1000;
+    level1 = WALK_POOL_GPA + 56'h2000;
+    mem.poke(root + WALK_HOST_OFFSET + 8 * 0, make_pte(44'(level2 >> 12), PTE_V));
+    mem.poke(level2 + WALK_HOST_OFFSET + 8 * 256, make_pte(44'(level1 >> 12), PTE_V));
+    for (int i = 0; i < 512; i++)
+      mem.poke(level1 + WALK_HOST_OFFSET + 56'(i) * 8,
+               make_pte(44'((WALK_POOL_GPA + 56'h20_0000 + 56'(i) * 4096) >> 12), PTE_V));
+    mem.gen_enable = 1;
+    mem.gen_base = WALK_POOL_GPA + 56'h20_0000 + WALK_HOST_OFFSET;
+    mem.gen_words = WALK_PAGES;
+    mem.gen_ppn_base = 44'(WALK_DATA_GPA >> 12);
+    mem.gen_flags = PTE_LEAF_ALL;
+    mem.gen_multiplier = 32'h0002_9E3B | 32'd1;
+    mem.gen_offset = $urandom_range(WALK_PAGES - 1);
+    ctx = '0;
+    ctx.v = 1;
+    ctx.s1_mode = MODE_SV48;
+    ctx.asid = 16'h00A1;
+    ctx.s1_root = 44'(root >> 12);
+    ctx.g_mode = MODE_SV48;
+    ctx.vmid = 14'h0A1;
+    ctx.g_root = 44'(g_root >> 12);
+    traffic.sweep_enable = 1;
+    traffic.sweep_ctx = ctx;
+    traffic.sweep_base = WALK_VA;
+    traffic.sweep_pages = WALK_PAGES;
+    traffic.sweep_next = $urandom_range(WALK_PAGES - 1);
+    traffic.attribute_percent = 0;
+    traffic.store_percent = 0;
+    traffic.amo_percent = 0;
+    traffic.prefetch_percent = 0;
+    traffic.user_percent = 100;
+    return ctx;
+  endfunction
+
+  task automatic test_measure_walk();
+    int window;
+    real reads;
+    real rate;
+    void'(walk_world());
+    axi.latency = 100;
+    axi.jitter = 0;
+    reset_block(5);
+    start_traffic(100000, 0);
+    wait_cycles(3000);
+    window = 10000;
+    sb.open_window();
+    window_ar_count = 0;
+    window_open = 1;
+    wait_cycles(window);
+    window_open = 0;
+    reads = sb.window_answers ? real'(window_ar_count) / real'(sb.window_answers) : 0.0;
+    rate = sb.window_answers ? real'(window) / real'(sb.window_answers) : real'(window);
+    $display("FIGURE walk_reads_per_walk %0.2f 2.5 make test", reads);
+    $display("FIGURE walk_cycles_per_walk %0.1f 20 make test", rate);
+    $display("walk window: %0d walks answered, %0d reads (%0d lines), %0d cycles",
+             sb.window_answers, window_ar_count, axi.line_reads, window);
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(40000);
+  endtask
+
+  task automatic test_measure_sync();
+    ctx_t ctx;
+    int kinds;
+    ctx = walk_world();
+    xc_enable = 1'b1;
+    axi.latency = 100;
+    axi.jitter = 0;
+    reset_block(5);
+    wait_fences(2000);
+    start_traffic(100000, 0);
+    wait_cycles(2000);
+    begin
+      fence_t items[4];
+      string names[4];
+      items[0] = make_fence(FENCE_HFENCE_VVMA, 1, WALK_VA + 64'h1000, 1, 16'h00A1, 1, 14'h0A1);
+      names[0] = "sync_single_address";
+      items[1] = make_fence(FENCE_SFENCE_VMA, 1, 64'h0000_0000_0000_5000, 1, 16'h0001, 0, 0);
+      names[1] = "sync_single_address_v0";
+      items[2] = make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h00A1, 1, 14'h0A1);
+      names[2] = "sync_asid_wide";
+      items[3] = make_fence(FENCE_HFENCE_GVMA, 1, 64'(WALK_DATA_GPA), 0, 0, 1, 14'h0A1);
+      names[3] = "sync_gvma_address";
+      for (int i = 0; i < 4; i++) begin
+        longint unsigned done_before;
+        void'(fencers[i].items.try_put(items[i]));
+        wait_fences(2000);
+        if (fencers[i].latencies.size() != 0)
+          $display("FIGURE %s %0d %0d make test", names[i], fencers[i].latencies[$],
+                   (i < 2) ? 40 : 400);
+        else
+          $display("FIGURE %s none %0d make test", names[i], (i < 2) ? 40 : 400);
+      end
+    end
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(40000);
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    mem = new();
+    sb = new(mem);
+    traffic = new();
+    world = new(mem, traffic);
+    axi = new(mem);
+    far = new();
+    foreach (agents[p]) agents[p] = new(p);
+    foreach (fencers[c]) fencers[c] = new(c);
+    rst_n = 1'b0;
+    xc_enable = 1'b0;
+    lookup_valid = '0;
+    lookup = '0;
+    fence_valid = '0;
+    fence = '0;
+    xc_ack_valid_in = 1'b0;
+    xc_ack_in = '0;
+    xc_req_valid_in = 1'b0;
+    xc_req_in = '0;
+    axi_arready = 1'b0;
+    axi_rvalid = 1'b0;
+    axi_rid = '0;
+    axi_rdata = '0;
+    axi_rresp = '0;
+    axi_rlast = 1'b0;
+    watchdog_cycles = 400000;
+    no_answer_cycles = 20000;
+    last_reset_cycle = 0;
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
+    $display("tb_top: test %s", test_name);
+    case (test_name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "guest_2m_host_4k": test_guest_2m_host_4k();
+      "coalesce": test_coalesce();
+      "misaligned": test_misaligned();
+      "axi_backpressure": test_axi_backpressure();
+      "axi_error": test_axi_error();
+      "mshr_flood": test_mshr_flood();
+      "reset_traffic": test_reset_traffic();
+      "fence_basic": test_fence_basic();
+      "fence_global": test_fence_global();
+      "fence_guest_superpage": test_fence_guest_superpage();
+      "fence_gvma_table": test_fence_gvma_table();
+      "xc_reset": test_xc_reset();
+      "fence_all_cores": test_fence_all_cores();
+      "measure_l2_latency": test_measure_l2_latency();
+      "measure_l2_throughput": test_measure_l2_throughput();
+      "measure_walk": test_measure_walk();
+      "measure_sync": test_measure_sync();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    wait_cycles(20);
+    if (sb.outstanding != 0) sb.report_missing(cycle);
+    $display("tb_top %s: answers by path: no walk %0d, L1 hit %0d, L2 hit %0d, walk %0d, refetch %0d",
+             test_name, sb.path_count[PATH_NO_WALK], sb.path_count[PATH_L1_HIT],
+             sb.path_count[PATH_L2_HIT], sb.path_count[PATH_WALK], sb.path_count[PATH_REFETCH]);
+    $display("tb_top %s: %0d lookups answered, %0d reads, %0d cycles", test_name, sb.answers,
+             axi.ar_count, cycle);
+    $display("tb_top %s: %0d passed, %0d failed", test_name, sb.passed, sb.failed);
+    if (sb.failed != 0) $error("tb_top %s failed", test_name);
+    $finish;
+  end

@@ -34,6 +34,7 @@ module hs_l2_superpages
   logic       [SUPERPAGES-1:0] covered;
   logic       [SUPERPAGES-1:0] live;
   logic       [SUPERPAGES-1:0] same_tag;
+  logic       [SUPERPAGES-1:0] same_level;
   logic       [SUPERPAGES-1:0] free;
   logic       [SUPERPAGES-1:0] hit_r;
   logic       [SUPERPAGES-1:0] hit_live;
@@ -73,15 +74,13 @@ module hs_l2_superpages
   // hits and for replacement alike.
   assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered);
   assign free     = ~live;
-  assign same_tag = match & live & level_equal(i_fill_xlate.level);
+  assign same_tag = match & live & same_level;
 
-  function automatic logic [SUPERPAGES-1:0] level_equal(level_e level);
-    logic [SUPERPAGES-1:0] result;
+  always_comb begin
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
-      result[entry] = (xlates_r[entry].level == level);
+      same_level[entry] = (xlates_r[entry].level == i_fill_xlate.level);
     end
-    return result;
-  endfunction
+  end
 
   function automatic logic [INDEX_W-1:0] first_index(logic [SUPERPAGES-1:0] vector);
     logic [INDEX_W-1:0] index;

@@ -1,0 +1,9 @@
+rtl/hs_pkg.sv
+rtl/hs_walk_pkg.sv
+rtl/hs_walk_arbiter.sv
+rtl/hs_walk_pte_check.sv
+rtl/hs_walk_step.sv
+rtl/hs_walk_snoop.sv
+rtl/hs_walker_pool.sv
+dv/unit/walker_pool/tb_walk_model_pkg.sv
+dv/unit/walker_pool/tb_walker_pool.sv

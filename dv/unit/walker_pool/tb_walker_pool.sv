@@ -1,0 +1,1051 @@
+// Unit testbench of the walker pool against the reference walk model.
+module tb_walker_pool;
+  import hs_pkg::*;
+  import tb_walk_model_pkg::*;
+
+  localparam int WALKERS = NUM_WALKERS;
+  localparam int ENTRIES = 1 << TRACKER_W;
+  localparam int CYCLE_LIMIT = 600000;
+  localparam int STALL_LIMIT = 20000;
+  localparam int STARVE_BOUND = 3000;
+  localparam int NOW = 32'h7fff_ffff;  // model snapshot of the current memory
+  localparam int IMPLICIT_CONTEXT = 15;  // takes faults in the G-stage mappings of its tables
+
+  // DUT
+  logic       clk;
+  logic       rst_n;
+  logic       walk_req_valid;
+  logic       walk_req_ready;
+  walk_req_t  walk_req;
+  logic       walk_done_valid;
+  walk_done_t walk_done;
+  logic       rd_valid;
+  logic       rd_ready;
+  rd_req_t    rd;
+  logic       beat_valid;
+  rd_beat_t   beat;
+  logic       inv_valid;
+  inv_t       inv;
+  logic       inv_ack;
+
+  hs_walker_pool #(
+    .NUM_WALKERS(WALKERS)
+  ) dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_walk_req_valid (walk_req_valid),
+    .o_walk_req_ready (walk_req_ready),
+    .i_walk_req       (walk_req),
+    .o_walk_done_valid(walk_done_valid),
+    .o_walk_done      (walk_done),
+    .o_rd_valid       (rd_valid),
+    .i_rd_ready       (rd_ready),
+    .o_rd             (rd),
+    .i_beat_valid     (beat_valid),
+    .i_beat           (beat),
+    .i_inv_valid      (inv_valid),
+    .i_inv            (inv),
+    .o_inv_ack        (inv_ack)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // CHECKS
+  int passed;
+  int failed;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // WORLD
+  page_memory memory;
+  walk_model  model;
+  ctx_t       contexts[$];
+  bit [55:0]  host_table_next;
+  bit [55:0]  guest_table_next[int];
+
+  typedef struct {
+    int        ctx_index;
+    bit [37:0] vpn;
+  } target_t;
+
+  target_t    targets[$];
+  target_t    starve_targets[$];
+  bit [63:0]  leaf_pool[int][int][$];  // valid first-stage leaves by context and level
+
+  function automatic bit [63:0] random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic int s1_levels(ctx_t ctx);
+    return (ctx.s1_mode == MODE_SV48) ? 4 : 3;
+  endfunction
+
+  function automatic int g_levels(ctx_t ctx);
+    return (ctx.g_mode == MODE_SV48) ? 4 : 3;
+  endfunction
+
+  function automatic int g_width(ctx_t ctx);
+    if (!ctx.v || ctx.g_mode == MODE_BARE) return 56;
+    return (ctx.g_mode == MODE_SV39) ? 41 : 50;
+  endfunction
+
+  function automatic bit [55:0] alloc_host_table(int pages);
+    bit [55:0] size = 56'(pages) * 4096;
+    bit [55:0] base = ((host_table_next + size - 1) / size) * size;
+    host_table_next = base + size;
+    return base;
+  endfunction
+
+  function automatic bit [55:0] alloc_guest_table(ctx_t ctx);
+    bit [55:0] base;
+    if (!guest_table_next.exists(int'(ctx.vmid))) begin
+      guest_table_next[int'(ctx.vmid)] = 56'h0000_8000_0000;
+    end
+    base = guest_table_next[int'(ctx.vmid)];
+    guest_table_next[int'(ctx.vmid)] = base + 4096;
+    return base;
+  endfunction
+
+  // A frame of the given level below 2**width bytes, bits below the level zero.
+  function automatic bit [43:0] random_frame(int level, int width, bit high);
+    bit [43:0] page = 44'(random64()) & ((44'd1 << (width - 12)) - 1);
+    if (high) page[width-14] = 1'b1;
+    return (page >> (9 * level)) << (9 * level);
+  endfunction
+
+  function automatic bit [63:0] make_pointer(bit [55:0] table_addr, bit g_stage);
+    bit [63:0] pte = '0;
+    pte[0]     = 1'b1;
+    pte[5]     = !g_stage && ($urandom_range(0, 9) == 0);
+    pte[53:10] = table_addr[55:12];
+    return pte;
+  endfunction
+
+  function automatic bit [63:0] make_leaf(bit [43:0] frame, bit g_stage);
+    bit [63:0] pte = '0;
+    bit [2:0]  rwx;
+    unique case ($urandom_range(0, 4))
+      0: rwx = 3'b001;
+      1: rwx = 3'b011;
+      2: rwx = 3'b100;
+      3: rwx = 3'b101;
+      default: rwx = 3'b111;
+    endcase
+    pte[0]     = 1'b1;
+    pte[1]     = rwx[0];
+    pte[2]     = rwx[1];
+    pte[3]     = rwx[2];
+    pte[4]     = g_stage ? 1'b1 : 1'($urandom_range(0, 1));
+    pte[5]     = !g_stage && ($urandom_range(0, 9) == 0);
+    pte[6]     = 1'b1;
+    pte[7]     = ($urandom_range(0, 9) < 7);
+    pte[53:10] = frame;
+    return pte;
+  endfunction
+
+  function automatic bit is_pointer(bit [63:0] pte);
+    return pte[0] && !pte[1] && !pte[2] && !pte[3];
+  endfunction
+
+  // Host address of a G-stage mapped guest physical address, mapping it first when needed.
+  function automatic bit [55:0] g_backing(int c, bit [55:0] gpa);
+    ctx_t   ctx = contexts[c];
+    g_out_t g;
+    if (!ctx.v || ctx.g_mode == MODE_BARE) return gpa;
+    model.seq = NOW;
+    g = model.g_translate(ctx, gpa, 1'b0);
+    if (g.fault == FAULT_NONE) return g.pa;
+    begin
+      int level = $urandom_range(0, g_levels(ctx) - 1);
+      map_page(c, 1'b1, gpa[55:12], level, make_leaf(random_frame(level, 56, 1'b1), 1'b1));
+    end
+    g = model.g_translate(ctx, gpa, 1'b0);
+    if (g.fault != FAULT_NONE) begin
+      foreach (model.trace[n]) $display("load %0d level %0d pa %h pte %h", n, model.trace[n].level, model.trace[n].pa, model.trace[n].pte);
+      $fatal(1, "could not map guest physical %h: %0d", gpa, g.fault);
+    end
+    return g.pa;
+  endfunction
+
+  // Places a leaf of the given level for a page unless the path already holds one.
+  function automatic void map_page(int c, bit g_stage, bit [43:0] page, int level,
+                                   bit [63:0] leaf);
+    ctx_t      ctx = contexts[c];
+    int        levels = g_stage ? g_levels(ctx) : s1_levels(ctx);
+    bit [55:0] a = g_stage ? {ctx.g_root[43:2], 2'b00, 12'h000} : {ctx.s1_root, 12'h000};
+    bit        host_tables = g_stage || !ctx.v || ctx.g_mode == MODE_BARE;
+    for (int i = levels - 1; i >= 0; i--) begin
+      bit [10:0] index = (g_stage && i == levels - 1) ? 11'((page >> (9 * i)) & 44'h7ff)
+                                                       : 11'((page >> (9 * i)) & 44'h1ff);
+      bit [55:0] pte_addr = a + 56'(index) * 8;
+      bit [55:0] hpa = host_tables ? pte_addr : g_backing(c, pte_addr);
+      bit [63:0] pte = memory.read(hpa);
+      // an existing pointer pushes the leaf one level down
+      if (pte == 0 && i <= level) begin
+        memory.write(hpa, leaf);
+        return;
+      end
+      if (pte == 0) begin
+        bit [55:0] table_addr = host_tables ? alloc_host_table(1) : alloc_guest_table(ctx);
+        memory.write(hpa, make_pointer(table_addr, g_stage));
+        a = table_addr;
+      end else if (is_pointer(pte)) begin
+        a = {pte[53:10], 12'h000};
+      end else begin
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int add_context(bit v, mode_e s1_mode, mode_e g_mode, int share_g);
+    ctx_t ctx = '0;
+    ctx.v       = v;
+    ctx.s1_mode = s1_mode;
+    ctx.asid    = ASID_W'($urandom);
+    ctx.g_mode  = v ? g_mode : MODE_BARE;
+    if (share_g >= 0) begin
+      ctx.vmid   = contexts[share_g].vmid;
+      ctx.g_root = contexts[share_g].g_root;
+    end else if (v) begin
+      ctx.vmid = VMID_W'(contexts.size() * 97 + 5);
+      if (g_mode != MODE_BARE) ctx.g_root = alloc_host_table(4) >> 12;
+    end
+    if (s1_mode != MODE_BARE) begin
+      ctx.s1_root = (v && g_mode != MODE_BARE) ? alloc_guest_table(ctx) >> 12
+                                               : alloc_host_table(1) >> 12;
+    end
+    contexts.push_back(ctx);
+    return contexts.size() - 1;
+  endfunction
+
+  function automatic bit [37:0] random_vpn(ctx_t ctx);
+    bit [37:0] vpn = 38'(random64());
+    if (ctx.s1_mode == MODE_SV39) vpn[37:27] = {11{vpn[26]}};
+    if (ctx.s1_mode == MODE_SV48) vpn[37:36] = {2{vpn[35]}};
+    if (ctx.v && ctx.s1_mode == MODE_BARE) vpn = 38'(random_frame(0, g_width(ctx), 1'b0));
+    return vpn;
+  endfunction
+
+  function automatic void make_target(int c, bit [37:0] vpn, output target_t target);
+    ctx_t         ctx = contexts[c];
+    int           s1_level = 0;
+    int           g_level = 0;
+    walk_result_t r;
+    if (ctx.s1_mode != MODE_BARE) s1_level = $urandom_range(0, s1_levels(ctx) - 1);
+    if (ctx.v && ctx.g_mode != MODE_BARE) g_level = $urandom_range(0, g_levels(ctx) - 1);
+    // favour a guest superpage over smaller host pages
+    if (ctx.v && ctx.s1_mode != MODE_BARE && ctx.g_mode != MODE_BARE) begin
+      unique case ($urandom_range(0, 5))
+        0: begin
+          s1_level = 1;
+          g_level  = 0;
+        end
+        1: begin
+          s1_level = 2;
+          g_level  = 1;
+        end
+        default: ;
+      endcase
+    end
+    if (ctx.s1_mode != MODE_BARE) begin
+      bit [63:0] leaf = make_leaf(random_frame(s1_level, ctx.v ? g_width(ctx) : 56, !ctx.v),
+                                  1'b0);
+      map_page(c, 1'b0, 44'(vpn), s1_level, leaf);
+      if (leaf_pool.exists(c) && leaf_pool[c].exists(s1_level)) begin
+        leaf_pool[c][s1_level].push_back(leaf);
+      end else begin
+        leaf_pool[c][s1_level] = {leaf};
+      end
+    end
+    if (ctx.v && ctx.g_mode != MODE_BARE) begin
+      r = model.walk(ctx, vpn, NOW);
+      if (r.fault == FAULT_GUEST_PAGE && !r.implicit) begin
+        map_page(c, 1'b1, r.gpa[55:12], g_level,
+                 make_leaf(random_frame(g_level, 56, 1'b1), 1'b1));
+      end
+    end
+    target.ctx_index = c;
+    target.vpn     = vpn;
+  endfunction
+
+  // FAULT INJECTION
+  int injected[string];
+
+  function automatic void note_injection(string kind);
+    if (injected.exists(kind)) injected[kind]++;
+    else injected[kind] = 1;
+  endfunction
+
+  function automatic bit suits(int kind, load_t load, ctx_t ctx);
+    unique case (kind)
+      3: return is_pointer(load.pte);
+      4: return !is_pointer(load.pte) && load.level == 0;
+      5: return !is_pointer(load.pte) && load.level > 0;
+      6, 7: return !is_pointer(load.pte);
+      8: return load.g_stage && !is_pointer(load.pte);
+      10: return !load.g_stage && ctx.v && ctx.g_mode != MODE_BARE;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic void inject(target_t target);
+    ctx_t         ctx = contexts[target.ctx_index];
+    walk_result_t r;
+    load_t        loads[$];
+    load_t        pick;
+    bit [63:0]    pte;
+    int           kind;
+    r     = model.walk(ctx, target.vpn, NOW);
+    loads = model.trace;
+    // Faults high in the tables would end every walk of a context, so they
+    // land on the last levels only. A fault in the G-stage mapping of a table
+    // page ends most walks of its VMID, so only the context kept for that
+    // gets them.
+    begin
+      load_t low[$];
+      foreach (loads[n]) begin
+        if ((loads[n].level <= 1) && (!loads[n].g_stage || loads[n].final_gpa
+                                      || target.ctx_index == IMPLICIT_CONTEXT)) begin
+          low.push_back(loads[n]);
+        end
+      end
+      loads = low;
+    end
+    kind = $urandom_range(0, 11);
+    begin
+      load_t fit[$];
+      load_t staged[$];
+      bit    want_g = 1'($urandom_range(0, 1));
+      foreach (loads[n]) if (suits(kind, loads[n], ctx)) fit.push_back(loads[n]);
+      foreach (fit[n]) if (fit[n].g_stage == want_g) staged.push_back(fit[n]);
+      loads = (staged.size() > 0) ? staged : fit;
+    end
+    if (loads.size() == 0) return;
+    pick = loads[$urandom_range(0, loads.size() - 1)];
+    pte  = pick.pte;
+    unique case (kind)
+      0: begin
+        pte[0] = 1'b0;
+        note_injection(pick.g_stage ? "G invalid" : "S1 invalid");
+      end
+      1: begin
+        pte[2:1] = 2'b10;
+        note_injection(pick.g_stage ? "G R0W1" : "S1 R0W1");
+      end
+      2: begin
+        pte[54+$urandom_range(0, 9)] = 1'b1;
+        note_injection(pick.g_stage ? "G reserved bit" : "S1 reserved bit");
+      end
+      3: begin
+        unique case ($urandom_range(0, 2))
+          0: pte[7] = 1'b1;
+          1: pte[6] = 1'b1;
+          default: pte[4] = 1'b1;
+        endcase
+        note_injection(pick.g_stage ? "G pointer D/A/U" : "S1 pointer D/A/U");
+      end
+      4: begin
+        // point at a live table, so that walking on past level 0 shows
+        pte[3:1]   = 3'b000;
+        pte[7:6]   = 2'b00;
+        pte[4]     = 1'b0;
+        pte[53:10] = pick.g_stage ? ctx.g_root : ctx.s1_root;
+        note_injection(pick.g_stage ? "G pointer at level 0" : "S1 pointer at level 0");
+      end
+      5: begin
+        pte[10+$urandom_range(0, 9*pick.level-1)] = 1'b1;
+        note_injection(pick.g_stage ? "G misaligned" : "S1 misaligned");
+      end
+      6: begin
+        pte[6] = 1'b0;
+        note_injection(pick.g_stage ? "G clear A" : "S1 clear A");
+      end
+      7: begin
+        pte[7] = 1'b0;
+        pte[2:1] = 2'b11;
+        note_injection(pick.g_stage ? "G clear D" : "S1 clear D");
+      end
+      8: begin
+        pte[4] = 1'b0;
+        note_injection("G leaf without U");
+      end
+      9: begin
+        memory.set_error(pick.pa);
+        note_injection(pick.g_stage ? (pick.final_gpa ? "G final read error" : "G implicit read error")
+                                    : "S1 read error");
+        return;
+      end
+      10: begin
+        // a guest physical address above the G-stage width
+        // half of them set exactly the first bit above the width
+        pte[10+g_width(ctx)-12+(($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 55-g_width(ctx)))] = 1'b1;
+        note_injection(is_pointer(pte) ? "S1 pointer out of G range" : "S1 leaf out of G range");
+      end
+      default: begin
+        pte[5] = 1'b1;
+        note_injection("global bit");
+      end
+    endcase
+    memory.write(pick.pa, pte);
+  endfunction
+
+  // BUILD
+  function automatic void build_world();
+    int        c;
+    int        count;
+    target_t   target;
+    bit [37:0] vpn;
+    host_table_next = 56'h0000_1000_0000;
+    void'(add_context(1'b0, MODE_BARE, MODE_BARE, -1));
+    void'(add_context(1'b0, MODE_SV39, MODE_BARE, -1));
+    void'(add_context(1'b0, MODE_SV48, MODE_BARE, -1));
+    void'(add_context(1'b1, MODE_BARE, MODE_BARE, -1));
+    void'(add_context(1'b1, MODE_BARE, MODE_SV39, -1));
+    void'(add_context(1'b1, MODE_BARE, MODE_SV48, -1));
+    void'(add_context(1'b1, MODE_SV39, MODE_BARE, -1));
+    void'(add_context(1'b1, MODE_SV48, MODE_BARE, -1));
+    void'(add_context(1'b1, MODE_SV39, MODE_SV39, -1));
+    void'(add_context(1'b1, MODE_SV39, MODE_SV48, -1));
+    void'(add_context(1'b1, MODE_SV48, MODE_SV39, -1));
+    c = add_context(1'b1, MODE_SV48, MODE_SV48, -1);
+    void'(add_context(1'b1, MODE_SV39, MODE_SV48, c));
+    c = add_context(1'b1, MODE_SV48, MODE_SV48, c);
+    // vsatp pointing above the G-stage width
+    contexts[c].s1_root = 44'd1 << 39;
+    void'(add_context(1'b0, MODE_SV39, MODE_BARE, -1));
+    void'(add_context(1'b1, MODE_SV48, MODE_SV39, -1));
+
+    for (c = 0; c < contexts.size(); c++) begin
+      count = (contexts[c].s1_mode == MODE_BARE && contexts[c].g_mode == MODE_BARE) ? 8 : 48;
+      if (c == 13) count = 4;
+      for (int n = 0; n < count; n++) begin
+        vpn = random_vpn(contexts[c]);
+        // a Bare VS stage over Sv39x4 sometimes names a page above the G-stage width
+        if (c == 4 && n % 6 == 0) vpn[29+$urandom_range(0, 8)] = 1'b1;
+        if (c == 13) begin
+          target.ctx_index = c;
+          target.vpn     = vpn;
+        end else begin
+          make_target(c, vpn, target);
+        end
+        targets.push_back(target);
+      end
+    end
+
+    // walks for the starvation phase keep the top VPN bit clear
+    for (int n = 0; n < 48; n++) begin
+      c   = (n % 2 == 0) ? 2 : 11;
+      vpn = random_vpn(contexts[c]);
+      vpn[37:35] = 3'b000;
+      make_target(c, vpn, target);
+      starve_targets.push_back(target);
+    end
+
+    foreach (targets[n]) begin
+      if ($urandom_range(0, 99) < 50) inject(targets[n]);
+    end
+  endfunction
+
+  // TRACKER, MEMORY AND FENCE DRIVER
+  typedef struct {
+    target_t target;
+    int      accept_cycle;
+    int      accept_seq;
+    bit      starve;
+  } walk_t;
+
+  // Read data is taken when the AR is accepted, so that a read in flight
+  // across a page-table change returns the old PTE.
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [PA_W-1:0]     addr;
+    logic [63:0]         data;
+    logic                error;
+    int                  due;
+  } read_t;
+
+  typedef struct {
+    fence_t    fence;
+    bit [55:0] addr[$];
+    bit [63:0] value[$];
+  } action_t;
+
+  int        cycle;
+  walk_t     outstanding[int];
+  int        free_entries[$];
+  target_t   offer_queue[$];
+  bit        offer_starve;
+  int        offer_percent;
+  bit        req_taken;
+  bit        req_starve;
+  read_t     reads[$];
+  bit [15:0] id_busy;
+  int        ready_percent;
+  int        latency_min;
+  int        latency_max;
+  action_t   actions[$];
+  int        seq_now;
+  int        seq_last;
+  int        seq_of_epoch[16];
+  int        epoch_now;
+  bit        ack_wait;
+  int        ack_deadline;
+  int        reset_cycles;
+  bit        request_after_reset;
+  bit        expect_accept;
+  int        last_done_cycle;
+  int        walks_done;
+  int        fences_sent;
+  int        resets_done;
+  int        changed_in_flight;
+  int        starve_done;
+  int        starve_worst;
+  int        held_leaf_changes;
+
+  // result coverage
+  int        seen[string];
+
+  function automatic void note(string kind);
+    if (seen.exists(kind)) seen[kind]++;
+    else seen[kind] = 1;
+  endfunction
+
+  function automatic void abandon_all();
+    foreach (outstanding[entry]) free_entries.push_back(entry);
+    outstanding.delete();
+    reads      = {};
+    id_busy    = '0;
+    ack_wait   = 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    // reset
+    if (reset_cycles > 0) begin
+      if (rst_n) begin
+        seq_now++;
+        epoch_now               = 0;
+        seq_of_epoch[epoch_now] = seq_now;
+      end
+      rst_n          = 1'b0;
+      reset_cycles--;
+      walk_req_valid = 1'b0;
+      beat_valid     = 1'b0;
+      inv_valid      = 1'b0;
+      rd_ready       = 1'b0;
+      abandon_all();
+      req_taken = 1'b0;
+    end else if (!rst_n) begin
+      rst_n = 1'b1;
+      if (request_after_reset && offer_queue.size() > 0) begin
+        walk_req.entry = TRACKER_W'(free_entries[0]);
+        walk_req.vpn   = offer_queue[0].vpn;
+        walk_req.ctx   = contexts[offer_queue[0].ctx_index];
+        walk_req_valid = 1'b1;
+        req_starve     = 1'b0;
+        expect_accept  = 1'b1;
+      end
+    end else begin
+      // walk requests, held until taken
+      if (req_taken || !walk_req_valid) begin
+        walk_req_valid = 1'b0;
+        if (offer_queue.size() > 0 && free_entries.size() > 0
+            && $urandom_range(0, 99) < offer_percent) begin
+          automatic int pick = $urandom_range(0, free_entries.size() - 1);
+          walk_req.entry = TRACKER_W'(free_entries[pick]);
+          walk_req.vpn   = offer_queue[0].vpn;
+          walk_req.ctx   = contexts[offer_queue[0].ctx_index];
+          // fields a mode ignores carry noise
+          if (walk_req.ctx.s1_mode == MODE_BARE) walk_req.ctx.asid = ASID_W'($urandom);
+          if (!walk_req.ctx.v) begin
+            walk_req.ctx.vmid   = VMID_W'($urandom);
+            walk_req.ctx.g_mode = mode_e'($urandom_range(0, 2));
+          end
+          walk_req_valid = 1'b1;
+          req_starve     = offer_starve;
+        end
+      end
+      req_taken = 1'b0;
+
+      // AR back-pressure
+      rd_ready = ($urandom_range(0, 99) < ready_percent);
+
+      // one beat a cycle, in any order across contexts
+      beat_valid = 1'b0;
+      begin
+        automatic int due[$];
+        foreach (reads[n]) if (reads[n].due <= cycle) due.push_back(n);
+        if (due.size() > 0 && $urandom_range(0, 3) != 0) begin
+          automatic int n = due[$urandom_range(0, due.size() - 1)];
+          beat.id    = reads[n].id;
+          beat.data  = reads[n].data;
+          beat.error = reads[n].error;
+          beat.last  = 1'b1;
+          beat_valid = 1'b1;
+          id_busy[reads[n].id] = 1'b0;
+          reads.delete(n);
+        end else begin
+          beat      = '0;
+          beat.id   = AXI_ID_W'($urandom);
+          beat.data = random64();
+        end
+      end
+
+      // fence broadcast with its page-table changes
+      inv_valid = 1'b0;
+      if (!ack_wait && actions.size() > 0) begin
+        automatic action_t action = actions.pop_front();
+        seq_now++;
+        epoch_now               = (epoch_now + 1) % 16;
+        seq_of_epoch[epoch_now] = seq_now;
+        foreach (action.addr[n]) memory.change(action.addr[n], action.value[n], seq_now);
+        inv.epoch    = EPOCH_W'(epoch_now);
+        inv.fence    = action.fence;
+        inv_valid    = 1'b1;
+        ack_wait     = 1'b1;
+        ack_deadline = cycle + 3;
+        fences_sent++;
+      end
+    end
+  end
+
+  // MONITOR
+  function automatic string show(walk_result_t r);
+    return $sformatf("fault %0d implicit %0d s1pv %0d gpa %h level %0d guest %0d global %0d ppn %h s1 %b g %b",
+                     r.fault, r.implicit, r.s1_perm_valid, r.gpa, r.xlate.level,
+                     r.xlate.guest_level, r.xlate.is_global, r.xlate.ppn, r.xlate.s1_perm,
+                     r.xlate.g_perm);
+  endfunction
+
+  function automatic void cover_result(ctx_t ctx, walk_result_t r);
+    note($sformatf("v%0d s1 %0d g %0d", ctx.v, ctx.s1_mode, ctx.v ? ctx.g_mode : 0));
+    unique case (r.fault)
+      FAULT_NONE: begin
+        note($sformatf("level %0d guest %0d", r.xlate.level, r.xlate.guest_level));
+        if (r.xlate.is_global) note("global");
+        if (!r.xlate.s1_perm.w && r.xlate.s1_perm.r) note("s1 clean");
+        if (!r.xlate.g_perm.w && r.xlate.g_perm.r && ctx.v) note("g clean");
+      end
+      FAULT_PAGE: note("page fault");
+      FAULT_GUEST_PAGE: note(r.implicit ? "guest fault implicit" : "guest fault final");
+      default: note(r.s1_perm_valid ? "access fault final G" : "access fault");
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "cycle watchdog: %0d cycles", cycle);
+    if (outstanding.size() > 0 && cycle - last_done_cycle > STALL_LIMIT) begin
+      $fatal(1, "cycle watchdog: no walk finished in %0d cycles", STALL_LIMIT);
+    end
+
+    if (!rst_n) begin
+      check(!walk_req_ready && !rd_valid && !walk_done_valid && !inv_ack,
+            "a port is active in reset");
+      last_done_cycle = cycle;
+    end else begin
+      if (expect_accept) begin
+        check(walk_req_valid && walk_req_ready, "request in the first cycle after reset refused");
+        expect_accept = 1'b0;
+      end
+
+      // walk done
+      if (walk_done_valid) begin
+        automatic int           entry = int'(walk_done.entry);
+        automatic int           s = seq_of_epoch[walk_done.epoch];
+        automatic walk_result_t expected;
+        automatic walk_result_t at_accept;
+        automatic ctx_t         ctx;
+        check(outstanding.exists(entry), $sformatf("walk done for entry %0d with no walk", entry));
+        check(s == seq_last, $sformatf("walk done with epoch %0d, pool should be at sequence %0d",
+                                       walk_done.epoch, seq_last));
+        if (outstanding.exists(entry)) begin
+          automatic walk_t w = outstanding[entry];
+          ctx      = contexts[w.target.ctx_index];
+          expected = model.walk(ctx, w.target.vpn, s);
+          check(walk_done.result == expected,
+                $sformatf("entry %0d ctx_index %0d vpn %h\n  got      %s\n  expected %s", entry,
+                          w.target.ctx_index, w.target.vpn, show(walk_done.result), show(expected)));
+          cover_result(ctx, expected);
+          at_accept = model.walk(ctx, w.target.vpn, w.accept_seq);
+          if (at_accept != expected) changed_in_flight++;
+          if (w.starve) begin
+            starve_done++;
+            if (cycle - w.accept_cycle > starve_worst) starve_worst = cycle - w.accept_cycle;
+            check(cycle - w.accept_cycle <= STARVE_BOUND,
+                  $sformatf("walk starved for %0d cycles by unrelated fences",
+                            cycle - w.accept_cycle));
+          end
+          outstanding.delete(entry);
+          free_entries.push_back(entry);
+          walks_done++;
+        end
+        last_done_cycle = cycle;
+      end
+
+      // walk accepted
+      if (walk_req_valid && walk_req_ready) begin
+        automatic walk_t w;
+        automatic int    entry = int'(walk_req.entry);
+        w.target       = offer_queue.pop_front();
+        w.accept_cycle = cycle;
+        w.accept_seq   = seq_last;
+        w.starve       = req_starve;
+        outstanding[entry] = w;
+        foreach (free_entries[n]) begin
+          if (free_entries[n] == entry) begin
+            free_entries.delete(n);
+            break;
+          end
+        end
+        req_taken = 1'b1;
+      end
+
+      // reads
+      if (rd_valid && rd_ready) begin
+        automatic read_t r;
+        check(!id_busy[rd.id], $sformatf("second read outstanding on ID %0d", rd.id));
+        check(rd.line == 1'b0 && rd.addr[2:0] == 3'b000, "read is not one aligned PTE");
+        id_busy[rd.id] = 1'b1;
+        r.id   = rd.id;
+        r.addr  = rd.addr;
+        r.data  = memory.read(rd.addr);
+        r.error = memory.is_error(rd.addr);
+        r.due  = cycle + $urandom_range(latency_min, latency_max);
+        reads.push_back(r);
+      end
+
+      // acknowledge
+      if (inv_ack) begin
+        check(ack_wait, "acknowledge without a broadcast");
+        ack_wait = 1'b0;
+      end else if (ack_wait && cycle > ack_deadline) begin
+        check(1'b0, "broadcast not acknowledged");
+        ack_wait = 1'b0;
+      end
+    end
+    seq_last = seq_now;
+  end
+
+  // SEQUENCES
+  function automatic fence_t random_fence(target_t target);
+    fence_t fence = '0;
+    ctx_t   ctx = contexts[target.ctx_index];
+    fence.kind     = ctx.v ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+    fence.has_vmid = ctx.v;
+    fence.vmid     = ctx.vmid;
+    fence.has_asid = ($urandom_range(0, 1) == 0);
+    fence.asid     = ($urandom_range(0, 3) == 0) ? ASID_W'($urandom) : ctx.asid;
+    fence.has_addr = 1'b1;
+    fence.addr     = random64();
+    return fence;
+  endfunction
+
+  // A page-table change for a walk, with the fence that covers it.
+  function automatic bit make_change(target_t target, int kind, output action_t action);
+    ctx_t         ctx = contexts[target.ctx_index];
+    walk_result_t r;
+    load_t        loads[$];
+    load_t        s1_loads[$];
+    load_t        g_loads[$];
+    load_t        pick;
+    bit [63:0]    value;
+    bit           global_path;
+    action.addr  = {};
+    action.value = {};
+    r     = model.walk(ctx, target.vpn, NOW);
+    loads = model.trace;
+    global_path = 1'b0;
+    foreach (loads[n]) begin
+      if (loads[n].g_stage) begin
+        if (loads[n].final_gpa || target.ctx_index == IMPLICIT_CONTEXT) g_loads.push_back(loads[n]);
+      end
+      else begin
+        s1_loads.push_back(loads[n]);
+        if (loads[n].pte[5]) global_path = 1'b1;
+      end
+    end
+    action.fence = random_fence(target);
+    action.fence.has_asid = action.fence.has_asid && !global_path;
+    action.fence.asid     = ctx.asid;
+    if (kind < 0) kind = $urandom_range(0, 4);
+    unique case (kind)
+      0, 1: begin
+        // first-stage leaf or the PTE the walk stopped at, fenced by address
+        if (s1_loads.size() == 0) return 1'b0;
+        pick = s1_loads[$];
+        if (is_pointer(pick.pte) && pick.pte[63:54] == 0 && pick.pte[7:6] == 0 && pick.level > 0) begin
+          return 1'b0;
+        end
+        if ($urandom_range(0, 2) == 0 || !leaf_pool.exists(target.ctx_index)
+            || !leaf_pool[target.ctx_index].exists(pick.level)) begin
+          value = 64'd0;
+        end else begin
+          bit [63:0] pool[$] = leaf_pool[target.ctx_index][pick.level];
+          value = pool[$urandom_range(0, pool.size() - 1)];
+        end
+        if (value[5]) action.fence.has_asid = 1'b0;
+        begin
+          bit [37:0] vpn = target.vpn;
+          for (int b = 0; b < 9 * pick.level; b++) vpn[b] = 1'($urandom);
+          action.fence.addr = {{14{vpn[37]}}, vpn, 12'($urandom)};
+        end
+      end
+      2: begin
+        // first-stage pointer, fenced without an address
+        int candidates[$];
+        foreach (s1_loads[n]) if (is_pointer(s1_loads[n].pte)) candidates.push_back(n);
+        if (candidates.size() == 0) return 1'b0;
+        pick  = s1_loads[candidates[$urandom_range(0, candidates.size() - 1)]];
+        value = ($urandom_range(0, 1) == 0) ? 64'd0 : make_pointer(alloc_host_table(1), 1'b0);
+        action.fence.has_addr = 1'b0;
+      end
+      default: begin
+        // G stage, fenced by HFENCE.GVMA
+        if (g_loads.size() == 0) return 1'b0;
+        pick  = g_loads[$urandom_range(0, g_loads.size() - 1)];
+        value = pick.pte;
+        unique case ($urandom_range(0, 2))
+          0: value = 64'd0;
+          1: value[4] = 1'b0;
+          default: begin
+            if (is_pointer(value)) value = 64'd0;
+            else value[53:10] = random_frame(pick.level, 56, 1'b1);
+          end
+        endcase
+        action.fence          = '0;
+        action.fence.kind     = FENCE_HFENCE_GVMA;
+        action.fence.has_vmid = ($urandom_range(0, 3) != 0);
+        action.fence.vmid     = ctx.vmid;
+        action.fence.has_addr = ($urandom_range(0, 1) == 0);
+        action.fence.addr     = random64() >> 8;
+      end
+    endcase
+    action.addr.push_back(pick.pa);
+    action.value.push_back(value);
+    return 1'b1;
+  endfunction
+
+  // Whether a read of the walk's final G-stage translation is in flight.
+  function automatic bit reading_final_g(target_t target);
+    ctx_t         ctx = contexts[target.ctx_index];
+    walk_result_t r;
+    if (!ctx.v || ctx.s1_mode == MODE_BARE) return 1'b0;
+    r = model.walk(ctx, target.vpn, NOW);
+    foreach (model.trace[n]) begin
+      if (model.trace[n].g_stage && model.trace[n].final_gpa) begin
+        foreach (reads[m]) if (reads[m].addr == model.trace[n].pa) return 1'b1;
+        if (rd_valid && rd.addr == model.trace[n].pa) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_drain();
+    while (offer_queue.size() > 0 || outstanding.size() > 0 || walk_req_valid) @(posedge clk);
+    while (actions.size() > 0 || ack_wait) @(posedge clk);
+  endtask
+
+  task automatic offer_random(int count);
+    for (int n = 0; n < count; n++) offer_queue.push_back(targets[$urandom_range(0, targets.size() - 1)]);
+  endtask
+
+  task automatic unrelated_fence(int kind_of);
+    action_t action;
+    fence_t  fence = '0;
+    ctx_t    ctx = contexts[(kind_of % 2 == 0) ? 2 : 11];
+    fence.kind     = ctx.v ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+    fence.has_vmid = ctx.v;
+    fence.vmid     = ctx.vmid;
+    fence.has_asid = ($urandom_range(0, 1) == 0);
+    fence.asid     = ctx.asid;
+    fence.has_addr = 1'b1;
+    fence.addr     = {16'hffff, 1'b1, 47'(random64())};  // top VPN bit set
+    action.fence   = fence;
+    action.addr    = {};
+    action.value   = {};
+    actions.push_back(action);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    seq_now = 0;
+    seq_last = 0;
+    epoch_now = 0;
+    foreach (seq_of_epoch[n]) seq_of_epoch[n] = 0;
+    for (int n = 0; n < ENTRIES; n++) free_entries.push_back(n);
+    rst_n = 1'b0;
+    walk_req_valid = 1'b0;
+    walk_req = '0;
+    beat_valid = 1'b0;
+    beat = '0;
+    inv_valid = 1'b0;
+    inv = '0;
+    rd_ready = 1'b0;
+    ready_percent = 80;
+    latency_min = 1;
+    latency_max = 30;
+    offer_percent = 70;
+    memory = new();
+    model = new(memory);
+    build_world();
+    $display("walker_pool: %0d contexts, %0d targets, %0d words of page tables", contexts.size(),
+             targets.size(), memory.words.size());
+
+    // RESET, THEN A REQUEST IN THE FIRST CYCLE
+    offer_random(1);
+    request_after_reset = 1'b1;
+    reset_cycles = 4;
+    wait_cycles(8);
+    wait_drain();
+
+    // RANDOM WALKS WITH UNRELATED FENCES
+    offer_random(1500);
+    while (offer_queue.size() > 0) begin
+      wait_cycles($urandom_range(20, 80));
+      if (actions.size() == 0) begin
+        automatic action_t action;
+        action.fence = random_fence(targets[$urandom_range(0, targets.size() - 1)]);
+        if ($urandom_range(0, 3) == 0) action.fence.has_addr = 1'b0;
+        if ($urandom_range(0, 5) == 0) action.fence.kind = FENCE_HFENCE_GVMA;
+        action.addr  = {};
+        action.value = {};
+        actions.push_back(action);
+      end
+    end
+    wait_drain();
+    $display("walker_pool: random walks done at cycle %0d", cycle);
+
+    // FAST MEMORY, FULL AR BANDWIDTH
+    ready_percent = 100;
+    latency_min = 1;
+    latency_max = 3;
+    offer_percent = 100;
+    offer_random(400);
+    wait_drain();
+
+    // PAGE-TABLE CHANGES UNDER WALKS IN FLIGHT
+    ready_percent = 70;
+    latency_min = 5;
+    latency_max = 40;
+    offer_percent = 80;
+    offer_random(1200);
+    while (offer_queue.size() > 0) begin
+      @(posedge clk);
+      if (actions.size() == 0 && outstanding.size() > 0) begin
+        automatic int      keys[$];
+        automatic action_t action;
+        foreach (outstanding[entry]) keys.push_back(entry);
+        keys.shuffle();
+        // Besides random changes, a walk that is reading its final G-stage
+        // PTEs, and so holds its first-stage leaf, gets its leaf changed.
+        if ($urandom_range(0, 19) != 0) begin
+          if ($urandom_range(0, 3) == 0) begin
+            foreach (keys[n]) begin
+              if (reading_final_g(outstanding[keys[n]].target)) begin
+                if (make_change(outstanding[keys[n]].target, 0, action)) begin
+                  actions.push_back(action);
+                  held_leaf_changes++;
+                end
+                break;
+              end
+            end
+          end
+        end else if (make_change(outstanding[keys[0]].target, -1, action)) begin
+          actions.push_back(action);
+        end
+      end
+    end
+    wait_drain();
+    $display("walker_pool: changes done at cycle %0d, %0d answers changed in flight, %0d leaves changed under final G-stage reads",
+             cycle, changed_in_flight, held_leaf_changes);
+
+    // UNRELATED ADDRESS FENCES IN A LOOP
+    ready_percent = 90;
+    latency_min = 10;
+    latency_max = 30;
+    offer_percent = 100;
+    offer_starve = 1'b1;
+    foreach (starve_targets[n]) offer_queue.push_back(starve_targets[n]);
+    while (offer_queue.size() > 0 || outstanding.size() > 0) begin
+      if (actions.size() == 0) unrelated_fence($urandom_range(0, 1));
+      @(posedge clk);
+    end
+    offer_starve = 1'b0;
+    wait_drain();
+    $display("walker_pool: starvation loop done at cycle %0d, worst walk %0d cycles", cycle,
+             starve_worst);
+
+    // RESET IN MID-WALK, THEN A REQUEST IN THE FIRST CYCLE
+    ready_percent = 80;
+    latency_min = 1;
+    latency_max = 30;
+    offer_percent = 80;
+    for (int round = 0; round < 8; round++) begin
+      offer_random(60);
+      wait_cycles($urandom_range(50, 400));
+      if (round % 2 == 0 && actions.size() == 0) begin
+        automatic action_t action;
+        action.fence = random_fence(targets[$urandom_range(0, targets.size() - 1)]);
+        action.addr  = {};
+        action.value = {};
+        actions.push_back(action);
+      end
+      request_after_reset = (round % 4 != 3);
+      reset_cycles = $urandom_range(1, 5);
+      resets_done++;
+      wait_cycles(8);
+    end
+    wait_drain();
+
+    // COVERAGE OF THE RESULTS
+    foreach (injected[kind]) $display("walker_pool: injected %s %0d", kind, injected[kind]);
+    foreach (seen[kind]) $display("walker_pool: seen %s %0d", kind, seen[kind]);
+    check(seen.exists("page fault"), "no first-stage page fault seen");
+    check(seen.exists("guest fault implicit"), "no implicit guest-page fault seen");
+    check(seen.exists("guest fault final"), "no final guest-page fault seen");
+    check(seen.exists("access fault"), "no access fault on a first-stage or implicit read seen");
+    check(seen.exists("access fault final G"), "no access fault on a final G-stage read seen");
+    check(seen.exists("level 0 guest 1"), "no guest 2 MiB page over host 4 KiB seen");
+    check(seen.exists("level 1 guest 2"), "no guest 1 GiB page over host 2 MiB seen");
+    check(seen.exists("level 3 guest 3"), "no 512 GiB page seen");
+    check(seen.exists("global"), "no global translation seen");
+    check(seen.exists("s1 clean"), "no first-stage clean writable page seen");
+    check(seen.exists("g clean"), "no G-stage clean writable page seen");
+    for (int v = 0; v < 2; v++) begin
+      for (int s1 = 0; s1 < 3; s1++) begin
+        for (int g = 0; g < 3; g++) begin
+          if (v == 1 || g == 0) begin
+            check(seen.exists($sformatf("v%0d s1 %0d g %0d", v, s1, g)),
+                  $sformatf("mode mix v%0d s1 %0d g %0d not walked", v, s1, g));
+          end
+        end
+      end
+    end
+    check(changed_in_flight > 0, "no walk in flight saw its page tables change");
+    check(held_leaf_changes > 0, "no leaf changed under a walk in its final G-stage translation");
+    check(starve_done == starve_targets.size(), "starvation walks missing");
+    check(resets_done > 0, "no reset in mid-walk");
+    $display("walker_pool: %0d walks, %0d fences, %0d resets, %0d cycles", walks_done, fences_sent,
+             resets_done, cycle);
+    $display("walker_pool: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("walker_pool: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,436 @@
+// Walk contexts sharing one step pipeline, with their memory reads and invalidation snoop.
+module hs_walker_pool
+  import hs_pkg::*;
+  import hs_walk_pkg::*;
+#(
+  // The count defaults to the package's full size under the same name.
+  /* verilator lint_off VARHIDDEN */
+  parameter  int unsigned NUM_WALKERS = hs_pkg::NUM_WALKERS,
+  /* verilator lint_on VARHIDDEN */
+  localparam int unsigned INDEX_W     = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // WALK REQUESTS
+  input  logic       i_walk_req_valid,
+  output logic       o_walk_req_ready,
+  input  walk_req_t  i_walk_req,
+  output logic       o_walk_done_valid,
+  output walk_done_t o_walk_done,
+
+  // MEMORY READS
+  output logic     o_rd_valid,
+  input  logic     i_rd_ready,
+  output rd_req_t  o_rd,
+  input  logic     i_beat_valid,
+  input  rd_beat_t i_beat,
+
+  // INVALIDATION
+  input  logic i_inv_valid,
+  input  inv_t i_inv,
+  output logic o_inv_ack
+);
+
+  // CONTEXTS
+  status_e     [NUM_WALKERS-1:0] status_r;
+  status_e     [NUM_WALKERS-1:0] status_nxt;
+  walk_state_t [NUM_WALKERS-1:0] state_r;
+  pte_beat_t   [NUM_WALKERS-1:0] beat_r;
+  logic        [NUM_WALKERS-1:0] overtaken_r;
+  logic        [NUM_WALKERS-1:0] pend_any_r;
+  logic        [NUM_WALKERS-1:0] pend_asid_r;
+
+  logic        [NUM_WALKERS-1:0] idle;
+  logic        [NUM_WALKERS-1:0] ready;
+  logic        [NUM_WALKERS-1:0] issue;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_status
+    assign idle[k]  = (status_r[k] == STATUS_IDLE);
+    assign ready[k] = (status_r[k] == STATUS_READY);
+    assign issue[k] = (status_r[k] == STATUS_ISSUE);
+  end
+
+  // DISPATCH
+  logic                      dispatch;
+  logic        [INDEX_W-1:0] dispatch_index;
+  walk_state_t               dispatch_state;
+
+  always_comb begin
+    dispatch_index = '0;
+    for (int k = NUM_WALKERS - 1; k >= 0; k--) begin
+      if (idle[k]) begin
+        dispatch_index = INDEX_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    dispatch_state       = '0;
+    dispatch_state.entry = i_walk_req.entry;
+    dispatch_state.vpn   = i_walk_req.vpn;
+    dispatch_state.ctx   = ctx_normalize(i_walk_req.ctx);
+    dispatch_state.phase = PHASE_START;
+  end
+
+  assign o_walk_req_ready = i_rst_n && (|idle);
+  assign dispatch         = i_walk_req_valid && o_walk_req_ready;
+
+  // STEP PIPELINE
+  // Pick: a ready context is chosen and its state registered. Check: the PTE
+  // is checked and the next read or the result computed. Write back: the
+  // context is updated, unless a fence overtook it. The walk caches will
+  // compare their tags against the address computed in the check stage and
+  // read their RAM in the following pick, so that a cached PTE re-enters the
+  // check stage in place of a beat.
+  logic               pick_valid;
+  logic [INDEX_W-1:0] pick_index;
+
+  hs_walk_arbiter #(
+    .N(NUM_WALKERS)
+  ) u_pick (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_request(ready),
+    .i_advance(1'b1),
+    .o_valid  (pick_valid),
+    .o_index  (pick_index)
+  );
+
+  logic                      check_valid_r;
+  logic        [INDEX_W-1:0] check_index_r;
+  walk_state_t               check_state_r;
+  pte_beat_t                 check_beat_r;
+  step_out_t                 check_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      check_index_r <= pick_index;
+      check_state_r <= state_r[pick_index];
+      check_beat_r  <= beat_r[pick_index];
+    end
+  end
+
+  hs_walk_step u_step (
+    .i_state(check_state_r),
+    .i_beat (check_beat_r),
+    .o_step (check_step)
+  );
+
+  logic                    wb_valid_r;
+  logic      [INDEX_W-1:0] wb_index_r;
+  step_out_t               wb_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else begin
+      wb_valid_r <= check_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_valid_r) begin
+      wb_index_r <= check_index_r;
+      wb_step_r  <= check_step;
+    end
+  end
+
+  // SNOOP
+  logic [NUM_WALKERS-1:0] snoop_overtake;
+  logic [NUM_WALKERS-1:0] snoop_pend_any;
+  logic [NUM_WALKERS-1:0] snoop_pend_asid;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_snoop
+    hs_walk_snoop u_snoop (
+      .i_inv_valid    (i_inv_valid),
+      .i_fence        (i_inv.fence),
+      .i_busy         (!idle[k]),
+      .i_v            (state_r[k].ctx.v),
+      .i_s1_mode      (state_r[k].ctx.s1_mode),
+      .i_asid         (state_r[k].ctx.asid),
+      .i_vmid         (state_r[k].ctx.vmid),
+      .i_vpn          (state_r[k].vpn),
+      .i_phase        (state_r[k].phase),
+      .i_s1_level     (state_r[k].s1_level),
+      .i_s1_leaf      (state_r[k].s1_leaf),
+      .i_s1_leaf_level(state_r[k].s1_leaf_level),
+      .i_is_global    (state_r[k].is_global),
+      .o_overtake     (snoop_overtake[k]),
+      .o_pend_any     (snoop_pend_any[k]),
+      .o_pend_asid    (snoop_pend_asid[k])
+    );
+  end
+
+  // WRITE BACK
+  // A fence in the write-back cycle itself is judged here against the state
+  // before the step, which is what the snoop of every other context sees.
+  logic        wb_pend_any;
+  logic        wb_pend_asid;
+  logic        wb_overtaken;
+  logic        wb_restart;
+  logic        wb_finish;
+  walk_state_t restart_state;
+
+  assign wb_pend_any = pend_any_r[wb_index_r] || snoop_pend_any[wb_index_r];
+  assign wb_pend_asid = pend_asid_r[wb_index_r] || snoop_pend_asid[wb_index_r];
+  assign wb_overtaken = overtaken_r[wb_index_r] || snoop_overtake[wb_index_r]
+                     || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
+                      && (wb_pend_any || (wb_pend_asid && !wb_step_r.s1_global_leaf)));
+  assign wb_restart = wb_valid_r && wb_overtaken;
+  assign wb_finish = wb_valid_r && !wb_overtaken && wb_step_r.finish;
+
+  always_comb begin
+    restart_state         = wb_step_r.state;
+    restart_state.phase   = PHASE_START;
+    restart_state.s1_leaf = 1'b0;
+  end
+
+  // READ ISSUE
+  logic                  issue_valid;
+  logic    [INDEX_W-1:0] issue_index;
+  logic                  issue_load;
+  logic                  rd_valid_r;
+  rd_req_t               rd_r;
+
+  hs_walk_arbiter #(
+    .N(NUM_WALKERS)
+  ) u_issue (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_request(issue),
+    .i_advance(issue_load),
+    .o_valid  (issue_valid),
+    .o_index  (issue_index)
+  );
+
+  logic [AXI_ID_W-1:0] issue_id;
+
+  if (INDEX_W < AXI_ID_W) begin : g_id_pad
+    assign issue_id = {{(AXI_ID_W - INDEX_W) {1'b0}}, issue_index};
+  end else begin : g_id_full
+    assign issue_id = issue_index;
+  end
+
+  assign issue_load = issue_valid && (!rd_valid_r || i_rd_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else if (!rd_valid_r || i_rd_ready) begin
+      rd_valid_r <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      rd_r.id   <= issue_id;
+      rd_r.addr <= state_r[issue_index].rd_addr;
+      rd_r.line <= 1'b0;
+    end
+  end
+
+  assign o_rd_valid = i_rst_n && rd_valid_r;
+  assign o_rd       = rd_r;
+
+  // CONTEXT UPDATE
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_context
+    logic dispatch_here;
+    logic pick_here;
+    logic wb_here;
+    logic issue_here;
+    logic beat_here;
+
+    assign dispatch_here = dispatch && (dispatch_index == INDEX_W'(k));
+    assign pick_here     = pick_valid && (pick_index == INDEX_W'(k));
+    assign wb_here       = wb_valid_r && (wb_index_r == INDEX_W'(k));
+    assign issue_here    = issue_load && (issue_index == INDEX_W'(k));
+    assign beat_here     = i_beat_valid && (i_beat.id == AXI_ID_W'(k));
+
+    always_comb begin
+      status_nxt[k] = status_r[k];
+      case (status_r[k])
+        STATUS_IDLE: begin
+          if (dispatch_here) begin
+            status_nxt[k] = STATUS_READY;
+          end
+        end
+        STATUS_READY: begin
+          if (pick_here) begin
+            status_nxt[k] = STATUS_PIPE;
+          end
+        end
+        STATUS_PIPE: begin
+          if (wb_here) begin
+            if (wb_restart) begin
+              status_nxt[k] = STATUS_READY;
+            end else if (wb_step_r.finish) begin
+              status_nxt[k] = STATUS_IDLE;
+            end else begin
+              status_nxt[k] = STATUS_ISSUE;
+            end
+          end
+        end
+        STATUS_ISSUE: begin
+          if (issue_here) begin
+            status_nxt[k] = STATUS_WAIT;
+          end
+        end
+        STATUS_WAIT: begin
+          if (beat_here && i_beat.last) begin
+            status_nxt[k] = STATUS_READY;
+          end
+        end
+        default: begin
+          status_nxt[k] = STATUS_IDLE;
+        end
+      endcase
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        status_r[k]    <= STATUS_IDLE;
+        overtaken_r[k] <= 1'b0;
+        pend_any_r[k]  <= 1'b0;
+        pend_asid_r[k] <= 1'b0;
+      end else begin
+        status_r[k] <= status_nxt[k];
+        if (dispatch_here || wb_here) begin
+          overtaken_r[k] <= 1'b0;
+          pend_any_r[k]  <= 1'b0;
+          pend_asid_r[k] <= 1'b0;
+        end else begin
+          overtaken_r[k] <= overtaken_r[k] || snoop_overtake[k];
+          pend_any_r[k]  <= pend_any_r[k] || snoop_pend_any[k];
+          pend_asid_r[k] <= pend_asid_r[k] || snoop_pend_asid[k];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (dispatch_here) begin
+        state_r[k] <= dispatch_state;
+      end else if (wb_here) begin
+        state_r[k] <= wb_restart ? restart_state : wb_step_r.state;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (beat_here && (status_r[k] == STATUS_WAIT)) begin
+        beat_r[k].data  <= i_beat.data;
+        beat_r[k].error <= i_beat.error;
+      end
+    end
+  end
+
+  // WALK DONE AND EPOCH
+  logic       [EPOCH_W-1:0] epoch_r;
+  logic       [EPOCH_W-1:0] epoch_nxt;
+  logic                     done_valid_r;
+  walk_done_t               done_r;
+  logic                     inv_ack_r;
+
+  assign epoch_nxt = i_inv_valid ? i_inv.epoch : epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r      <= '0;
+      done_valid_r <= 1'b0;
+      inv_ack_r    <= 1'b0;
+    end else begin
+      epoch_r      <= epoch_nxt;
+      done_valid_r <= wb_finish;
+      inv_ack_r    <= i_inv_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_finish) begin
+      done_r.entry  <= wb_step_r.state.entry;
+      done_r.epoch  <= epoch_nxt;
+      done_r.result <= wb_step_r.result;
+    end
+  end
+
+  assign o_walk_done_valid = i_rst_n && done_valid_r;
+  assign o_walk_done       = done_r;
+  assign o_inv_ack         = i_rst_n && inv_ack_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_WALKERS-1:0] outstanding_r;
+  logic [NUM_WALKERS-1:0] owed_r;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_check
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        outstanding_r[k] <= 1'b0;
+        owed_r[k]        <= 1'b0;
+      end else begin
+        if (o_rd_valid && i_rd_ready && (o_rd.id == AXI_ID_W'(k))) begin
+          outstanding_r[k] <= 1'b1;
+        end else if (i_beat_valid && i_beat.last && (i_beat.id == AXI_ID_W'(k))) begin
+          outstanding_r[k] <= 1'b0;
+        end
+        if (g_context[k].dispatch_here) begin
+          owed_r[k] <= 1'b1;
+        end else if (wb_finish && (wb_index_r == INDEX_W'(k))) begin
+          owed_r[k] <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_valid && i_rd_ready && (o_rd.id == AXI_ID_W'(k))) |-> !outstanding_r[k])
+    else $error("context %0d issued a second read", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_beat_valid && (i_beat.id == AXI_ID_W'(k)))
+      |-> (outstanding_r[k] && (status_r[k] == STATUS_WAIT)))
+    else $error("beat for context %0d, which waits for none", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((status_r[k] == STATUS_IDLE) && outstanding_r[k]))
+    else $error("context %0d is idle with a read outstanding", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_context[k].dispatch_here |-> !owed_r[k])
+    else $error("context %0d took a walk before answering the last", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wb_finish && (wb_index_r == INDEX_W'(k))) |-> owed_r[k])
+    else $error("context %0d answered a walk it does not hold", k);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wb_valid_r && !wb_overtaken) |-> (wb_step_r.read != wb_step_r.finish))
+  else $error("a step neither reads nor finishes");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+    o_rd
+  )))
+  else $error("read request changed before it was accepted");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> i_beat.last)
+  else $error("single PTE read answered by a burst");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_valid_r |-> (status_r[wb_index_r] == STATUS_PIPE))
+  else $error("write back for a context outside the pipeline");
+
+  initial begin
+    assert (NUM_WALKERS <= (1 << AXI_ID_W))
+    else $fatal(1, "every context needs an AXI ID of its own");
+  end
+`endif
+
+endmodule

@@ -27,6 +27,7 @@ module hs_sched_resolve #(
 );
 
   localparam int unsigned PORT_W = hs_pkg::PORT_W;
+
   // Outcomes of the earlier positions, as a bit per position
   localparam int unsigned COMBOS = 1 << (NUM_BANKS - 1);
 

@@ -518,7 +518,7 @@ module tb_sched;
 
     // one request in the first cycle after reset, alone in the block
     directed_port = 3;
-    directed_bank = 2;
+    directed_bank = BANKS - 1;
     wait (rst_n === 1'b1);
     run(20);
     check(latency_seen == 4, $sformatf(
@@ -534,8 +534,11 @@ module tb_sched;
     run(4000);
     $display("sched: throughput %0d grants in %0d cycles, %.3f per cycle, worst wait %0d cycles",
              window_grants, window_cycles, real'(window_grants) / real'(window_cycles), worst_wait);
-    check(real'(window_grants) / real'(window_cycles) >= 3.4,
-          "throughput below 3.4 grants per cycle");
+    // the throughput target is stated for the full-size block
+    if (PORTS == 16 && BANKS == 4) begin
+      check(real'(window_grants) / real'(window_cycles) >= 3.4,
+            "throughput below 3.4 grants per cycle");
+    end
     drain();
 
     // Random traffic, closures, walk answers and resets in mid-traffic. The

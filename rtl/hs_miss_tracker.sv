@@ -162,6 +162,7 @@ module hs_miss_tracker
   logic           [  TRACKER_W-1:0] answer_entry_r;
   entry_tag_t                       answer_tag_r;
   waiters_t                         answer_waiters_r;
+  waiters_t                         answer_waiters_nxt;
   logic           [    ENTRIES-1:0] answer_onehot;
   logic           [RESULT_BITS-1:0] result_write_bits;
   logic           [RESULT_BITS-1:0] result_read_bits;
@@ -403,13 +404,31 @@ module hs_miss_tracker
   end
 
   // The offered waiters follow every join until the scheduler takes the answer.
+  // Joins are merged here directly, which keeps the entry waiter mux off the
+  // path from the key compare.
+  always_comb begin
+    logic [ENTRIES-1:0] target;
+    logic               new_hit;
+    logic               retry_hit;
+    target             = answer_load ? answer_pick : answer_onehot;
+    new_hit            = |(new_join & target);
+    retry_hit          = |(retry_join & target);
+    answer_waiters_nxt = answer_load ? waiters_r[answer_pick_index] : answer_waiters_r;
+    if (new_hit) begin
+      answer_waiters_nxt.valid[new_miss_r.port] = 1'b1;
+      answer_waiters_nxt.mshr[new_miss_r.port]  = new_miss_r.mshr;
+    end
+    if (retry_hit) begin
+      answer_waiters_nxt.valid[retry_miss.port] = 1'b1;
+      answer_waiters_nxt.mshr[retry_miss.port]  = retry_miss.mshr;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
+    answer_waiters_r <= answer_waiters_nxt;
     if (answer_load) begin
-      answer_entry_r   <= answer_pick_index;
-      answer_tag_r     <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
-      answer_waiters_r <= waiters_nxt[answer_pick_index];
-    end else begin
-      answer_waiters_r <= waiters_nxt[answer_entry_r];
+      answer_entry_r <= answer_pick_index;
+      answer_tag_r   <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
     end
   end
 

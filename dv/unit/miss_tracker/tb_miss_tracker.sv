@@ -77,7 +77,6 @@ module tb_miss_tracker;
   endtask
 
   // REFERENCE FUNCTIONS
-  // Written from the interface specification, apart from the package helpers.
   typedef logic [VPN_W+$bits(ctx_t)-1:0] key_t;
 
   function automatic ctx_t model_normalize(ctx_t raw);

@@ -74,7 +74,9 @@ module hs_walker_pool
   end
 
   assign o_walk_req_ready = i_rst_n && (|idle);
-  assign dispatch         = i_walk_req_valid && o_walk_req_ready;
+  // Reset holds every status at idle, so the state written here in a reset
+  // cycle is never used. This keeps the reset input off the state enables.
+  assign dispatch = i_walk_req_valid && (|idle);
 
   // STEP PIPELINE
   // Pick: a ready context is chosen and its state registered. Check: the PTE

@@ -1,9 +1,11 @@
 // Unit testbench of the walker pool against the reference walk model.
-module tb_walker_pool;
+module tb_walker_pool
   import hs_pkg::*;
   import tb_walk_model_pkg::*;
+#(
+  parameter int WALKERS = hs_pkg::NUM_WALKERS
+);
 
-  localparam int WALKERS = NUM_WALKERS;
   localparam int ENTRIES = 1 << TRACKER_W;
   localparam int CYCLE_LIMIT = 600000;
   localparam int STALL_LIMIT = 20000;

@@ -1,0 +1,1305 @@
+// Unit testbench of the L1 TLB against a translation model written from the interface specification.
+module tb_l1_tlb;
+  import hs_pkg::*;
+
+  localparam int unsigned ENTRIES   = L1D_ENTRIES;
+  localparam int unsigned MSHRS     = L1_MSHRS;
+  localparam int unsigned CREDITS   = PORT_QUEUE_DEPTH;
+  localparam int unsigned NUM_TAGS  = 1 << TAG_W;
+  localparam longint      MAX_CYCLES = 400000;
+  localparam longint      MAX_AGE    = 4000;
+  localparam longint      NEVER      = 64'h7fff_ffff_ffff_ffff;
+
+  // CLOCK AND DUT
+  logic        clk;
+  logic        rst_n;
+  logic        lookup_valid;
+  logic        lookup_ready;
+  lookup_req_t lookup;
+  logic        answer_valid;
+  lookup_rsp_t answer;
+  logic        miss_valid;
+  miss_req_t   miss;
+  logic        miss_credit;
+  logic        fill_valid;
+  l1_fill_t    fill;
+  logic        inv_valid;
+  inv_t        inv;
+  logic        inv_ack;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  hs_l1_tlb #(
+    .ENTRIES(ENTRIES),
+    .MSHRS  (MSHRS),
+    .CREDITS(CREDITS)
+  ) dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_lookup_valid(lookup_valid),
+    .o_lookup_ready(lookup_ready),
+    .i_lookup      (lookup),
+    .o_answer_valid(answer_valid),
+    .o_answer      (answer),
+    .o_miss_valid  (miss_valid),
+    .o_miss        (miss),
+    .i_miss_credit (miss_credit),
+    .i_fill_valid  (fill_valid),
+    .i_fill        (fill),
+    .i_inv_valid   (inv_valid),
+    .i_inv         (inv),
+    .o_inv_ack     (inv_ack)
+  );
+
+  // CHECK COUNTERS
+  int unsigned passed;
+  int unsigned failed;
+  longint      cycle;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit == 0) ? 0 : ($urandom % limit);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // TRANSLATION MODEL
+  typedef struct packed {
+    fault_e           fault;
+    logic             implicit;
+    logic             s1_perm_valid;
+    logic [GPA_W-1:0] pte_gpa;
+    logic [PPN_W-1:0] ppn_base;
+    logic [PPN_W-1:0] gpa_page_base;
+    perm_t            s1_perm;
+    perm_t            g_perm;
+  } content_t;
+
+  typedef struct packed {
+    longint   made;     // cycle from which fills carry it
+    longint   retired;  // acknowledge cycle of the fence that replaced it
+    content_t content;
+  } version_t;
+
+  class region_c;
+    logic              v;
+    logic [VMID_W-1:0] vmid;
+    logic              vs_bare;
+    logic              is_global;
+    logic [ASID_W-1:0] asid;
+    level_e            level;
+    level_e            guest_level;
+    logic [VPN_W-1:0]  vpn_base;
+    mode_e             s1_mode;
+    mode_e             g_mode;
+    version_t          versions[$];
+  endclass
+
+  localparam int NUM_CTX = 11;
+  ctx_t    contexts[NUM_CTX];
+  region_c regions[$];
+  int      context_regions[NUM_CTX][$];
+
+  function automatic logic [VPN_W-1:0] size_mask(level_e level);
+    logic [VPN_W-1:0] mask;
+    mask = '1;
+    for (int step = 0; step < int'(level); step++) begin
+      mask = mask << LEVEL_VPN_W;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [VPN_W-1:0] vpn_of(logic [XLEN-1:0] vaddr);
+    return vaddr[PAGE_OFFSET_W+VPN_W-1:PAGE_OFFSET_W];
+  endfunction
+
+  function automatic ctx_t make_ctx(logic v, mode_e s1_mode, logic [ASID_W-1:0] asid, mode_e g_mode,
+                                    logic [VMID_W-1:0] vmid);
+    ctx_t ctx;
+    ctx.v       = v;
+    ctx.s1_mode = s1_mode;
+    ctx.asid    = asid;
+    ctx.s1_root = {$urandom, $urandom};
+    ctx.g_mode  = g_mode;
+    ctx.vmid    = vmid;
+    ctx.g_root  = (g_mode == MODE_BARE) ? '0 : {$urandom, $urandom};
+    return ctx;
+  endfunction
+
+  function automatic void build_contexts();
+    contexts[0]  = make_ctx(1'b0, MODE_BARE, 16'h0000, MODE_BARE, 14'd0);
+    contexts[1]  = make_ctx(1'b0, MODE_SV39, 16'h0011, MODE_BARE, 14'd0);
+    contexts[2]  = make_ctx(1'b0, MODE_SV48, 16'h0022, MODE_BARE, 14'd0);
+    contexts[3]  = make_ctx(1'b0, MODE_SV48, 16'h0033, MODE_BARE, 14'd0);
+    contexts[4]  = make_ctx(1'b1, MODE_SV39, 16'h0011, MODE_SV39, 14'd5);
+    contexts[5]  = make_ctx(1'b1, MODE_SV48, 16'h0044, MODE_SV39, 14'd5);
+    contexts[6]  = make_ctx(1'b1, MODE_SV48, 16'h0011, MODE_SV48, 14'd6);
+    contexts[7]  = make_ctx(1'b1, MODE_BARE, 16'h0000, MODE_SV48, 14'd6);
+    contexts[8]  = make_ctx(1'b1, MODE_BARE, 16'h0000, MODE_SV39, 14'd5);
+    contexts[9]  = make_ctx(1'b1, MODE_BARE, 16'h0000, MODE_BARE, 14'd9);
+    contexts[10] = make_ctx(1'b1, MODE_SV39, 16'h0055, MODE_BARE, 14'd9);
+  endfunction
+
+  function automatic bit is_passthrough(ctx_t ctx);
+    return (ctx.s1_mode == MODE_BARE) && (!ctx.v || (ctx.g_mode == MODE_BARE));
+  endfunction
+
+  // Largest page a mode can map.
+  function automatic level_e top_level(mode_e mode);
+    return (mode == MODE_SV48) ? LEVEL_512G : LEVEL_1G;
+  endfunction
+
+  function automatic level_e random_level(level_e highest);
+    int unsigned pick;
+    pick = $urandom % 100;
+    if (pick < 45 || highest == LEVEL_4K) return LEVEL_4K;
+    if (pick < 75 || highest == LEVEL_2M) return LEVEL_2M;
+    if (pick < 92 || highest == LEVEL_1G) return LEVEL_1G;
+    return LEVEL_512G;
+  endfunction
+
+  // A random page number that a context can reach, aligned to the given size.
+  function automatic logic [VPN_W-1:0] random_vpn(ctx_t ctx, level_e level);
+    logic [VPN_W-1:0] vpn;
+    vpn = {$urandom, $urandom};
+    // keep pages near each other so that superpages and small pages mix
+    if (chance(70)) begin
+      vpn[25:20] = '0;
+    end
+    if (ctx.s1_mode == MODE_SV39) begin
+      vpn = {{(VPN_W - 27) {vpn[26]}}, vpn[26:0]};
+    end else if (ctx.s1_mode == MODE_SV48) begin
+      vpn = {{(VPN_W - 36) {vpn[35]}}, vpn[35:0]};
+    end else if (ctx.g_mode == MODE_SV39) begin
+      vpn = {{(VPN_W - 29) {1'b0}}, vpn[28:0]};
+    end
+    return vpn & size_mask(level);
+  endfunction
+
+  function automatic content_t random_content(region_c region);
+    content_t content;
+    int unsigned pick;
+    content = '0;
+    content.ppn_base      = {$urandom, $urandom};
+    content.ppn_base      = content.ppn_base & ~PPN_W'(~size_mask(region.level));
+    content.gpa_page_base = {$urandom, $urandom};
+    content.gpa_page_base = content.gpa_page_base & ~PPN_W'(~size_mask(region.guest_level));
+    if (region.g_mode == MODE_SV39) begin
+      content.gpa_page_base[PPN_W-1:29] = '0;
+    end else begin
+      content.gpa_page_base[PPN_W-1:38] = '0;
+    end
+    content.pte_gpa = {$urandom, $urandom};
+    pick = $urandom % 6;
+    unique case (pick)
+      0: content.s1_perm = '{r: 1'b1, w: 1'b0, x: 1'b0, u: 1'b0};
+      1: content.s1_perm = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b0};
+      2: content.s1_perm = '{r: 1'b0, w: 1'b0, x: 1'b1, u: 1'b0};
+      3: content.s1_perm = '{r: 1'b1, w: 1'b0, x: 1'b1, u: 1'b0};
+      default: content.s1_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0};
+    endcase
+    content.s1_perm.u = chance(50);
+    pick = $urandom % 6;
+    unique case (pick)
+      0: content.g_perm = '{r: 1'b1, w: 1'b0, x: 1'b0, u: 1'b1};
+      1: content.g_perm = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b1};
+      2: content.g_perm = '{r: 1'b0, w: 1'b0, x: 1'b1, u: 1'b1};
+      3: content.g_perm = '{r: 1'b1, w: 1'b0, x: 1'b1, u: 1'b1};
+      default: content.g_perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b1};
+    endcase
+    content.g_perm.u = !chance(4);
+
+    content.fault = FAULT_NONE;
+    if (chance(12)) begin
+      if (!region.v) begin
+        content.fault         = chance(70) ? FAULT_PAGE : FAULT_ACCESS;
+        content.s1_perm_valid = (content.fault == FAULT_ACCESS) && chance(50);
+      end else if (region.vs_bare) begin
+        content.fault = chance(70) ? FAULT_GUEST_PAGE : FAULT_ACCESS;
+      end else begin
+        pick = $urandom % 3;
+        content.fault = (pick == 0) ? FAULT_PAGE : (pick == 1) ? FAULT_GUEST_PAGE : FAULT_ACCESS;
+        content.implicit = (content.fault == FAULT_GUEST_PAGE) && chance(50);
+        content.s1_perm_valid = (content.fault != FAULT_PAGE) && !content.implicit && chance(60);
+      end
+    end
+    return content;
+  endfunction
+
+  function automatic bit regions_overlap(region_c first, region_c second);
+    level_e larger;
+    if (first.v != second.v) return 0;
+    if (first.v && (first.vmid != second.vmid || first.vs_bare != second.vs_bare)) return 0;
+    if (!first.is_global && !second.is_global && !first.vs_bare && first.asid != second.asid) return 0;
+    larger = (first.guest_level > second.guest_level) ? first.guest_level : second.guest_level;
+    return ((first.vpn_base ^ second.vpn_base) & size_mask(larger)) == '0;
+  endfunction
+
+  function automatic void add_region(int owner, bit copy_other);
+    region_c region;
+    region_c other;
+    level_e  g_level;
+    ctx_t    ctx;
+    bit      clash;
+    ctx = contexts[owner];
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      region             = new();
+      region.v           = ctx.v;
+      region.vmid        = ctx.v ? ctx.vmid : '0;
+      region.vs_bare     = ctx.v && (ctx.s1_mode == MODE_BARE);
+      region.asid        = (ctx.s1_mode == MODE_BARE) ? '0 : ctx.asid;
+      region.is_global   = !region.vs_bare && chance(15);
+      region.s1_mode     = ctx.s1_mode;
+      region.g_mode      = ctx.v ? ctx.g_mode : MODE_BARE;
+      if (region.vs_bare) begin
+        region.level       = random_level(top_level(ctx.g_mode));
+        region.guest_level = region.level;
+      end else begin
+        region.guest_level = random_level(top_level(ctx.s1_mode));
+        region.level       = region.guest_level;
+        if (ctx.v && ctx.g_mode != MODE_BARE) begin
+          g_level = random_level(top_level(ctx.g_mode));
+          if (g_level < region.level) region.level = g_level;
+        end
+      end
+      region.vpn_base = random_vpn(ctx, region.guest_level);
+
+      // same pages under another address space, to test the ASID compare
+      if (copy_other && !region.is_global) begin
+        foreach (regions[index]) begin
+          other = regions[index];
+          if (other.v == region.v && other.vmid == region.vmid && other.vs_bare == region.vs_bare &&
+              !other.is_global && other.asid != region.asid && other.s1_mode == region.s1_mode &&
+              other.g_mode == region.g_mode) begin
+            region.vpn_base    = other.vpn_base;
+            region.level       = other.level;
+            region.guest_level = other.guest_level;
+            break;
+          end
+        end
+      end
+
+      clash = 0;
+      foreach (regions[index]) begin
+        if (regions_overlap(regions[index], region)) clash = 1;
+      end
+      if (!clash) begin
+        region.versions.push_back('{made: 0, retired: NEVER, content: random_content(region)});
+        regions.push_back(region);
+        return;
+      end
+    end
+  endfunction
+
+  // Whether a context reaches a region, and so may look it up.
+  function automatic bit reaches(ctx_t ctx, region_c region);
+    if (is_passthrough(ctx)) return 0;
+    if (region.v != ctx.v) return 0;
+    if (ctx.v && (region.vmid != ctx.vmid)) return 0;
+    if (region.vs_bare != (ctx.v && ctx.s1_mode == MODE_BARE)) return 0;
+    if (!region.vs_bare && !region.is_global && region.asid != ctx.asid) return 0;
+    if (region.s1_mode != ctx.s1_mode || region.g_mode != (ctx.v ? ctx.g_mode : MODE_BARE)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void build_regions();
+    for (int round = 0; round < 6; round++) begin
+      for (int owner = 0; owner < NUM_CTX; owner++) begin
+        if (!is_passthrough(contexts[owner])) add_region(owner, round >= 3 && chance(40));
+      end
+    end
+    for (int owner = 0; owner < NUM_CTX; owner++) begin
+      foreach (regions[index]) begin
+        if (reaches(contexts[owner], regions[index])) context_regions[owner].push_back(index);
+      end
+    end
+  endfunction
+
+  // Region that translates a page in a context, or -1 where nothing is mapped.
+  function automatic int find_region(ctx_t ctx, logic [VPN_W-1:0] vpn);
+    region_c region;
+    logic    vs_bare;
+    vs_bare = ctx.v && (ctx.s1_mode == MODE_BARE);
+    foreach (regions[index]) begin
+      region = regions[index];
+      if (region.v == ctx.v && (!ctx.v || region.vmid == ctx.vmid) && region.vs_bare == vs_bare &&
+          (region.is_global || vs_bare || region.asid == ctx.asid) &&
+          (((region.vpn_base ^ vpn) & size_mask(region.guest_level)) == '0)) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // PERMISSION MODEL
+  function automatic bit first_stage_allows(lookup_req_t request, perm_t perm);
+    if (!request.priv_s && !perm.u) return 0;
+    if (request.priv_s && perm.u && (request.access == ACCESS_FETCH || !request.sum)) return 0;
+    unique case (request.access)
+      ACCESS_FETCH: return perm.x;
+      ACCESS_STORE, ACCESS_AMO: return perm.w;
+      default: begin
+        if (request.hlvx) return perm.x;
+        return perm.r || (perm.x && (request.mxr || (request.ctx.v && request.vs_mxr)));
+      end
+    endcase
+  endfunction
+
+  function automatic bit g_stage_allows(lookup_req_t request, perm_t perm);
+    if (!perm.u) return 0;
+    unique case (request.access)
+      ACCESS_FETCH: return perm.x;
+      ACCESS_STORE, ACCESS_AMO: return perm.w;
+      default: begin
+        if (request.hlvx) return perm.x;
+        return perm.r || (perm.x && request.mxr);
+      end
+    endcase
+  endfunction
+
+  // Answer of a lookup that the L1 settles without a walk, if any.
+  function automatic bit local_answer(lookup_req_t request, output lookup_rsp_t expected);
+    logic [XLEN-1:0] vaddr;
+    vaddr    = request.vaddr;
+    expected = '0;
+    expected.tag = request.tag;
+    if (is_passthrough(request.ctx)) begin
+      if (vaddr[63:56] != '0) expected.fault = FAULT_ACCESS;
+      else expected.ppn = vaddr[55:12];
+      return 1;
+    end
+    if (request.ctx.s1_mode == MODE_SV39 && vaddr[63:39] != {25{vaddr[38]}}) begin
+      expected.fault = FAULT_PAGE;
+      return 1;
+    end
+    if (request.ctx.s1_mode == MODE_SV48 && vaddr[63:48] != {16{vaddr[47]}}) begin
+      expected.fault = FAULT_PAGE;
+      return 1;
+    end
+    if (request.ctx.v && request.ctx.s1_mode == MODE_BARE) begin
+      if ((request.ctx.g_mode == MODE_SV39 && vaddr[63:41] != '0) ||
+          (request.ctx.g_mode == MODE_SV48 && vaddr[63:50] != '0)) begin
+        expected.fault = FAULT_GUEST_PAGE;
+        expected.gpa   = vaddr[55:0];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [PPN_W-1:0] page_offset_in(region_c region, logic [VPN_W-1:0] vpn);
+    return PPN_W'(vpn - region.vpn_base);
+  endfunction
+
+  // Answer of a lookup under one version of its region (or of an unmapped page).
+  function automatic lookup_rsp_t model_answer(lookup_req_t request, int index, int version);
+    lookup_rsp_t      expected;
+    region_c          region;
+    content_t         content;
+    logic [VPN_W-1:0] vpn;
+    logic [PPN_W-1:0] gpa_page;
+    bit               s1_paged;
+    bit               g_paged;
+    vpn      = vpn_of(request.vaddr);
+    expected = '0;
+    expected.tag = request.tag;
+    s1_paged = request.ctx.s1_mode != MODE_BARE;
+    g_paged  = request.ctx.v && request.ctx.g_mode != MODE_BARE;
+    if (index < 0) begin
+      if (!s1_paged) begin
+        expected.fault = FAULT_GUEST_PAGE;
+        expected.gpa   = request.vaddr[55:0];
+      end else begin
+        expected.fault = FAULT_PAGE;
+      end
+      return expected;
+    end
+    region   = regions[index];
+    content  = region.versions[version].content;
+    gpa_page = content.gpa_page_base + page_offset_in(region, vpn);
+    if (content.fault != FAULT_NONE) begin
+      if (content.s1_perm_valid && s1_paged && !first_stage_allows(request, content.s1_perm)) begin
+        expected.fault = FAULT_PAGE;
+      end else begin
+        expected.fault = content.fault;
+        if (content.fault == FAULT_GUEST_PAGE) begin
+          expected.implicit = content.implicit;
+          expected.gpa      = content.implicit ? content.pte_gpa : {gpa_page, request.vaddr[11:0]};
+        end
+      end
+    end else if (s1_paged && !first_stage_allows(request, content.s1_perm)) begin
+      expected.fault = FAULT_PAGE;
+    end else if (g_paged && !g_stage_allows(request, content.g_perm)) begin
+      expected.fault = FAULT_GUEST_PAGE;
+      expected.gpa   = {gpa_page, request.vaddr[11:0]};
+    end else begin
+      expected.ppn = content.ppn_base + page_offset_in(region, vpn);
+    end
+    return expected;
+  endfunction
+
+  // Walk answer for a miss, as the L2 and walkers would give it.
+  function automatic walk_result_t walk_answer(ctx_t ctx, logic [VPN_W-1:0] vpn, int index, int version,
+                                               bit from_walk);
+    walk_result_t     result;
+    region_c          region;
+    content_t         content;
+    logic [PPN_W-1:0] gpa_page;
+    result = {$urandom, $urandom, $urandom, $urandom};
+    if (index < 0) begin
+      result.fault         = (ctx.s1_mode == MODE_BARE) ? FAULT_GUEST_PAGE : FAULT_PAGE;
+      result.implicit      = 1'b0;
+      result.s1_perm_valid = 1'b0;
+      result.gpa           = {vpn, 12'h000};
+      return result;
+    end
+    region   = regions[index];
+    content  = region.versions[version].content;
+    gpa_page = content.gpa_page_base + page_offset_in(region, vpn);
+    result.fault         = content.fault;
+    result.implicit      = content.implicit;
+    result.s1_perm_valid = content.s1_perm_valid;
+    if (content.fault != FAULT_NONE) begin
+      result.gpa = content.implicit ? content.pte_gpa : {gpa_page, 12'h000};
+      result.xlate.s1_perm = content.s1_perm;
+      return result;
+    end
+    result.s1_perm_valid     = 1'b0;
+    result.implicit          = 1'b0;
+    result.xlate.level       = region.level;
+    result.xlate.guest_level = region.guest_level;
+    result.xlate.is_global   = region.is_global;
+    result.xlate.ppn         = (content.ppn_base + page_offset_in(region, vpn)) &
+                               ~PPN_W'(~size_mask(region.level));
+    result.xlate.s1_perm     = content.s1_perm;
+    result.xlate.g_perm      = content.g_perm;
+    if (from_walk) begin
+      result.gpa = {gpa_page, 12'h000};
+    end
+    return result;
+  endfunction
+
+  // LOOKUP GENERATION
+  function automatic logic [XLEN-1:0] vaddr_of(ctx_t ctx, logic [VPN_W-1:0] vpn, logic [11:0] offset);
+    logic [XLEN-1:0] vaddr;
+    vaddr = {{(XLEN - VPN_W - PAGE_OFFSET_W) {1'b0}}, vpn, offset};
+    if (ctx.s1_mode == MODE_SV39) vaddr = {{25{vaddr[38]}}, vaddr[38:0]};
+    if (ctx.s1_mode == MODE_SV48) vaddr = {{16{vaddr[47]}}, vaddr[47:0]};
+    return vaddr;
+  endfunction
+
+  function automatic lookup_req_t random_lookup(int context_index, int region_hint);
+    lookup_req_t      request;
+    ctx_t             ctx;
+    region_c          region;
+    logic [VPN_W-1:0] vpn;
+    int unsigned      pieces;
+    int unsigned      pick;
+    ctx = contexts[context_index];
+    // fields that the modes leave unused carry noise
+    if (ctx.s1_mode == MODE_BARE) begin
+      ctx.asid    = $urandom;
+      ctx.s1_root = {$urandom, $urandom};
+    end
+    if (!ctx.v) begin
+      ctx.g_mode = mode_e'($urandom % 3);
+      ctx.vmid   = $urandom;
+      ctx.g_root = {$urandom, $urandom};
+    end
+    request        = '0;
+    request.ctx    = ctx;
+    request.access = access_e'($urandom % 4);
+    request.priv_s = chance(60);
+    request.sum    = chance(50);
+    request.mxr    = chance(30);
+    request.vs_mxr = chance(30);
+    request.hlvx   = (request.access == ACCESS_LOAD) && ctx.v && chance(15);
+    request.prefetch = chance(10);
+
+    if (is_passthrough(ctx)) begin
+      request.vaddr = {$urandom, $urandom};
+      if (chance(80)) request.vaddr[63:56] = '0;
+      return request;
+    end
+
+    pick = $urandom % 100;
+    if ((pick < 85 || region_hint >= 0) && context_regions[context_index].size() != 0) begin
+      if (region_hint < 0) begin
+        region_hint = context_regions[context_index][random_below(context_regions[context_index].size())];
+      end
+      region = regions[region_hint];
+      pieces = 1 << (LEVEL_VPN_W * (int'(region.guest_level) - int'(region.level)));
+      if (pieces > 3) pieces = 3;
+      vpn = region.vpn_base;
+      vpn = vpn + (VPN_W'(random_below(pieces)) << (LEVEL_VPN_W * int'(region.level)));
+      vpn = vpn | (VPN_W'({$urandom, $urandom}) & ~size_mask(region.level) & VPN_W'(chance(50) ? 3 : '1));
+    end else begin
+      vpn = random_vpn(ctx, LEVEL_4K);
+    end
+    request.vaddr = vaddr_of(ctx, vpn, 12'($urandom));
+
+    if (chance(3)) begin
+      // address outside the mode's range
+      if (ctx.s1_mode == MODE_SV39) request.vaddr[39 + random_below(25)] ^= 1'b1;
+      else if (ctx.s1_mode == MODE_SV48) request.vaddr[48 + random_below(16)] ^= 1'b1;
+      else if (ctx.g_mode == MODE_SV39) request.vaddr[41 + random_below(23)] = 1'b1;
+      else request.vaddr[50 + random_below(14)] = 1'b1;
+    end
+    return request;
+  endfunction
+
+  // SCOREBOARD
+  typedef struct {
+    bit           busy;
+    lookup_req_t  request;
+    longint       accepted;
+    bit           is_local;
+    lookup_rsp_t  local_expected;
+    int           region;
+  } pending_t;
+
+  pending_t    pending[NUM_TAGS];
+  int unsigned outstanding;
+  int unsigned answered_local;
+  int unsigned answered_in_two;
+  int unsigned answered_later;
+  int unsigned answered_old;
+  longint      last_answer_cycle;
+
+  function automatic bit answer_matches(lookup_rsp_t got, lookup_rsp_t expected);
+    return got == expected;
+  endfunction
+
+  function automatic void record_accept(lookup_req_t request);
+    pending_t entry;
+    check(!pending[request.tag].busy, $sformatf("tag %0d accepted while outstanding", request.tag));
+    entry.busy     = 1;
+    entry.request  = request;
+    entry.accepted = cycle;
+    entry.is_local = local_answer(request, entry.local_expected);
+    entry.region   = entry.is_local ? -1 : find_region(request.ctx, vpn_of(request.vaddr));
+    pending[request.tag] = entry;
+    outstanding++;
+  endfunction
+
+  function automatic void check_answer(lookup_rsp_t got);
+    pending_t    entry;
+    lookup_rsp_t expected;
+    bit          matched;
+    bit          old;
+    region_c     region;
+    if (!pending[got.tag].busy) begin
+      check(0, $sformatf("answer for tag %0d with no lookup outstanding", got.tag));
+      return;
+    end
+    entry = pending[got.tag];
+    pending[got.tag].busy = 0;
+    outstanding--;
+    if (cycle == entry.accepted + 2) answered_in_two++;
+    else answered_later++;
+
+    if (entry.is_local) begin
+      answered_local++;
+      check(cycle == entry.accepted + 2,
+            $sformatf("tag %0d local answer %0d cycles after accept", got.tag, cycle - entry.accepted));
+      check(answer_matches(got, entry.local_expected),
+            $sformatf("tag %0d local answer %p, expected %p", got.tag, got, entry.local_expected));
+      return;
+    end
+
+    if (entry.region < 0) begin
+      expected = model_answer(entry.request, -1, 0);
+      check(answer_matches(got, expected),
+            $sformatf("tag %0d unmapped answer %p, expected %p", got.tag, got, expected));
+      return;
+    end
+
+    region  = regions[entry.region];
+    matched = 0;
+    old     = 0;
+    for (int version = region.versions.size() - 1; version >= 0; version--) begin
+      if (region.versions[version].made <= cycle && cycle < region.versions[version].retired) begin
+        expected = model_answer(entry.request, entry.region, version);
+        if (answer_matches(got, expected)) begin
+          matched = 1;
+          old     = (version != region.versions.size() - 1);
+          break;
+        end
+      end
+    end
+    if (old) answered_old++;
+    if (!matched) begin
+      expected = model_answer(entry.request, entry.region, region.versions.size() - 1);
+    end
+    check(matched, $sformatf("tag %0d answer %p, expected %p (region %0d, %0d versions)", got.tag, got,
+                             expected, entry.region, region.versions.size()));
+  endfunction
+
+  // L2 AND SCHEDULER MODEL
+  typedef struct {
+    bit           busy;
+    miss_req_t    request;
+    longint       due;
+    bit           snapshot;
+    walk_result_t result;       // for a snapshot, taken when the miss arrived
+    logic         from_walk;
+    logic [EPOCH_W-1:0] epoch;
+  } miss_entry_t;
+
+  miss_entry_t        misses[MSHRS];
+  longint             credit_due[$];
+  logic [EPOCH_W-1:0] epoch;
+  int unsigned        credits_out;
+  int unsigned        misses_seen;
+  int unsigned        refetches_seen;
+  int unsigned        stale_fills;
+  int                 fill_delay_min;
+  int                 fill_delay_max;
+  int                 force_from_walk;  // -1 random, else the value
+  int                 force_stale;      // fills left to send with a stale epoch
+  bit                 exact_latency;
+
+  function automatic int current_version(int index);
+    return (index < 0) ? 0 : regions[index].versions.size() - 1;
+  endfunction
+
+  function automatic void receive_miss(miss_req_t request);
+    miss_entry_t entry;
+    bit          known;
+    int          index;
+    misses_seen++;
+    if (request.refetch) refetches_seen++;
+    check(32'(request.mshr) < MSHRS, "miss names an MSHR out of range");
+    check(!misses[request.mshr].busy, $sformatf("miss on MSHR %0d while it is outstanding", request.mshr));
+    check(credits_out < CREDITS, "miss sent without a credit");
+    credits_out++;
+    credit_due.push_back(cycle + 1 + random_below(6));
+
+    for (int other = 0; other < MSHRS; other++) begin
+      if (misses[other].busy && misses[other].request.vpn == request.vpn &&
+          misses[other].request.ctx == request.ctx) begin
+        check(0, "two misses outstanding for one page");
+      end
+    end
+
+    known = 0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (pending[tag].busy && !pending[tag].is_local && vpn_of(pending[tag].request.vaddr) == request.vpn &&
+          ctx_normalize(pending[tag].request.ctx) == request.ctx) begin
+        known = 1;
+      end
+    end
+    check(known, "miss for a page that no outstanding lookup wants");
+    check(request.ctx == ctx_normalize(request.ctx), "miss context not normalized");
+
+    entry.busy      = 1;
+    entry.request   = request;
+    entry.due       = exact_latency ? cycle + 7 :
+                      cycle + fill_delay_min + random_below(fill_delay_max - fill_delay_min + 1);
+    entry.from_walk = request.refetch ? 1'b1 :
+                      (force_from_walk >= 0) ? logic'(force_from_walk) : logic'(chance(50));
+    entry.snapshot  = !exact_latency && chance(40);
+    entry.epoch     = epoch;
+    index           = find_region(request.ctx, request.vpn);
+    entry.result    = walk_answer(request.ctx, request.vpn, index, current_version(index), entry.from_walk);
+    misses[request.mshr] = entry;
+  endfunction
+
+  // INVALIDATION MODEL
+  bit     inv_pending;
+  longint inv_sent;
+  int     inv_region;   // region whose old version waits for the acknowledge, or -1
+  int unsigned invs_done;
+
+  function automatic fence_t covering_fence(region_c region);
+    fence_t           fence;
+    logic [VPN_W-1:0] vpn;
+    ctx_t             ctx;
+    fence        = {$urandom, $urandom, $urandom, $urandom};
+    vpn          = region.vpn_base | (VPN_W'({$urandom, $urandom}) & ~size_mask(region.guest_level));
+    ctx          = '0;
+    ctx.s1_mode  = region.s1_mode;
+    ctx.g_mode   = region.g_mode;
+    fence.addr   = vaddr_of(ctx, vpn, 12'($urandom));
+    fence.has_addr = chance(50);
+    fence.has_asid = !region.is_global && chance(50);
+    fence.asid     = region.asid;
+    if (!region.v) begin
+      fence.kind = FENCE_SFENCE_VMA;
+    end else if (chance(70)) begin
+      fence.kind     = FENCE_HFENCE_VVMA;
+      fence.has_vmid = 1'b1;
+      fence.vmid     = region.vmid;
+    end else begin
+      fence.kind     = FENCE_HFENCE_GVMA;
+      fence.has_vmid = chance(70);
+      fence.vmid     = region.vmid;
+    end
+    return fence;
+  endfunction
+
+  // LOOKUP DRIVER STATE
+  bit          lookup_held;
+  int unsigned lookup_rate;
+  int          hint_region;
+  int          hint_context;
+  lookup_req_t directed_queue[$];
+  bit          inv_rate_on;
+  bit          fence_queued;
+  longint      fence_at;
+  int          queued_target;
+  bit          fence_on_fill;
+  int          fence_on_fill_delay;
+  fence_t      queued_fence;
+
+  function automatic int free_tag();
+    int unsigned start;
+    start = $urandom % NUM_TAGS;
+    for (int step = 0; step < NUM_TAGS; step++) begin
+      if (!pending[(start + step) % NUM_TAGS].busy &&
+          !(lookup_held && lookup.tag == TAG_W'((start + step) % NUM_TAGS))) begin
+        return (start + step) % NUM_TAGS;
+      end
+    end
+    return -1;
+  endfunction
+
+  // RESET HANDLING
+  bit          in_reset;
+  bit          after_reset;
+  int unsigned resets_done;
+
+  function automatic void abandon_all();
+    for (int tag = 0; tag < NUM_TAGS; tag++) pending[tag].busy = 0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) misses[mshr].busy = 0;
+    credit_due.delete();
+    directed_queue.delete();
+    credits_out = 0;
+    outstanding = 0;
+    epoch       = '0;
+    if (inv_pending && inv_region >= 0) begin
+      regions[inv_region].versions[regions[inv_region].versions.size() - 2].retired = cycle;
+    end
+    inv_pending = 0;
+    inv_region  = -1;
+  endfunction
+
+  // MONITOR
+  // Everything is sampled at the rising edge, and inputs change at the falling edge.
+  longint accept_of_last;
+  int unsigned hits_checked;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      check(!lookup_ready, "ready high in reset");
+      check(!answer_valid, "answer in reset");
+      check(!miss_valid, "miss in reset");
+      check(!inv_ack, "acknowledge in reset");
+    end else begin
+      // an answer in the acknowledge cycle must already be new
+      if (inv_ack) begin
+        check(inv_pending, "acknowledge with no invalidation outstanding");
+        check(cycle >= inv_sent + 2, "acknowledge in the cycle of the broadcast");
+        if (inv_pending && inv_region >= 0) begin
+          regions[inv_region].versions[regions[inv_region].versions.size() - 2].retired = cycle;
+        end
+        inv_pending = 0;
+        inv_region  = -1;
+        invs_done++;
+      end
+      if (answer_valid) begin
+        check(last_answer_cycle != cycle, "two answers in one cycle");
+        last_answer_cycle = cycle;
+        check_answer(answer);
+      end
+      if (lookup_valid && lookup_ready) begin
+        record_accept(lookup);
+        accept_of_last = cycle;
+        lookup_held = 0;
+      end
+      if (after_reset) begin
+        check(lookup_valid && lookup_ready, "lookup not accepted in the first cycle after reset");
+        after_reset = 0;
+      end
+      if (miss_valid) begin
+        receive_miss(miss);
+      end
+      if (inv_pending) begin
+        check(cycle < inv_sent + 16, "invalidation not acknowledged");
+      end
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (pending[tag].busy && cycle - pending[tag].accepted > MAX_AGE) begin
+          $fatal(1, "cycle %0d: tag %0d never answered", cycle, tag);
+        end
+      end
+    end
+    if (cycle > MAX_CYCLES) begin
+      $fatal(1, "cycle watchdog expired");
+    end
+  end
+
+  // DRIVERS
+  task automatic drive_inputs();
+    int tag;
+    int due_index;
+    int pick;
+    // credits back from the scheduler
+    miss_credit = 1'b0;
+    if (credit_due.size() != 0 && credit_due[0] <= cycle && !in_reset) begin
+      void'(credit_due.pop_front());
+      miss_credit = 1'b1;
+      credits_out--;
+    end
+
+    // fill, at most one per cycle
+    fill_valid = 1'b0;
+    fill       = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    due_index  = -1;
+    pick       = $urandom % MSHRS;
+    for (int step = 0; step < MSHRS; step++) begin
+      int mshr;
+      mshr = (pick + step) % MSHRS;
+      if (misses[mshr].busy && misses[mshr].due <= cycle && due_index < 0 && !in_reset) begin
+        due_index = mshr;
+      end
+    end
+    if (due_index >= 0) begin
+      miss_entry_t entry;
+      int          index;
+      entry = misses[due_index];
+      misses[due_index].busy = 0;
+      fill_valid     = 1'b1;
+      fill.mshr      = MSHR_W'(due_index);
+      fill.from_walk = entry.from_walk;
+      if (entry.snapshot) begin
+        fill.result = entry.result;
+        fill.epoch  = entry.epoch;
+      end else begin
+        index       = find_region(entry.request.ctx, entry.request.vpn);
+        fill.result = walk_answer(entry.request.ctx, entry.request.vpn, index, current_version(index),
+                                  entry.from_walk);
+        fill.epoch  = epoch;
+      end
+      if (force_stale > 0 || (!exact_latency && chance(3))) begin
+        if (force_stale > 0) force_stale--;
+        fill.epoch = epoch + EPOCH_W'(1 + random_below(15));
+      end
+      if (fill.epoch != epoch) stale_fills++;
+      if (fence_on_fill) begin
+        fence_on_fill = 0;
+        fence_queued  = 1;
+        fence_at      = cycle + fence_on_fill_delay;
+      end
+    end
+
+    // invalidation, after the fill so that a fill in the same cycle keeps its own version
+    inv_valid = 1'b0;
+    inv       = {$urandom, $urandom, $urandom, $urandom};
+    if (!in_reset && !inv_pending && fence_queued && cycle >= fence_at) begin
+      send_invalidation(queued_target, queued_target < 0, queued_fence);
+      fence_queued = 0;
+    end else if (!in_reset && !inv_pending && !fence_queued && chance(1) && inv_rate_on) begin
+      send_invalidation(-2, 0, '0);
+    end
+
+    // lookup
+    if (!lookup_held) begin
+      lookup_valid = 1'b0;
+      lookup       = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      if (!in_reset && (directed_queue.size() != 0 || after_reset || chance(lookup_rate))) begin
+        tag = free_tag();
+        if (tag >= 0) begin
+          if (directed_queue.size() != 0) begin
+            lookup = directed_queue.pop_front();
+          end else begin
+            lookup = random_lookup((hint_context >= 0) ? hint_context : random_below(NUM_CTX), hint_region);
+          end
+          lookup.tag   = TAG_W'(tag);
+          lookup_valid = 1'b1;
+          lookup_held  = 1;
+        end
+      end
+    end
+  endtask
+
+  // Sends one invalidation. A region index changes that region and covers it,
+  // -2 picks at random, and -1 sends a fence that changes nothing.
+  task automatic send_invalidation(int target, bit use_given, fence_t given);
+    region_c region;
+    fence_t  fence;
+    if (target == -2) begin
+      target = chance(70) ? random_below(regions.size()) : -1;
+    end
+    if (target >= 0) begin
+      region = regions[target];
+      region.versions[region.versions.size() - 1].retired = NEVER;
+      region.versions.push_back('{made: cycle, retired: NEVER, content: random_content(region)});
+      fence = covering_fence(region);
+    end else begin
+      fence = {$urandom, $urandom, $urandom, $urandom};
+      fence.kind = fence_e'($urandom % 3);
+    end
+    if (use_given) fence = given;
+    epoch       = epoch + 1'b1;
+    inv_valid   = 1'b1;
+    inv.epoch   = epoch;
+    inv.fence   = fence;
+    inv_pending = 1;
+    inv_sent    = cycle;
+    inv_region  = target;
+  endtask
+
+  task automatic step(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      drive_inputs();
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while ((outstanding != 0 || lookup_held || inv_pending || fence_queued || directed_queue.size() != 0) &&
+           waited < limit) begin
+      step(1);
+      waited++;
+    end
+    check(outstanding == 0 && !lookup_held, "traffic did not drain");
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n        = 1'b0;
+    in_reset     = 1;
+    lookup_valid = 1'b0;
+    lookup_held  = 0;
+    fill_valid   = 1'b0;
+    inv_valid    = 1'b0;
+    miss_credit  = 1'b0;
+    abandon_all();
+    repeat (cycles) @(negedge clk);
+    rst_n       = 1'b1;
+    in_reset    = 0;
+    after_reset = 1;
+    resets_done++;
+    drive_inputs();
+  endtask
+
+  // DIRECTED CASES
+  // A lookup request for a region and context whose answer under the current
+  // version has the wanted fault kind.
+  function automatic bit find_request(fault_e want, bit want_refetch, output lookup_req_t request,
+                                      output int index);
+    lookup_rsp_t expected;
+    region_c     region;
+    for (int attempt = 0; attempt < 4000; attempt++) begin
+      int context_index;
+      context_index = 1 + random_below(NUM_CTX - 1);
+      if (context_regions[context_index].size() == 0) continue;
+      request = random_lookup(context_index, context_regions[context_index][
+          random_below(context_regions[context_index].size())]);
+      if (local_answer(request, expected)) continue;
+      index = find_region(request.ctx, vpn_of(request.vaddr));
+      if (index < 0) continue;
+      region   = regions[index];
+      if (region.versions[region.versions.size() - 1].content.fault != FAULT_NONE) continue;
+      expected = model_answer(request, index, region.versions.size() - 1);
+      if (expected.fault != want) continue;
+      if (want_refetch) begin
+        lookup_req_t granted;
+        if (!(request.ctx.v && request.ctx.g_mode != MODE_BARE)) continue;
+        if (request.ctx.s1_mode != MODE_BARE &&
+            !first_stage_allows(request, region.versions[region.versions.size() - 1].content.s1_perm)) begin
+          continue;
+        end
+        granted = request;
+        granted.access = ACCESS_LOAD;
+        granted.hlvx = 0;
+        if (model_answer(granted, index, region.versions.size() - 1).fault != FAULT_NONE) continue;
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic issue(lookup_req_t request, int count);
+    repeat (count) directed_queue.push_back(request);
+    while (directed_queue.size() != 0 || lookup_held) step(1);
+  endtask
+
+  task automatic send_fence(fence_t fence);
+    queued_fence  = fence;
+    queued_target = -1;
+    fence_queued  = 1;
+    fence_at      = cycle;
+    while (fence_queued || inv_pending) step(1);
+  endtask
+
+  // Empties the L1 with one fence for each virtualization mode.
+  task automatic flush_all();
+    fence_t fence;
+    fence          = '0;
+    fence.kind     = FENCE_SFENCE_VMA;
+    send_fence(fence);
+    fence.kind     = FENCE_HFENCE_GVMA;
+    send_fence(fence);
+  endtask
+
+  task automatic directed_latency();
+    lookup_req_t request;
+    int          index;
+    longint      accepted;
+    int unsigned baseline;
+    wait_idle(3000);
+    if (!find_request(FAULT_NONE, 0, request, index)) begin
+      check(0, "no translation found for the latency case");
+      return;
+    end
+    flush_all();
+    exact_latency   = 1;
+    force_from_walk = 0;
+    issue(request, 1);
+    accepted = accept_of_last;
+    wait_idle(200);
+    check(last_answer_cycle == accepted + 10,
+          $sformatf("L2 hit answered %0d cycles after accept, target 10", last_answer_cycle - accepted));
+
+    // the page is now cached, so back-to-back hits answer in two cycles
+    baseline = answered_in_two;
+    issue(request, 8);
+    wait_idle(200);
+    check(answered_in_two == baseline + 8, "cached page not answered two cycles after accept");
+    hits_checked += answered_in_two - baseline;
+    exact_latency   = 0;
+    force_from_walk = -1;
+  endtask
+
+  task automatic directed_coalesce();
+    lookup_req_t request;
+    int          index;
+    int unsigned baseline;
+    wait_idle(3000);
+    if (!find_request(FAULT_NONE, 0, request, index)) return;
+    flush_all();
+    fill_delay_min = 40;
+    fill_delay_max = 40;
+    baseline = misses_seen;
+    issue(request, 3);
+    wait_idle(500);
+    check(misses_seen == baseline + 1, $sformatf("%0d misses sent for one page", misses_seen - baseline));
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
+  task automatic directed_refetch();
+    lookup_req_t request;
+    lookup_req_t granted;
+    int          index;
+    int unsigned baseline;
+    wait_idle(3000);
+    if (!find_request(FAULT_GUEST_PAGE, 1, request, index)) begin
+      $display("tb_l1_tlb: no G-stage-only denial in this seed's table, refetch case skipped");
+      return;
+    end
+    flush_all();
+    force_from_walk = 0;
+    baseline = refetches_seen;
+    issue(request, 1);
+    wait_idle(500);
+    check(refetches_seen == baseline + 1, "L2 hit with a G-stage denial not refetched");
+
+    // cache the page with an allowed access, then hit it with the denied one
+    granted = request;
+    granted.access = ACCESS_LOAD;
+    granted.hlvx   = 0;
+    issue(granted, 1);
+    wait_idle(500);
+    baseline = refetches_seen;
+    issue(request, 1);
+    wait_idle(500);
+    check(refetches_seen == baseline + 1, "cached G-stage denial not refetched");
+    force_from_walk = -1;
+  endtask
+
+  // Slow fills hold every MSHR while lookups keep coming, and a few fills carry a stale epoch.
+  task automatic directed_pressure();
+    wait_idle(3000);
+    fill_delay_min = 150;
+    fill_delay_max = 250;
+    force_stale    = 3;
+    lookup_rate    = 60;
+    step(600);
+    lookup_rate    = 0;
+    wait_idle(3000);
+    check(force_stale == 0, "stale fills not sent");
+    force_stale    = 0;
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
+  // A superpage entry serves every 4 KiB page inside it.
+  task automatic directed_superpage();
+    lookup_req_t request;
+    lookup_req_t other;
+    int          index;
+    int unsigned baseline;
+    int unsigned found;
+    found = 0;
+    for (int attempt = 0; attempt < 200 && found == 0; attempt++) begin
+      if (find_request(FAULT_NONE, 0, request, index) && regions[index].level != LEVEL_4K) found = 1;
+    end
+    if (found == 0) begin
+      $display("tb_l1_tlb: no superpage translation in this seed's table, superpage case skipped");
+      return;
+    end
+    wait_idle(3000);
+    flush_all();
+    issue(request, 1);
+    wait_idle(500);
+    other = request;
+    other.vaddr[PAGE_OFFSET_W+LEVEL_VPN_W-1:PAGE_OFFSET_W] = ~request.vaddr[PAGE_OFFSET_W+LEVEL_VPN_W-1:PAGE_OFFSET_W];
+    baseline = answered_in_two;
+    issue(other, 1);
+    wait_idle(500);
+    check(answered_in_two == baseline + 1, "other page of a cached superpage not answered in two cycles");
+  endtask
+
+  // A cached page is looked up every cycle while a fence that changes it lands
+  // at each position of the pipeline.
+  task automatic directed_fence_race();
+    lookup_req_t request;
+    int          index;
+    for (int offset = 0; offset < 6; offset++) begin
+      wait_idle(3000);
+      if (!find_request(FAULT_NONE, 0, request, index)) return;
+      issue(request, 1);
+      wait_idle(500);
+      for (int count = 0; count < 14; count++) directed_queue.push_back(request);
+      step(3 + offset);
+      queued_target = index;
+      fence_queued  = 1;
+      fence_at      = cycle;
+      wait_idle(1000);
+    end
+  endtask
+
+  // Several lookups wait on one slow miss, and a fence that changes the page
+  // lands a few cycles after the fill, while the waiters are being answered.
+  task automatic directed_drain_fence();
+    lookup_req_t request;
+    int          index;
+    for (int offset = 0; offset < 4; offset++) begin
+      wait_idle(3000);
+      if (!find_request(FAULT_NONE, 0, request, index)) return;
+      flush_all();
+      fill_delay_min      = 30;
+      fill_delay_max      = 30;
+      queued_target       = index;
+      fence_on_fill       = 1;
+      fence_on_fill_delay = offset;
+      for (int count = 0; count < 6; count++) directed_queue.push_back(request);
+      wait_idle(1000);
+      fill_delay_min = 2;
+      fill_delay_max = 30;
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned random_cycles;
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    last_answer_cycle = -1;
+    epoch             = '0;
+    credits_out       = 0;
+    lookup_held       = 0;
+    lookup_rate       = 0;
+    hint_region       = -1;
+    hint_context      = -1;
+    fence_queued      = 0;
+    fence_on_fill     = 0;
+    fill_delay_min    = 2;
+    fill_delay_max    = 30;
+    force_from_walk   = -1;
+    force_stale       = 0;
+    exact_latency     = 0;
+    inv_pending       = 0;
+    inv_region        = -1;
+    inv_rate_on       = 0;
+    in_reset          = 1;
+    after_reset       = 0;
+    lookup_valid      = 1'b0;
+    lookup            = '0;
+    miss_credit       = 1'b0;
+    fill_valid        = 1'b0;
+    fill              = '0;
+    inv_valid         = 1'b0;
+    inv               = '0;
+    rst_n             = 1'b0;
+    random_cycles     = 30000;
+    if ($value$plusargs("cycles=%d", random_cycles)) begin
+      $display("tb_l1_tlb: %0d random cycles", random_cycles);
+    end
+
+    build_contexts();
+    build_regions();
+    $display("tb_l1_tlb: %0d regions", regions.size());
+
+    repeat (4) @(negedge clk);
+    rst_n       = 1'b1;
+    in_reset    = 0;
+    after_reset = 1;
+    drive_inputs();
+
+    directed_latency();
+    directed_coalesce();
+    directed_refetch();
+    directed_superpage();
+    directed_fence_race();
+    directed_drain_fence();
+    directed_pressure();
+
+    // random traffic with invalidations and resets
+    inv_rate_on = 1;
+    for (int block = 0; block < 10; block++) begin
+      lookup_rate = 10 + random_below(80);
+      fill_delay_max = 4 + random_below(60);
+      step(random_cycles / 10);
+      if (block == 3 || block == 6) begin
+        apply_reset(1 + random_below(4));
+      end
+    end
+    inv_rate_on = 0;
+    wait_idle(5000);
+    // reset right after a lookup is accepted, then a lookup in the first cycle after it
+    step(1);
+    lookup_rate = 100;
+    step(20);
+    apply_reset(1);
+    lookup_rate = 0;
+    wait_idle(1000);
+
+    $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
+             misses_seen, refetches_seen, stale_fills, invs_done, resets_done);
+    $display("tb_l1_tlb: %0d answers in two cycles (%0d local), %0d later, %0d old versions",
+             answered_in_two, answered_local, answered_later, answered_old);
+    $display("l1_tlb: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,161 @@
+// Fully associative L1 entry array in flops, with lookup compare, install and invalidation clear.
+module hs_l1_array
+  import hs_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = L1D_ENTRIES,
+    localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // COMPARE PORT
+    input  entry_tag_t               i_probe,
+    output logic       [ENTRIES-1:0] o_match,
+
+    // INSTALL
+    input logic       i_install_valid,
+    input entry_tag_t i_install_tag,
+    input xlate_t     i_install_xlate,
+
+    // INVALIDATION
+    input  logic                 i_inv_valid,
+    input  fence_t               i_inv_fence,
+    output logic   [ENTRIES-1:0] o_clear,      // entries dropped at the end of this cycle
+
+    // READ PORT
+    input  logic   [ENTRIES-1:0] i_read_match,
+    output logic                 o_read_hit,
+    output logic                 o_read_covered,
+    output xlate_t               o_read_xlate
+);
+
+  // Lowest set bit as a one-hot vector, built from a log-depth prefix OR.
+  function automatic logic [ENTRIES-1:0] first_one(logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0] below;
+    below = vector << 1;
+    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
+  // ENTRY STATE
+  logic       [ENTRIES-1:0] valid_r;
+  logic       [ENTRIES-1:0] valid_nxt;
+  entry_tag_t [ENTRIES-1:0] tag_r;
+  xlate_t     [ENTRIES-1:0] xlate_r;
+  logic       [INDEX_W-1:0] rotate_r;
+  logic       [INDEX_W-1:0] rotate_nxt;
+
+  logic       [ENTRIES-1:0] covered;
+  logic       [ENTRIES-1:0] replaced;
+  logic       [ENTRIES-1:0] free_first;
+  logic       [ENTRIES-1:0] read_first;
+  logic       [INDEX_W-1:0] free_index;
+  logic       [INDEX_W-1:0] victim;
+
+  // COMPARE
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      o_match[entry] = valid_r[entry] &&
+          (((tag_r[entry].vpn ^ i_probe.vpn) & level_vpn_mask(xlate_r[entry].level)) == '0) &&
+          (tag_r[entry].v == i_probe.v) && (tag_r[entry].vs_bare == i_probe.vs_bare) &&
+          (!i_probe.v || (tag_r[entry].vmid == i_probe.vmid)) &&
+          (xlate_r[entry].is_global || tag_r[entry].vs_bare || (tag_r[entry].asid == i_probe.asid));
+    end
+  end
+
+  // INVALIDATION COVERAGE
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_cover
+    logic hit;
+
+    hs_l1_cover u_cover (
+        .i_fence      (i_inv_fence),
+        .i_vpn        (tag_r[entry].vpn),
+        .i_v          (tag_r[entry].v),
+        .i_asid       (tag_r[entry].asid),
+        .i_vmid       (tag_r[entry].vmid),
+        .i_level      (xlate_r[entry].level),
+        .i_guest_level(xlate_r[entry].guest_level),
+        .i_global     (xlate_r[entry].is_global),
+        .o_covered    (hit)
+    );
+
+    assign covered[entry] = i_inv_valid && hit;
+  end
+
+  // VICTIM
+  // An install overwrites nothing in place: it drops every matching entry of
+  // its own size and writes a free entry, or the rotating victim when full.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      replaced[entry] = i_install_valid && o_match[entry] &&
+                        (xlate_r[entry].level == i_install_xlate.level);
+    end
+
+    free_first = first_one(~valid_r);
+    free_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (free_first[entry]) begin
+        free_index = free_index | INDEX_W'(entry);
+      end
+    end
+
+    victim     = (|free_first) ? free_index : rotate_r;
+    rotate_nxt = rotate_r;
+    if (i_install_valid && !(|free_first)) begin
+      rotate_nxt = (rotate_r == INDEX_W'(ENTRIES - 1)) ? '0 : rotate_r + 1'b1;
+    end
+  end
+
+  assign o_clear = covered | replaced;
+
+  always_comb begin
+    valid_nxt = valid_r & ~o_clear;
+    if (i_install_valid) begin
+      valid_nxt[victim] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      rotate_r <= '0;
+    end else begin
+      valid_r  <= valid_nxt;
+      rotate_r <= rotate_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_install_valid) begin
+      tag_r[victim]   <= i_install_tag;
+      xlate_r[victim] <= i_install_xlate;
+    end
+  end
+
+  // READ
+  always_comb begin
+    read_first   = first_one(i_read_match);
+    o_read_hit   = |i_read_match;
+    o_read_xlate = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (read_first[entry]) begin
+        o_read_xlate = o_read_xlate | xlate_r[entry];
+      end
+    end
+    o_read_covered = |(read_first & covered);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_victim_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_install_valid |-> (32'(victim) < ENTRIES));
+  a_read_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_first));
+  a_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_match & ~valid_r) == '0);
+`endif
+
+endmodule

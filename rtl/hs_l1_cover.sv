@@ -1,0 +1,51 @@
+// Whether an invalidation covers one cached translation.
+module hs_l1_cover
+  import hs_pkg::*;
+(
+    input  fence_t              i_fence,
+    input  logic   [ VPN_W-1:0] i_vpn,
+    input  logic                i_v,
+    input  logic   [ASID_W-1:0] i_asid,
+    input  logic   [VMID_W-1:0] i_vmid,
+    input  level_e              i_level,
+    input  level_e              i_guest_level,
+    input  logic                i_global,
+    output logic                o_covered
+);
+
+  localparam int unsigned VPN_LSB = PAGE_OFFSET_W;
+  localparam int unsigned VPN_MSB = PAGE_OFFSET_W + VPN_W - 1;
+
+  level_e             compare_level;
+  logic   [VPN_W-1:0] fence_vpn;
+  logic               addr_hit;
+  logic               asid_hit;
+  logic               vmid_hit;
+
+  // A guest superpage splits into smaller combined entries, so V=1 entries
+  // compare the address at the guest leaf size to drop every piece.
+  assign compare_level = i_v ? i_guest_level : i_level;
+  assign fence_vpn     = i_fence.addr[VPN_MSB:VPN_LSB];
+  assign addr_hit      = ((fence_vpn ^ i_vpn) & level_vpn_mask(compare_level)) == '0;
+  assign asid_hit      = !i_global && (i_fence.asid == i_asid);
+  assign vmid_hit      = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
+
+  always_comb begin
+    case (i_fence.kind)
+      FENCE_SFENCE_VMA: begin
+        o_covered = !i_v && (!i_fence.has_asid || asid_hit) && (!i_fence.has_addr || addr_hit);
+      end
+      FENCE_HFENCE_VVMA: begin
+        o_covered = i_v && vmid_hit && (!i_fence.has_asid || asid_hit) &&
+                    (!i_fence.has_addr || addr_hit);
+      end
+      FENCE_HFENCE_GVMA: begin
+        o_covered = i_v && vmid_hit;
+      end
+      default: begin
+        o_covered = 1'b1;
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,510 @@
+// L1 miss handling: MSHRs, waiting lookups, the credit-based miss port and fill answers.
+module hs_l1_miss
+  import hs_pkg::*;
+#(
+    parameter  int unsigned MSHRS    = L1_MSHRS,
+    parameter  int unsigned WAITERS  = 2 * L1_MSHRS,
+    parameter  int unsigned CREDITS  = PORT_QUEUE_DEPTH,
+    localparam int unsigned WAITER_W = (WAITERS > 1) ? $clog2(WAITERS) : 1,
+    localparam int unsigned COUNT_W  = $clog2(WAITERS + 1),
+    localparam int unsigned CREDIT_W = $clog2(CREDITS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOOKUP STAGE
+    input  logic        i_s1_miss,     // lookup needs a walk answer
+    input  logic        i_s1_refetch,
+    input  lookup_req_t i_s1_req,
+    output logic        o_s1_park,     // no MSHR for it, replay later
+
+    // STATUS
+    output logic               o_mshr_free,
+    output logic [COUNT_W-1:0] o_waiters_free,
+    output logic               o_drain_busy,
+
+    // FILL
+    input logic                   i_fill_valid,
+    input l1_fill_t               i_fill,
+    input logic     [EPOCH_W-1:0] i_epoch,
+
+    // INVALIDATION
+    input logic   i_inv_valid,
+    input fence_t i_inv_fence,
+
+    // FILL ANSWERS
+    output logic        o_drain_valid,
+    output lookup_rsp_t o_drain_answer,
+    input  logic        i_drain_grant,
+
+    // INSTALL
+    output logic       o_install_valid,
+    output entry_tag_t o_install_tag,
+    output xlate_t     o_install_xlate,
+
+    // MISS PORT
+    output logic      o_miss_valid,
+    output miss_req_t o_miss,
+    input  logic      i_miss_credit
+);
+
+  localparam int unsigned VPN_LSB = PAGE_OFFSET_W;
+  localparam int unsigned VPN_MSB = PAGE_OFFSET_W + VPN_W - 1;
+
+  typedef enum logic [1:0] {
+    MSHR_FREE  = 2'd0,
+    MSHR_SEND  = 2'd1,  // waiting for a credit
+    MSHR_WAIT  = 2'd2,  // miss sent, waiting for the fill
+    MSHR_DRAIN = 2'd3   // fill held, answering waiters
+  } mshr_state_e;
+
+  function automatic logic [MSHRS-1:0] first_mshr(logic [MSHRS-1:0] vector);
+    logic [MSHRS-1:0] below;
+    below = vector << 1;
+    for (int shift = 1; shift < MSHRS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
+  function automatic logic [WAITERS-1:0] first_waiter(logic [WAITERS-1:0] vector);
+    logic [WAITERS-1:0] below;
+    below = vector << 1;
+    for (int shift = 1; shift < WAITERS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
+  function automatic logic [MSHR_W-1:0] mshr_index(logic [MSHRS-1:0] one_hot);
+    logic [MSHR_W-1:0] index;
+    index = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (one_hot[mshr]) begin
+        index = index | MSHR_W'(mshr);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WAITER_W-1:0] waiter_index(logic [WAITERS-1:0] one_hot);
+    logic [WAITER_W-1:0] index;
+    index = '0;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (one_hot[waiter]) begin
+        index = index | WAITER_W'(waiter);
+      end
+    end
+    return index;
+  endfunction
+
+  // MSHR STATE
+  mshr_state_e  [   MSHRS-1:0]                    state_r;
+  mshr_state_e  [   MSHRS-1:0]                    state_nxt;
+  logic         [   MSHRS-1:0]                    prefetch_r;
+  logic         [   MSHRS-1:0]                    prefetch_nxt;
+  logic         [   MSHRS-1:0]                    refetch_r;
+  logic         [   MSHRS-1:0]                    refetch_nxt;
+  logic         [   MSHRS-1:0][        VPN_W-1:0] vpn_r;
+  ctx_t         [   MSHRS-1:0]                    ctx_r;
+  walk_result_t [   MSHRS-1:0]                    result_r;
+  logic         [   MSHRS-1:0]                    from_walk_r;
+
+  // WAITING LOOKUPS
+  logic         [ WAITERS-1:0]                    waiter_valid_r;
+  logic         [ WAITERS-1:0]                    waiter_valid_nxt;
+  logic         [ WAITERS-1:0]                    waiter_flag_r;  // waits for a refetch
+  logic         [ WAITERS-1:0]                    waiter_flag_nxt;
+  logic         [ WAITERS-1:0][       MSHR_W-1:0] waiter_mshr_r;
+  logic         [ WAITERS-1:0][        TAG_W-1:0] waiter_tag_r;
+  logic         [ WAITERS-1:0][PAGE_OFFSET_W-1:0] waiter_offset_r;
+  access_e      [ WAITERS-1:0]                    waiter_access_r;
+  logic         [ WAITERS-1:0]                    waiter_priv_s_r;
+  logic         [ WAITERS-1:0]                    waiter_sum_r;
+  logic         [ WAITERS-1:0]                    waiter_mxr_r;
+  logic         [ WAITERS-1:0]                    waiter_vs_mxr_r;
+  logic         [ WAITERS-1:0]                    waiter_hlvx_r;
+
+  // MISS PORT STATE
+  logic                                           miss_valid_r;
+  logic                                           miss_valid_nxt;
+  miss_req_t                                      miss_r;
+  miss_req_t                                      miss_nxt;
+  logic         [CREDIT_W-1:0]                    credit_r;
+  logic         [CREDIT_W-1:0]                    credit_nxt;
+
+  logic                                           install_valid_r;
+  entry_tag_t                                     install_tag_r;
+  xlate_t                                         install_xlate_r;
+
+  // LOOKUP KEY
+  logic         [   VPN_W-1:0]                    s1_vpn;
+  ctx_t                                           s1_ctx;
+  logic         [   MSHRS-1:0]                    key_hit;
+  logic         [   MSHRS-1:0]                    free_vector;
+  logic         [   MSHRS-1:0]                    free_first;
+  logic                                           s1_join;
+  logic                                           s1_allocate;
+  logic                                           s1_take;
+  logic         [  MSHR_W-1:0]                    s1_mshr;
+  logic         [  MSHR_W-1:0]                    alloc_mshr;
+  logic         [ WAITERS-1:0]                    slot_first;
+  logic         [WAITER_W-1:0]                    slot;
+
+  assign s1_vpn = i_s1_req.vaddr[VPN_MSB:VPN_LSB];
+  assign s1_ctx = ctx_normalize(i_s1_req.ctx);
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      key_hit[mshr]     = (state_r[mshr] != MSHR_FREE) && (vpn_r[mshr] == s1_vpn) &&
+                          (ctx_r[mshr] == s1_ctx);
+      free_vector[mshr] = (state_r[mshr] == MSHR_FREE);
+    end
+  end
+
+  assign free_first  = first_mshr(free_vector);
+  assign alloc_mshr  = mshr_index(free_first);
+  assign s1_join     = i_s1_miss && (|key_hit);
+  assign s1_allocate = i_s1_miss && !(|key_hit) && (|free_vector);
+  assign s1_take     = s1_join || s1_allocate;
+  assign s1_mshr     = (|key_hit) ? mshr_index(key_hit) : alloc_mshr;
+  assign o_s1_park   = i_s1_miss && !(|key_hit) && !(|free_vector);
+  assign o_mshr_free = |free_vector;
+
+  assign slot_first  = first_waiter(~waiter_valid_r);
+  assign slot        = waiter_index(slot_first);
+
+  always_comb begin
+    o_waiters_free = '0;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      o_waiters_free = o_waiters_free + COUNT_W'(!waiter_valid_r[waiter]);
+    end
+  end
+
+  // FILL
+  logic fill_ok;
+  logic fill_stale;
+
+  assign fill_ok    = i_fill_valid && (i_fill.epoch == i_epoch);
+  assign fill_stale = i_fill_valid && (i_fill.epoch != i_epoch);
+
+  // DRAIN SELECT
+  // Answers are held back in the cycle an invalidation is applied, because the
+  // held fill may be one that the invalidation sends again.
+  logic         [ WAITERS-1:0] drain_ready;
+  logic         [ WAITERS-1:0] drain_pick;
+  logic                        drain_any;
+  logic         [WAITER_W-1:0] drain_waiter;
+  logic         [  MSHR_W-1:0] drain_mshr;
+  logic                        drain_use_fill;
+  walk_result_t                drain_result;
+  logic                        drain_from_walk;
+  logic                        drain_refetch;
+  logic                        drain_fire;
+  logic         [ WAITERS-1:0] drain_answered;
+  logic         [ WAITERS-1:0] drain_flagged;
+
+  always_comb begin
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      drain_ready[waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] && !i_inv_valid &&
+                            ((state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN) ||
+                             (fill_ok && (waiter_mshr_r[waiter] == i_fill.mshr)));
+    end
+  end
+
+  assign drain_pick      = first_waiter(drain_ready);
+  assign drain_any       = |drain_ready;
+  assign drain_waiter    = waiter_index(drain_pick);
+  assign drain_mshr      = waiter_mshr_r[drain_waiter];
+  assign drain_use_fill  = fill_ok && (drain_mshr == i_fill.mshr);
+  assign drain_result    = drain_use_fill ? i_fill.result : result_r[drain_mshr];
+  assign drain_from_walk = drain_use_fill ? i_fill.from_walk : from_walk_r[drain_mshr];
+
+  hs_l1_answer u_answer (
+      .i_tag      (waiter_tag_r[drain_waiter]),
+      .i_access   (waiter_access_r[drain_waiter]),
+      .i_priv_s   (waiter_priv_s_r[drain_waiter]),
+      .i_sum      (waiter_sum_r[drain_waiter]),
+      .i_mxr      (waiter_mxr_r[drain_waiter]),
+      .i_vs_mxr   (waiter_vs_mxr_r[drain_waiter]),
+      .i_hlvx     (waiter_hlvx_r[drain_waiter]),
+      .i_v        (ctx_r[drain_mshr].v),
+      .i_s1_mode  (ctx_r[drain_mshr].s1_mode),
+      .i_g_mode   (ctx_r[drain_mshr].g_mode),
+      .i_vpn      (vpn_r[drain_mshr]),
+      .i_offset   (waiter_offset_r[drain_waiter]),
+      .i_result   (drain_result),
+      .i_from_walk(drain_from_walk),
+      .o_answer   (o_drain_answer),
+      .o_refetch  (drain_refetch)
+  );
+
+  assign o_drain_valid  = drain_any && !drain_refetch;
+  assign drain_fire     = drain_any && (drain_refetch || i_drain_grant);
+  assign drain_answered = (drain_fire && !drain_refetch) ? drain_pick : '0;
+  assign drain_flagged  = (drain_fire && drain_refetch) ? drain_pick : '0;
+
+  always_comb begin
+    o_drain_busy = 1'b0;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
+          (state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN)) begin
+        o_drain_busy = 1'b1;
+      end
+    end
+  end
+
+  // INVALIDATION OF HELD FILLS
+  // A held translation that the invalidation covers, and any held fault, is
+  // asked for again, so that nothing older than the fence leaves after the
+  // acknowledge.
+  logic [MSHRS-1:0] held_covered;
+
+  // Held keys are normalized, so ASID and VMID are already zero where unused.
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_cover
+    hs_l1_cover u_cover (
+        .i_fence      (i_inv_fence),
+        .i_vpn        (vpn_r[mshr]),
+        .i_v          (ctx_r[mshr].v),
+        .i_asid       (ctx_r[mshr].asid),
+        .i_vmid       (ctx_r[mshr].vmid),
+        .i_level      (result_r[mshr].xlate.level),
+        .i_guest_level(result_r[mshr].xlate.guest_level),
+        .i_global     (result_r[mshr].xlate.is_global),
+        .o_covered    (held_covered[mshr])
+    );
+  end
+
+  // SEND SELECT
+  logic [ MSHRS-1:0] send_vector;
+  logic [ MSHRS-1:0] send_first;
+  logic              send_mshr;
+  logic              send_s1;
+  logic [MSHR_W-1:0] send_index;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      send_vector[mshr] = (state_r[mshr] == MSHR_SEND);
+    end
+  end
+
+  assign send_first = first_mshr(send_vector);
+  assign send_index = mshr_index(send_first);
+  assign send_mshr  = (credit_r != '0) && (|send_vector);
+  assign send_s1    = (credit_r != '0) && !(|send_vector) && s1_allocate;
+
+  always_comb begin
+    miss_valid_nxt = send_mshr || send_s1;
+    miss_nxt       = miss_r;
+    if (send_mshr) begin
+      miss_nxt.mshr     = send_index;
+      miss_nxt.prefetch = prefetch_r[send_index];
+      miss_nxt.refetch  = refetch_r[send_index];
+      miss_nxt.vpn      = vpn_r[send_index];
+      miss_nxt.ctx      = ctx_r[send_index];
+    end else if (send_s1) begin
+      miss_nxt.mshr     = alloc_mshr;
+      miss_nxt.prefetch = i_s1_req.prefetch;
+      miss_nxt.refetch  = i_s1_refetch;
+      miss_nxt.vpn      = s1_vpn;
+      miss_nxt.ctx      = s1_ctx;
+    end
+
+    credit_nxt = credit_r - CREDIT_W'(miss_valid_nxt) + CREDIT_W'(i_miss_credit);
+  end
+
+  // MSHR NEXT STATE
+  logic [MSHRS-1:0] mshr_pending;  // unanswered waiters remain after this cycle
+  logic [MSHRS-1:0] mshr_flagged;  // some waiter needs a refetch
+  logic [MSHRS-1:0] flag_clear;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      mshr_pending[mshr] = s1_take && (s1_mshr == MSHR_W'(mshr));
+      mshr_flagged[mshr] = 1'b0;
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (waiter_valid_r[waiter] && (waiter_mshr_r[waiter] == MSHR_W'(mshr))) begin
+          if (waiter_flag_r[waiter] || drain_flagged[waiter]) begin
+            mshr_flagged[mshr] = 1'b1;
+          end else if (!drain_answered[waiter]) begin
+            mshr_pending[mshr] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    state_nxt    = state_r;
+    prefetch_nxt = prefetch_r;
+    refetch_nxt  = refetch_r;
+    flag_clear   = '0;
+
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      unique case (state_r[mshr])
+        MSHR_FREE: begin
+          if (s1_allocate && (alloc_mshr == MSHR_W'(mshr))) begin
+            state_nxt[mshr]    = send_s1 ? MSHR_WAIT : MSHR_SEND;
+            prefetch_nxt[mshr] = i_s1_req.prefetch;
+            refetch_nxt[mshr]  = i_s1_refetch;
+          end
+        end
+
+        MSHR_SEND: begin
+          if (send_mshr && (send_index == MSHR_W'(mshr))) begin
+            state_nxt[mshr] = MSHR_WAIT;
+          end
+        end
+
+        MSHR_WAIT: begin
+          if (fill_stale && (i_fill.mshr == MSHR_W'(mshr))) begin
+            state_nxt[mshr] = MSHR_SEND;
+          end else if (fill_ok && (i_fill.mshr == MSHR_W'(mshr))) begin
+            if (mshr_pending[mshr]) begin
+              state_nxt[mshr] = MSHR_DRAIN;
+            end else if (mshr_flagged[mshr]) begin
+              state_nxt[mshr]   = MSHR_SEND;
+              refetch_nxt[mshr] = 1'b1;
+              flag_clear[mshr]  = 1'b1;
+            end else begin
+              state_nxt[mshr] = MSHR_FREE;
+            end
+          end
+        end
+
+        MSHR_DRAIN: begin
+          if (i_inv_valid && ((result_r[mshr].fault != FAULT_NONE) || held_covered[mshr])) begin
+            state_nxt[mshr]   = MSHR_SEND;
+            refetch_nxt[mshr] = refetch_r[mshr] || mshr_flagged[mshr];
+            flag_clear[mshr]  = 1'b1;
+          end else if (mshr_pending[mshr]) begin
+            state_nxt[mshr] = MSHR_DRAIN;
+          end else if (mshr_flagged[mshr]) begin
+            state_nxt[mshr]   = MSHR_SEND;
+            refetch_nxt[mshr] = 1'b1;
+            flag_clear[mshr]  = 1'b1;
+          end else begin
+            state_nxt[mshr] = MSHR_FREE;
+          end
+        end
+      endcase
+
+      // A lookup that joins a miss not yet sent makes it a demand miss, and a
+      // refetch, so that the sent request serves every waiter.
+      if (s1_join && (s1_mshr == MSHR_W'(mshr))) begin
+        if (state_r[mshr] == MSHR_SEND) begin
+          prefetch_nxt[mshr] = prefetch_r[mshr] && i_s1_req.prefetch;
+        end
+        refetch_nxt[mshr] = refetch_nxt[mshr] || i_s1_refetch;
+      end
+    end
+  end
+
+  // WAITER NEXT STATE
+  always_comb begin
+    waiter_valid_nxt = waiter_valid_r & ~drain_answered;
+    waiter_flag_nxt  = waiter_flag_r | drain_flagged;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (flag_clear[waiter_mshr_r[waiter]]) begin
+        waiter_flag_nxt[waiter] = 1'b0;
+      end
+    end
+    if (s1_take) begin
+      waiter_valid_nxt[slot] = 1'b1;
+      waiter_flag_nxt[slot]  = 1'b0;
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= {MSHRS{MSHR_FREE}};
+      waiter_valid_r  <= '0;
+      waiter_flag_r   <= '0;
+      miss_valid_r    <= 1'b0;
+      credit_r        <= CREDIT_W'(CREDITS);
+      install_valid_r <= 1'b0;
+    end else begin
+      state_r         <= state_nxt;
+      waiter_valid_r  <= waiter_valid_nxt;
+      waiter_flag_r   <= waiter_flag_nxt;
+      miss_valid_r    <= miss_valid_nxt;
+      credit_r        <= credit_nxt;
+      install_valid_r <= fill_ok && (i_fill.result.fault == FAULT_NONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prefetch_r <= prefetch_nxt;
+    refetch_r  <= refetch_nxt;
+    miss_r     <= miss_nxt;
+
+    if (s1_allocate) begin
+      vpn_r[alloc_mshr] <= s1_vpn;
+      ctx_r[alloc_mshr] <= s1_ctx;
+    end
+
+    if (fill_ok) begin
+      result_r[i_fill.mshr]    <= i_fill.result;
+      from_walk_r[i_fill.mshr] <= i_fill.from_walk;
+    end
+
+    if (s1_take) begin
+      waiter_mshr_r[slot]   <= s1_mshr;
+      waiter_tag_r[slot]    <= i_s1_req.tag;
+      waiter_offset_r[slot] <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
+      waiter_access_r[slot] <= i_s1_req.access;
+      waiter_priv_s_r[slot] <= i_s1_req.priv_s;
+      waiter_sum_r[slot]    <= i_s1_req.sum;
+      waiter_mxr_r[slot]    <= i_s1_req.mxr;
+      waiter_vs_mxr_r[slot] <= i_s1_req.vs_mxr;
+      waiter_hlvx_r[slot]   <= i_s1_req.hlvx;
+    end
+
+    install_tag_r   <= ctx_tag(ctx_r[i_fill.mshr], vpn_r[i_fill.mshr]);
+    install_xlate_r <= i_fill.result.xlate;
+  end
+
+  assign o_install_valid = install_valid_r;
+  assign o_install_tag   = install_tag_r;
+  assign o_install_xlate = install_xlate_r;
+  assign o_miss_valid    = miss_valid_r && i_rst_n;
+  assign o_miss          = miss_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [MSHRS-1:0] has_waiter;
+
+  always_comb begin
+    has_waiter = '0;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (waiter_valid_r[waiter]) begin
+        has_waiter[waiter_mshr_r[waiter]] = 1'b1;
+      end
+    end
+  end
+
+  a_credit_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(CREDITS));
+  a_send_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_valid_nxt |-> (credit_r != '0));
+  a_credit_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_miss_credit |-> (credit_r < CREDIT_W'(CREDITS)));
+  a_fill_for_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid |-> (state_r[i_fill.mshr] == MSHR_WAIT));
+  a_fill_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid |-> (32'(i_fill.mshr) < MSHRS));
+  a_one_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(key_hit));
+  a_waiter_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_take |-> !waiter_valid_r[slot]);
+  a_busy_has_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (~free_vector & ~has_waiter) == '0);
+  a_waiter_busy_mshr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (has_waiter & free_vector) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,338 @@
+// L1 TLB of one lookup port: two-stage lookup pipeline over a flop array, with hit under miss.
+module hs_l1_tlb
+  import hs_pkg::*;
+#(
+    parameter int unsigned ENTRIES = L1D_ENTRIES,
+    parameter int unsigned MSHRS   = L1_MSHRS,
+    parameter int unsigned CREDITS = PORT_QUEUE_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOOKUP PORT
+    input  logic        i_lookup_valid,
+    output logic        o_lookup_ready,
+    input  lookup_req_t i_lookup,
+    output logic        o_answer_valid,
+    output lookup_rsp_t o_answer,
+
+    // MISS PORT
+    output logic      o_miss_valid,
+    output miss_req_t o_miss,
+    input  logic      i_miss_credit,
+
+    // FILL
+    input logic     i_fill_valid,
+    input l1_fill_t i_fill,
+
+    // INVALIDATION
+    input  logic i_inv_valid,
+    input  inv_t i_inv,
+    output logic o_inv_ack
+);
+
+  // Two waiting lookups per MSHR. A lookup is accepted only while a waiter
+  // slot is left for it and for the lookup ahead of it in the pipeline.
+  localparam int unsigned WAITERS = 2 * MSHRS;
+  localparam int unsigned COUNT_W = $clog2(WAITERS + 1);
+  localparam int unsigned VPN_LSB = PAGE_OFFSET_W;
+  localparam int unsigned VPN_MSB = PAGE_OFFSET_W + VPN_W - 1;
+  localparam int unsigned SV39_SIGN = 38;  // top address bit of Sv39
+  localparam int unsigned SV48_SIGN = 47;
+  localparam int unsigned SV39X4_GPA_W = 41;
+  localparam int unsigned SV48X4_GPA_W = 50;
+
+  // INVALIDATION
+  // The broadcast is applied one cycle after it arrives: entries are cleared,
+  // the lookup stage filters its hit and held fills are asked for again. The
+  // acknowledge follows one cycle later. The epoch is adopted at once.
+  logic                 inv_valid_r;
+  fence_t               inv_fence_r;
+  logic   [EPOCH_W-1:0] epoch_r;
+  logic   [EPOCH_W-1:0] epoch;
+  logic                 ack_r;
+
+  assign epoch = i_inv_valid ? i_inv.epoch : epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_valid_r <= 1'b0;
+      epoch_r     <= '0;
+      ack_r       <= 1'b0;
+    end else begin
+      inv_valid_r <= i_inv_valid;
+      epoch_r     <= epoch;
+      ack_r       <= inv_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    inv_fence_r <= i_inv.fence;
+  end
+
+  assign o_inv_ack = ack_r && i_rst_n;
+
+  // MISS HANDLING
+  logic                      s1_miss;
+  logic                      s1_refetch;
+  logic                      s1_park;
+  logic                      mshr_free;
+  logic        [COUNT_W-1:0] waiters_free;
+  logic                      drain_busy;
+  logic                      drain_valid;
+  lookup_rsp_t               drain_answer;
+  logic                      drain_grant;
+  logic                      install_valid;
+  entry_tag_t                install_tag;
+  xlate_t                    install_xlate;
+  lookup_req_t               s1_req_r;
+
+  hs_l1_miss #(
+      .MSHRS  (MSHRS),
+      .WAITERS(WAITERS),
+      .CREDITS(CREDITS)
+  ) u_miss (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_s1_miss      (s1_miss),
+      .i_s1_refetch   (s1_refetch),
+      .i_s1_req       (s1_req_r),
+      .o_s1_park      (s1_park),
+      .o_mshr_free    (mshr_free),
+      .o_waiters_free (waiters_free),
+      .o_drain_busy   (drain_busy),
+      .i_fill_valid   (i_fill_valid),
+      .i_fill         (i_fill),
+      .i_epoch        (epoch),
+      .i_inv_valid    (inv_valid_r),
+      .i_inv_fence    (inv_fence_r),
+      .o_drain_valid  (drain_valid),
+      .o_drain_answer (drain_answer),
+      .i_drain_grant  (drain_grant),
+      .o_install_valid(install_valid),
+      .o_install_tag  (install_tag),
+      .o_install_xlate(install_xlate),
+      .o_miss_valid   (o_miss_valid),
+      .o_miss         (o_miss),
+      .i_miss_credit  (i_miss_credit)
+  );
+
+  // STAGE 0 ARBITRATION
+  // The compare port serves, in order, a fill install, a replayed lookup that
+  // found no MSHR, and a new lookup. Ready is low while either of the first two
+  // is waiting, while fill answers are due, and while a lookup could find
+  // neither an MSHR nor a waiter slot behind the one in stage 1.
+  logic        s1_valid_r;
+  logic        replay_valid_r;
+  lookup_req_t replay_req_r;
+  logic        replay_go;
+  logic        lookup_fire;
+  logic        s0_valid;
+  lookup_req_t s0_req;
+  entry_tag_t  probe;
+
+  assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
+                          !(s1_valid_r && !mshr_free) &&
+                          (waiters_free > COUNT_W'(s1_valid_r));
+
+  assign replay_go   = replay_valid_r && !install_valid && !drain_busy && !s1_valid_r &&
+                       mshr_free && (waiters_free != '0);
+  assign lookup_fire = i_lookup_valid && o_lookup_ready;
+  assign s0_valid = replay_go || lookup_fire;
+  assign s0_req = replay_go ? replay_req_r : i_lookup;
+  assign probe = install_valid ? install_tag : ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
+
+  // STAGE 0 ADDRESS CHECKS
+  logic s0_passthrough;
+  logic s0_pass_fault;
+  logic s0_noncanonical;
+  logic s0_gpa_fault;
+
+  always_comb begin
+    s0_passthrough = (s0_req.ctx.s1_mode == MODE_BARE) &&
+                     (!s0_req.ctx.v || (s0_req.ctx.g_mode == MODE_BARE));
+    s0_pass_fault = (s0_req.vaddr[XLEN-1:PA_W] != '0);
+
+    case (s0_req.ctx.s1_mode)
+      MODE_SV39:
+      s0_noncanonical = (s0_req.vaddr[XLEN-1:SV39_SIGN] != '0) && (s0_req.vaddr[XLEN-1:SV39_SIGN] != '1);
+      MODE_SV48:
+      s0_noncanonical = (s0_req.vaddr[XLEN-1:SV48_SIGN] != '0) && (s0_req.vaddr[XLEN-1:SV48_SIGN] != '1);
+      default: s0_noncanonical = 1'b0;
+    endcase
+
+    s0_gpa_fault = 1'b0;
+    if (s0_req.ctx.v && (s0_req.ctx.s1_mode == MODE_BARE)) begin
+      case (s0_req.ctx.g_mode)
+        MODE_SV39: s0_gpa_fault = (s0_req.vaddr[XLEN-1:SV39X4_GPA_W] != '0);
+        MODE_SV48: s0_gpa_fault = (s0_req.vaddr[XLEN-1:SV48X4_GPA_W] != '0);
+        default:   s0_gpa_fault = 1'b0;
+      endcase
+    end
+  end
+
+  // ENTRY ARRAY
+  logic   [ENTRIES-1:0] match;
+  logic   [ENTRIES-1:0] clear;
+  logic   [ENTRIES-1:0] s1_match_r;
+  logic                 read_hit;
+  logic                 read_covered;
+  xlate_t               read_xlate;
+
+  hs_l1_array #(
+      .ENTRIES(ENTRIES)
+  ) u_array (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_probe        (probe),
+      .o_match        (match),
+      .i_install_valid(install_valid),
+      .i_install_tag  (install_tag),
+      .i_install_xlate(install_xlate),
+      .i_inv_valid    (inv_valid_r),
+      .i_inv_fence    (inv_fence_r),
+      .o_clear        (clear),
+      .i_read_match   (s1_match_r),
+      .o_read_hit     (read_hit),
+      .o_read_covered (read_covered),
+      .o_read_xlate   (read_xlate)
+  );
+
+  // STAGE 1 REGISTERS
+  logic s1_passthrough_r;
+  logic s1_pass_fault_r;
+  logic s1_noncanonical_r;
+  logic s1_gpa_fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r     <= 1'b0;
+      s1_match_r     <= '0;
+      replay_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r     <= s0_valid;
+      s1_match_r     <= s0_valid ? (match & ~clear) : '0;
+      replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s0_valid) begin
+      s1_req_r          <= s0_req;
+      s1_passthrough_r  <= s0_passthrough;
+      s1_pass_fault_r   <= s0_pass_fault;
+      s1_noncanonical_r <= s0_noncanonical;
+      s1_gpa_fault_r    <= s0_gpa_fault;
+    end
+    if (s1_park) begin
+      replay_req_r <= s1_req_r;
+    end
+  end
+
+  // STAGE 1 HIT CHECK
+  walk_result_t hit_result;
+  lookup_rsp_t  hit_answer;
+  logic         hit_refetch;
+  logic         s1_local;
+  logic         s1_hit;
+  logic         s1_answers;
+  lookup_rsp_t  s1_answer;
+
+  always_comb begin
+    hit_result       = '0;
+    hit_result.fault = FAULT_NONE;
+    hit_result.xlate = read_xlate;
+  end
+
+  hs_l1_answer u_hit_answer (
+      .i_tag      (s1_req_r.tag),
+      .i_access   (s1_req_r.access),
+      .i_priv_s   (s1_req_r.priv_s),
+      .i_sum      (s1_req_r.sum),
+      .i_mxr      (s1_req_r.mxr),
+      .i_vs_mxr   (s1_req_r.vs_mxr),
+      .i_hlvx     (s1_req_r.hlvx),
+      .i_v        (s1_req_r.ctx.v),
+      .i_s1_mode  (s1_req_r.ctx.s1_mode),
+      .i_g_mode   (s1_req_r.ctx.g_mode),
+      .i_vpn      (s1_req_r.vaddr[VPN_MSB:VPN_LSB]),
+      .i_offset   (s1_req_r.vaddr[PAGE_OFFSET_W-1:0]),
+      .i_result   (hit_result),
+      .i_from_walk(1'b0),
+      .o_answer   (hit_answer),
+      .o_refetch  (hit_refetch)
+  );
+
+  assign s1_local   = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
+  assign s1_hit     = read_hit && !read_covered;
+  assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
+  assign s1_miss    = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
+  assign s1_refetch = s1_hit && hit_refetch;
+
+  always_comb begin
+    s1_answer = hit_answer;
+    if (s1_noncanonical_r) begin
+      s1_answer       = '0;
+      s1_answer.tag   = s1_req_r.tag;
+      s1_answer.fault = FAULT_PAGE;
+    end else if (s1_passthrough_r) begin
+      s1_answer     = '0;
+      s1_answer.tag = s1_req_r.tag;
+      if (s1_pass_fault_r) begin
+        s1_answer.fault = FAULT_ACCESS;
+      end else begin
+        s1_answer.ppn = s1_req_r.vaddr[PA_W-1:PAGE_OFFSET_W];
+      end
+    end else if (s1_gpa_fault_r) begin
+      s1_answer       = '0;
+      s1_answer.tag   = s1_req_r.tag;
+      s1_answer.fault = FAULT_GUEST_PAGE;
+      s1_answer.gpa   = s1_req_r.vaddr[GPA_W-1:0];
+    end
+  end
+
+  // ANSWER
+  // A lookup stage answer always wins, and fill answers take the free cycles.
+  logic        answer_valid_r;
+  lookup_rsp_t answer_r;
+
+  assign drain_grant = !s1_answers;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answer_valid_r <= 1'b0;
+    end else begin
+      answer_valid_r <= s1_answers || drain_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    answer_r <= s1_answers ? s1_answer : drain_answer;
+  end
+
+  assign o_answer_valid = answer_valid_r && i_rst_n;
+  assign o_answer       = answer_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_lookup_ready && !o_answer_valid);
+  a_install_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) install_valid |-> !s0_valid);
+  a_accept_to_stage1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_fire |=> s1_valid_r);
+  a_hit_in_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_answers |=> o_answer_valid && (o_answer.tag == $past(
+      s1_req_r.tag
+  )));
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_answers |-> !(drain_valid && drain_grant));
+  a_single_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
+  a_ack_in_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
+`endif
+
+endmodule

@@ -200,6 +200,7 @@ module hs_l1_miss
   walk_result_t                drain_result;
   logic                        drain_from_walk;
   logic                        drain_refetch;
+  logic                        drain_blocked;  // picked a fill that turns out stale
   logic                        drain_fire;
   logic         [ WAITERS-1:0] drain_answered;
   logic         [ WAITERS-1:0] drain_flagged;
@@ -208,7 +209,7 @@ module hs_l1_miss
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
       drain_ready[waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] && !i_inv_valid &&
                             ((state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN) ||
-                             (fill_ok && (waiter_mshr_r[waiter] == i_fill.mshr)));
+                             (i_fill_valid && (waiter_mshr_r[waiter] == i_fill.mshr)));
     end
   end
 
@@ -216,7 +217,7 @@ module hs_l1_miss
   assign drain_any       = |drain_ready;
   assign drain_waiter    = waiter_index(drain_pick);
   assign drain_mshr      = waiter_mshr_r[drain_waiter];
-  assign drain_use_fill  = fill_ok && (drain_mshr == i_fill.mshr);
+  assign drain_use_fill  = i_fill_valid && (drain_mshr == i_fill.mshr);
   assign drain_result    = drain_use_fill ? i_fill.result : result_r[drain_mshr];
   assign drain_from_walk = drain_use_fill ? i_fill.from_walk : from_walk_r[drain_mshr];
 
@@ -239,8 +240,9 @@ module hs_l1_miss
       .o_refetch  (drain_refetch)
   );
 
-  assign o_drain_valid  = drain_any && !drain_refetch;
-  assign drain_fire     = drain_any && (drain_refetch || i_drain_grant);
+  assign drain_blocked  = drain_use_fill && fill_stale;
+  assign o_drain_valid  = drain_any && !drain_blocked && !drain_refetch;
+  assign drain_fire     = drain_any && !drain_blocked && (drain_refetch || i_drain_grant);
   assign drain_answered = (drain_fire && !drain_refetch) ? drain_pick : '0;
   assign drain_flagged  = (drain_fire && drain_refetch) ? drain_pick : '0;
 
@@ -298,8 +300,8 @@ module hs_l1_miss
     miss_nxt       = miss_r;
     if (send_mshr) begin
       miss_nxt.mshr     = send_index;
-      miss_nxt.prefetch = prefetch_r[send_index];
-      miss_nxt.refetch  = refetch_r[send_index];
+      miss_nxt.prefetch = prefetch_nxt[send_index];
+      miss_nxt.refetch  = refetch_nxt[send_index];
       miss_nxt.vpn      = vpn_r[send_index];
       miss_nxt.ctx      = ctx_r[send_index];
     end else if (send_s1) begin
@@ -341,7 +343,7 @@ module hs_l1_miss
     flag_clear   = '0;
 
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      unique case (state_r[mshr])
+      case (state_r[mshr])
         MSHR_FREE: begin
           if (s1_allocate && (alloc_mshr == MSHR_W'(mshr))) begin
             state_nxt[mshr]    = send_s1 ? MSHR_WAIT : MSHR_SEND;

@@ -671,6 +671,7 @@ module tb_l1_tlb;
   int                 force_from_walk;  // -1 random, else the value
   int                 force_stale;      // fills left to send with a stale epoch
   bit                 exact_latency;
+  bit                 random_stale;     // some fills carry a stale epoch
 
   function automatic int current_version(int index);
     return (index < 0) ? 0 : regions[index].versions.size() - 1;
@@ -852,6 +853,28 @@ module tb_l1_tlb;
     end
   end
 
+  // EVENT COUNTS
+  // Internal events that the random traffic should reach, printed at the end.
+  int unsigned count_hit;
+  int unsigned count_park;
+  int unsigned count_cached_refetch;
+  int unsigned count_fill_refetch;
+  int unsigned count_filtered_hit;
+  int unsigned count_inv_in_drain;
+  int unsigned count_replaced;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_hit            += (dut.s1_answers && !dut.s1_local) ? 1 : 0;
+      count_park           += dut.s1_park ? 1 : 0;
+      count_cached_refetch += (dut.s1_miss && dut.s1_refetch) ? 1 : 0;
+      count_fill_refetch   += (dut.u_miss.drain_flagged != '0) ? 1 : 0;
+      count_filtered_hit   += (dut.s1_valid_r && dut.read_hit && dut.read_covered) ? 1 : 0;
+      count_inv_in_drain   += (dut.inv_valid_r && dut.drain_busy) ? 1 : 0;
+      count_replaced       += (dut.u_array.replaced != '0) ? 1 : 0;
+    end
+  end
+
   // DRIVERS
   task automatic drive_inputs();
     int tag;
@@ -894,7 +917,7 @@ module tb_l1_tlb;
                                   entry.from_walk);
         fill.epoch  = epoch;
       end
-      if (force_stale > 0 || (!exact_latency && chance(3))) begin
+      if (force_stale > 0 || (random_stale && chance(3))) begin
         if (force_stale > 0) force_stale--;
         fill.epoch = epoch + EPOCH_W'(1 + random_below(15));
       end
@@ -978,7 +1001,9 @@ module tb_l1_tlb;
       step(1);
       waited++;
     end
-    check(outstanding == 0 && !lookup_held, "traffic did not drain");
+    check(outstanding == 0 && !lookup_held,
+          $sformatf("traffic did not drain: %0d outstanding, held %0d, fence %0d/%0d, %0d queued", outstanding,
+                    lookup_held, inv_pending, fence_queued, directed_queue.size()));
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1238,6 +1263,7 @@ module tb_l1_tlb;
     force_from_walk   = -1;
     force_stale       = 0;
     exact_latency     = 0;
+    random_stale      = 0;
     inv_pending       = 0;
     inv_region        = -1;
     inv_rate_on       = 0;
@@ -1275,7 +1301,8 @@ module tb_l1_tlb;
     directed_pressure();
 
     // random traffic with invalidations and resets
-    inv_rate_on = 1;
+    inv_rate_on  = 1;
+    random_stale = 1;
     for (int block = 0; block < 10; block++) begin
       lookup_rate = 10 + random_below(80);
       fill_delay_max = 4 + random_below(60);
@@ -1285,6 +1312,7 @@ module tb_l1_tlb;
       end
     end
     inv_rate_on = 0;
+    lookup_rate = 0;
     wait_idle(5000);
     // reset right after a lookup is accepted, then a lookup in the first cycle after it
     step(1);
@@ -1298,6 +1326,9 @@ module tb_l1_tlb;
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);
     $display("tb_l1_tlb: %0d answers in two cycles (%0d local), %0d later, %0d old versions",
              answered_in_two, answered_local, answered_later, answered_old);
+    $display("tb_l1_tlb: events: %0d hits, %0d parked, %0d cached refetches, %0d fill refetches, %0d filtered hits, %0d invalidations during fill answers, %0d same-size replacements",
+             count_hit, count_park, count_cached_refetch, count_fill_refetch, count_filtered_hit,
+             count_inv_in_drain, count_replaced);
     $display("l1_tlb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

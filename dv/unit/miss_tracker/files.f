@@ -4,4 +4,5 @@ rtl/hs_tracker_rr.sv
 rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv
 rtl/hs_miss_tracker.sv
+dv/unit/miss_tracker/tb_miss_tracker_env.sv
 dv/unit/miss_tracker/tb_miss_tracker.sv

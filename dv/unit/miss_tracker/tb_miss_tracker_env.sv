@@ -1,0 +1,773 @@
+// Miss tracker test environment: DUT with L1, walker pool and scheduler models.
+module tb_miss_tracker_env
+  import hs_pkg::MAX_PORTS, hs_pkg::L1_MSHRS, hs_pkg::VPN_W, hs_pkg::PPN_W, hs_pkg::PORT_W;
+  import hs_pkg::MSHR_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::TRACKER_W, hs_pkg::EPOCH_W;
+  import hs_pkg::mode_e, hs_pkg::MODE_BARE, hs_pkg::ctx_t, hs_pkg::entry_tag_t, hs_pkg::bank_req_t;
+  import hs_pkg::waiters_t, hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t;
+  import hs_pkg::walk_result_t, hs_pkg::fill_report_t;
+#(
+    parameter int unsigned NUM_BANKS     = 4,
+    parameter int unsigned ENTRIES       = 32,
+    parameter int unsigned PENDING_DEPTH = 32,
+    parameter int unsigned RUN_CYCLES    = 100000
+) (
+    output bit          o_done,
+    output int unsigned o_passed,
+    output int unsigned o_failed
+);
+
+  localparam int unsigned PORTS = MAX_PORTS;
+  localparam int unsigned MSHRS = L1_MSHRS;
+  localparam int unsigned MISS_CAP     = (PORTS * MSHRS < ENTRIES + PENDING_DEPTH) ?
+                                         PORTS * MSHRS : ENTRIES + PENDING_DEPTH;
+  localparam int unsigned MAX_KEYS = 128;
+  localparam int unsigned MAX_CONTEXTS = 16;
+  localparam int unsigned ANSWER_BOUND = 30000;  // cycles from the miss to a kept answer
+  localparam int unsigned WATCHDOG = RUN_CYCLES + 40000;
+
+  // DUT PORTS
+  logic                         clk;
+  logic                         rst_n;
+  logic         [NUM_BANKS-1:0] miss_valid;
+  logic         [NUM_BANKS-1:0] miss_ready;
+  bank_req_t    [NUM_BANKS-1:0] miss;
+  logic                         walk_req_valid;
+  logic                         walk_req_ready;
+  walk_req_t                    walk_req;
+  logic                         walk_done_valid;
+  walk_done_t                   walk_done;
+  logic                         walk_ans_valid;
+  logic                         walk_ans_ready;
+  walk_ans_t                    walk_ans;
+  logic         [NUM_BANKS-1:0] report_valid;
+  fill_report_t [NUM_BANKS-1:0] report;
+
+  hs_miss_tracker #(
+      .NUM_BANKS    (NUM_BANKS),
+      .ENTRIES      (ENTRIES),
+      .PENDING_DEPTH(PENDING_DEPTH)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_miss_valid       (miss_valid),
+      .o_miss_ready       (miss_ready),
+      .i_miss             (miss),
+      .o_walk_req_valid   (walk_req_valid),
+      .i_walk_req_ready   (walk_req_ready),
+      .o_walk_req         (walk_req),
+      .i_walk_done_valid  (walk_done_valid),
+      .i_walk_done        (walk_done),
+      .o_walk_ans_valid   (walk_ans_valid),
+      .i_walk_ans_ready   (walk_ans_ready),
+      .o_walk_ans         (walk_ans),
+      .i_fill_report_valid(report_valid),
+      .i_fill_report      (report)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // SCOREBOARD
+  int unsigned passed;
+  int unsigned failed;
+
+  assign o_passed = passed;
+  assign o_failed = failed;
+  int unsigned cycle;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("miss_tracker: %m: cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // REFERENCE FUNCTIONS
+  typedef logic [VPN_W+$bits(ctx_t)-1:0] key_t;
+
+  function automatic ctx_t model_normalize(ctx_t raw);
+    ctx_t clean;
+    clean = raw;
+    if (raw.s1_mode == MODE_BARE) begin
+      clean.asid    = 0;
+      clean.s1_root = 0;
+    end
+    if (raw.v == 1'b0) begin
+      clean.g_mode = MODE_BARE;
+      clean.vmid   = 0;
+      clean.g_root = 0;
+    end
+    if (raw.v == 1'b1 && raw.g_mode == MODE_BARE) begin
+      clean.g_root = 0;
+    end
+    return clean;
+  endfunction
+
+  function automatic key_t model_key(logic [VPN_W-1:0] vpn, ctx_t raw);
+    return {vpn, model_normalize(raw)};
+  endfunction
+
+  function automatic entry_tag_t model_tag(key_t key);
+    entry_tag_t             tag;
+    ctx_t                   ctx;
+    logic       [VPN_W-1:0] vpn;
+    {vpn, ctx}  = key;
+    tag.vpn     = vpn;
+    tag.v       = ctx.v;
+    tag.vs_bare = (ctx.v == 1'b1) && (ctx.s1_mode == MODE_BARE);
+    tag.asid    = (ctx.s1_mode == MODE_BARE) ? '0 : ctx.asid;
+    tag.vmid    = (ctx.v == 1'b1) ? ctx.vmid : '0;
+    return tag;
+  endfunction
+
+  function automatic logic [PPN_W-1:0] key_hash(key_t key);
+    logic [PPN_W-1:0] hash;
+    hash = 44'h5a5_a5a5_a5a5;
+    for (int chunk = 0; chunk < $bits(key_t); chunk += 32) begin
+      hash = {hash[PPN_W-8:0], hash[PPN_W-1:PPN_W-7]} ^ PPN_W'(key >> chunk) ^ PPN_W'(chunk * 977);
+    end
+    return hash;
+  endfunction
+
+  // L1 MODEL
+  typedef enum {
+    MISS_IDLE,      // MSHR free
+    MISS_QUEUED,    // in a bank miss queue
+    MISS_WAITING,   // taken by the tracker, no answer in flight
+    MISS_ANSWERED,  // in an answer whose fill report has not come
+    MISS_RELEASING  // answered, MSHR not yet free
+  } miss_state_e;
+
+  miss_state_e             miss_state     [    PORTS] [MSHRS];
+  key_t                    miss_key       [    PORTS] [MSHRS];
+  int unsigned             miss_taken_at  [    PORTS] [MSHRS];
+  int unsigned             miss_release_at[    PORTS] [MSHRS];
+  int unsigned             miss_answers   [    PORTS] [MSHRS];
+  int unsigned             outstanding;
+
+  bank_req_t               bank_queue     [NUM_BANKS] [    $];
+  int                      last_bank;
+
+  // KEY SET, redrawn in phases
+  logic        [VPN_W-1:0] key_vpn        [ MAX_KEYS];
+  ctx_t                    key_ctx        [ MAX_KEYS];
+  int unsigned             key_count;
+
+  // WALKER POOL MODEL
+  typedef enum {
+    ENTRY_IDLE,
+    ENTRY_WALKING,
+    ENTRY_DONE,
+    ENTRY_FILLING,
+    ENTRY_REQUEUED
+  } entry_state_e;
+
+  entry_state_e entry_state[ENTRIES];
+  key_t entry_key[ENTRIES];
+  walk_done_t entry_done[ENTRIES];
+  waiters_t entry_waiters[ENTRIES];  // waiters of the answer in flight, or of the dropped one
+  bit entry_has_dropped[ENTRIES];
+  int unsigned entry_drop_cycle[ENTRIES];
+
+  bit context_busy[MAX_CONTEXTS];
+  int unsigned context_entry[MAX_CONTEXTS];
+  int unsigned context_done_at[MAX_CONTEXTS];
+  int unsigned done_queue[$];
+
+  // SCHEDULER MODEL
+  typedef struct {
+    int unsigned due;
+    int unsigned bank;
+    int unsigned entry;
+    bit          dropped;
+  } report_plan_t;
+
+  report_plan_t report_plans        [    $];
+
+  // RANDOM KNOBS
+  int unsigned  miss_rate;
+  int unsigned  contexts;
+  int unsigned  walk_latency;
+  int unsigned  walk_ready_rate;
+  int unsigned  answer_ready_rate;
+  int unsigned  drop_rate;
+  int unsigned  report_slack;
+  int unsigned  raw_ctx_rate;
+  int unsigned  hot_key_rate;
+
+  // COVERAGE COUNTS
+  int unsigned  misses_taken;
+  int unsigned  misses_answered;
+  int unsigned  coalesced_answers;
+  int unsigned  drops;
+  int unsigned  multi_report_cycles;
+  int unsigned  full_cycles;
+  int unsigned  pending_cycles;
+  int unsigned  pending_max;
+  int unsigned  same_cycle_races;
+  int unsigned  both_lanes_free;
+  int unsigned  retry_joins_offered;
+  int unsigned  rewalk_order_checks;
+  int unsigned  resets_seen;
+  int unsigned  first_cycle_takes;
+  int unsigned  reset_left;
+  int unsigned  next_reset;
+  bit           first_after_reset;
+  bit           draining;
+  int unsigned  last_take           [PORTS] [MSHRS];
+
+  // PHASES
+  task automatic new_key_set();
+    int unsigned contexts_in_set;
+    ctx_t        base            [4];
+    contexts_in_set = $urandom_range(3, 1);
+    for (int index = 0; index < 4; index++) begin
+      base[index]         = ctx_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      base[index].s1_mode = mode_e'($urandom_range(2));
+      base[index].g_mode  = mode_e'($urandom_range(2));
+    end
+    key_count = ($urandom_range(1) == 1) ? $urandom_range(10, 2) : $urandom_range(MAX_KEYS, 40);
+    for (int index = 0; index < int'(key_count); index++) begin
+      key_vpn[index] = VPN_W'($urandom_range(255));
+      key_ctx[index] = base[$urandom_range(contexts_in_set-1)];
+      // Keys that differ only in an ASID under a Bare first stage are one key.
+      if ($urandom_range(3) == 0) begin
+        key_ctx[index].asid = ASID_W'($urandom_range(1));
+      end
+    end
+  endtask
+
+  task automatic new_phase();
+    miss_rate         = $urandom_range(60, 2);
+    contexts          = $urandom_range(MAX_CONTEXTS, 1);
+    walk_latency      = ($urandom_range(1) == 1) ? $urandom_range(20, 1) : $urandom_range(400, 50);
+    walk_ready_rate   = $urandom_range(100, 30);
+    answer_ready_rate = ($urandom_range(3) == 0) ? $urandom_range(4, 1) : $urandom_range(100, 10);
+    drop_rate         = $urandom_range(3) == 0 ? 0 : $urandom_range(30);
+    report_slack      = $urandom_range(4);
+    raw_ctx_rate      = $urandom_range(50);
+    hot_key_rate      = ($urandom_range(2) == 0) ? $urandom_range(50, 10) : 0;
+    new_key_set();
+  endtask
+
+  task automatic reset_models();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        miss_state[port][mshr] = MISS_IDLE;
+      end
+    end
+    outstanding = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_queue[bank].delete();
+    end
+    last_bank = NUM_BANKS - 1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_state[entry]       = ENTRY_IDLE;
+      entry_has_dropped[entry] = 1'b0;
+    end
+    for (int index = 0; index < MAX_CONTEXTS; index++) begin
+      context_busy[index] = 1'b0;
+    end
+    done_queue.delete();
+    report_plans.delete();
+  endtask
+
+  // L1 SIDE
+  function automatic bit port_has_key(int port, key_t key);
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (miss_state[port][mshr] != MISS_IDLE && miss_state[port][mshr] != MISS_RELEASING &&
+          miss_key[port][mshr] == key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic generate_misses(input bit force_one);
+    for (int port = 0; port < PORTS; port++) begin
+      int free_mshr;
+      free_mshr = -1;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (free_mshr < 0 && miss_state[port][mshr] == MISS_IDLE) begin
+          free_mshr = mshr;
+        end
+      end
+      if (free_mshr >= 0 && outstanding < MISS_CAP && (force_one || $urandom_range(
+              999
+          ) < miss_rate)) begin
+        int unsigned pick;
+        key_t        key;
+        bank_req_t   request;
+        // A hot key makes one page recur among many, so pending misses join live entries.
+        pick = ($urandom_range(99) < hot_key_rate) ? 0 : $urandom_range(key_count - 1);
+        key  = model_key(key_vpn[pick], key_ctx[pick]);
+        if (!port_has_key(port, key)) begin
+          request.port          = PORT_W'(port);
+          request.miss.mshr     = MSHR_W'(free_mshr);
+          request.miss.prefetch = 1'($urandom());
+          request.miss.refetch  = 1'($urandom());
+          request.miss.vpn      = key_vpn[pick];
+          request.miss.ctx      = key_ctx[pick];
+          // Fields that the modes leave unused are scrambled on some misses.
+          if ($urandom_range(99) < raw_ctx_rate) begin
+            if (request.miss.ctx.s1_mode == MODE_BARE) begin
+              request.miss.ctx.s1_root = PPN_W'({$urandom(), $urandom()});
+            end
+            if (!request.miss.ctx.v) begin
+              request.miss.ctx.vmid   = VMID_W'($urandom());
+              request.miss.ctx.g_mode = mode_e'($urandom_range(2));
+            end
+          end
+          miss_state[port][free_mshr] = MISS_QUEUED;
+          miss_taken_at[port][free_mshr] = cycle;
+          miss_key[port][free_mshr] = key;
+          miss_answers[port][free_mshr] = 0;
+          outstanding++;
+          bank_queue[32'(key_vpn[pick])%NUM_BANKS].push_back(request);
+          force_one = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // CHECKS AT THE CLOCK EDGE
+  task automatic check_intake();
+    int expected_bank;
+    expected_bank = -1;
+    for (int step = 1; step <= int'(NUM_BANKS); step++) begin
+      int bank;
+      bank = (last_bank + step) % NUM_BANKS;
+      if (expected_bank < 0 && miss_valid[bank]) begin
+        expected_bank = bank;
+      end
+    end
+    if (expected_bank < 0) begin
+      check(miss_ready == '0, "ready with no miss offered");
+      return;
+    end
+    check(miss_ready == (NUM_BANKS'(1) << expected_bank), $sformatf(
+          "miss ready %b, round robin expects bank %0d", miss_ready, expected_bank));
+    if (miss_ready[expected_bank]) begin
+      bank_req_t request;
+      request = bank_queue[expected_bank].pop_front();
+      check(request == miss[expected_bank], "bank payload differs from its queue");
+      check(miss_state[request.port][request.miss.mshr] == MISS_QUEUED, "taken miss not queued");
+      miss_state[request.port][request.miss.mshr]    = MISS_WAITING;
+      miss_taken_at[request.port][request.miss.mshr] = cycle;
+      last_bank = expected_bank;
+      misses_taken++;
+      if (first_after_reset) begin
+        first_cycle_takes++;
+      end
+    end
+  endtask
+
+  function automatic bit key_is_waiting(key_t key);
+    for (int port = 0; port < PORTS; port++) begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (miss_state[port][mshr] == MISS_WAITING && miss_key[port][mshr] == key) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_walk_request();
+    int unsigned entry;
+    int          free_context;
+    key_t        key;
+    entry = 32'(walk_req.entry);
+    key   = {walk_req.vpn, walk_req.ctx};
+    check(entry < ENTRIES, "walk request entry out of range");
+    if (entry >= ENTRIES) begin
+      return;
+    end
+    check(key == model_key(walk_req.vpn, walk_req.ctx), "walk request context not normalized");
+    check(entry_state[entry] == ENTRY_IDLE || entry_state[entry] == ENTRY_REQUEUED, $sformatf(
+          "walk request for entry %0d in model state %s", entry, entry_state[entry].name()));
+    check(key_is_waiting(key), "walk request for a key that no miss waits on");
+    if (entry_state[entry] == ENTRY_REQUEUED) begin
+      check(key == entry_key[entry], "walk again with another key");
+      // Entries sent back by dropped fills go out oldest first, ties by index.
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (other != int'(entry) && entry_state[other] == ENTRY_REQUEUED) begin
+          check(
+              entry_drop_cycle[other] > entry_drop_cycle[entry] ||
+                (entry_drop_cycle[other] == entry_drop_cycle[entry] && other > int'(entry)),
+              $sformatf("entry %0d walks before older entry %0d", entry, other));
+          rewalk_order_checks++;
+        end
+      end
+    end
+    entry_state[entry] = ENTRY_WALKING;
+    entry_key[entry]   = key;
+    free_context       = -1;
+    for (int index = 0; index < int'(contexts); index++) begin
+      if (free_context < 0 && !context_busy[index]) begin
+        free_context = index;
+      end
+    end
+    check(free_context >= 0, "walk request taken with no free context");
+    if (free_context >= 0) begin
+      context_busy[free_context]    = 1'b1;
+      context_entry[free_context]   = entry;
+      context_done_at[free_context] = cycle + $urandom_range(walk_latency, 1);
+    end
+  endtask
+
+  task automatic check_answer();
+    int unsigned entry;
+    bit          any;
+    int unsigned count;
+    entry = 32'(walk_ans.entry);
+    check(entry < ENTRIES, "answer entry out of range");
+    if (entry >= ENTRIES) begin
+      return;
+    end
+    check(entry_state[entry] == ENTRY_DONE, $sformatf(
+          "answer for entry %0d in model state %s", entry, entry_state[entry].name()));
+    check(walk_ans.epoch == entry_done[entry].epoch, "answer epoch is not the walk's");
+    check(walk_ans.result == entry_done[entry].result, "answer result is not the walk's");
+    check(walk_ans.result.xlate.ppn == key_hash(entry_key[entry]),
+          "answer result is for another key");
+    check(walk_ans.tag == model_tag(entry_key[entry]), "answer tag");
+    any   = 1'b0;
+    count = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (walk_ans.waiters.valid[port]) begin
+        int unsigned mshr;
+        mshr = 32'(walk_ans.waiters.mshr[port]);
+        any  = 1'b1;
+        count++;
+        check(miss_state[port][mshr] == MISS_WAITING, $sformatf(
+              "waiter port %0d mshr %0d in state %s", port, mshr, miss_state[port][mshr].name()));
+        check(miss_key[port][mshr] == entry_key[entry], $sformatf(
+              "waiter port %0d mshr %0d has another key", port, mshr));
+        check(miss_taken_at[port][mshr] < cycle, "waiter answered in the cycle it was taken");
+        miss_state[port][mshr] = MISS_ANSWERED;
+        last_take[port][mshr]  = entry;
+      end
+      if (entry_has_dropped[entry] && entry_waiters[entry].valid[port]) begin
+        check(
+            walk_ans.waiters.valid[port] &&
+              walk_ans.waiters.mshr[port] == entry_waiters[entry].mshr[port],
+            $sformatf("waiter port %0d lost after a dropped fill", port));
+      end
+    end
+    check(any, "answer without waiters");
+    if (count > 1) begin
+      coalesced_answers++;
+    end
+    if (u_dut.new_valid_r && u_dut.new_miss_r.key == entry_key[entry]) begin
+      same_cycle_races++;
+    end
+    entry_state[entry]       = ENTRY_FILLING;
+    entry_waiters[entry]     = walk_ans.waiters;
+    entry_has_dropped[entry] = 1'b0;
+    report_plans.push_back('{due: cycle + 2 + $urandom_range(report_slack),
+                           bank: 32'(walk_ans.tag.vpn) % NUM_BANKS, entry: entry,
+                           dropped: ($urandom_range(99) < drop_rate)});
+  endtask
+
+  task automatic apply_report(input fill_report_t fill);
+    int unsigned entry;
+    entry = 32'(fill.entry);
+    for (int port = 0; port < PORTS; port++) begin
+      if (entry_waiters[entry].valid[port]) begin
+        int unsigned mshr;
+        mshr = 32'(entry_waiters[entry].mshr[port]);
+        check(miss_state[port][mshr] == MISS_ANSWERED && last_take[port][mshr] == entry,
+              "report for a waiter not in that answer");
+        if (fill.dropped) begin
+          miss_state[port][mshr] = MISS_WAITING;
+        end else begin
+          miss_answers[port][mshr]++;
+          check(miss_answers[port][mshr] == 1, "miss answered twice");
+          check(cycle - miss_taken_at[port][mshr] <= ANSWER_BOUND, $sformatf(
+                "miss answered after %0d cycles", cycle - miss_taken_at[port][mshr]));
+          miss_state[port][mshr]      = MISS_RELEASING;
+          miss_release_at[port][mshr] = cycle + $urandom_range(8, 2);
+          misses_answered++;
+        end
+      end
+    end
+    if (fill.dropped) begin
+      entry_state[entry]       = ENTRY_REQUEUED;
+      entry_has_dropped[entry] = 1'b1;
+      entry_drop_cycle[entry]  = cycle;
+      drops++;
+    end else begin
+      entry_state[entry] = ENTRY_IDLE;
+    end
+  endtask
+
+  task automatic release_mshrs();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (miss_state[port][mshr] == MISS_RELEASING && miss_release_at[port][mshr] <= cycle) begin
+          miss_state[port][mshr] = MISS_IDLE;
+          outstanding--;
+        end
+      end
+    end
+  endtask
+
+  function automatic bit all_quiet();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (miss_state[port][mshr] != MISS_IDLE) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // START
+  initial begin
+    o_done              = 1'b0;
+    passed              = 0;
+    failed              = 0;
+    cycle               = 0;
+    misses_taken        = 0;
+    misses_answered     = 0;
+    coalesced_answers   = 0;
+    drops               = 0;
+    multi_report_cycles = 0;
+    full_cycles         = 0;
+    pending_cycles      = 0;
+    pending_max         = 0;
+    same_cycle_races    = 0;
+    both_lanes_free     = 0;
+    retry_joins_offered = 0;
+    rewalk_order_checks = 0;
+    resets_seen         = 0;
+    first_cycle_takes   = 0;
+    reset_left          = 3;
+    next_reset          = $urandom_range(8000, 3000);
+    first_after_reset   = 1'b0;
+    draining            = 1'b0;
+    rst_n               = 1'b0;
+    miss_valid          = '0;
+    miss                = '0;
+    walk_req_ready      = 1'b0;
+    walk_done_valid     = 1'b0;
+    walk_done           = '0;
+    walk_ans_ready      = 1'b0;
+    report_valid        = '0;
+    report              = '0;
+    reset_models();
+    new_phase();
+  end
+
+  // CYCLE
+  always @(posedge clk) begin
+    bit check_first;
+    bit holding_reset;
+
+    cycle++;
+    if (cycle > WATCHDOG && !o_done) begin
+      $fatal(1, "miss_tracker: %m: watchdog expired at cycle %0d", cycle);
+    end
+    check_first = first_after_reset;
+
+    if (!rst_n) begin
+      // RESET
+      check(miss_ready == '0 && !walk_req_valid && !walk_ans_valid, "a port is open during reset");
+      reset_models();
+    end else begin
+      first_after_reset = check_first;
+      check_intake();
+      if (check_first) begin
+        check(miss_ready != '0, "no miss taken in the first cycle after reset");
+      end
+      first_after_reset = 1'b0;
+
+      if (walk_req_valid && walk_req_ready) begin
+        check_walk_request();
+      end
+
+      if (walk_done_valid) begin
+        entry_state[walk_done.entry] = ENTRY_DONE;
+        entry_done[walk_done.entry]  = walk_done;
+      end
+
+      if (walk_ans_valid && walk_ans_ready) begin
+        check_answer();
+      end
+
+      if ($countones(report_valid) > 1) begin
+        multi_report_cycles++;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (report_valid[bank]) begin
+          apply_report(report[bank]);
+        end
+      end
+
+      release_mshrs();
+
+      // AGE BOUND
+      if (cycle % 256 == 0) begin
+        for (int port = 0; port < PORTS; port++) begin
+          for (int mshr = 0; mshr < MSHRS; mshr++) begin
+            if (miss_state[port][mshr] != MISS_IDLE && miss_state[port][mshr] != MISS_RELEASING) begin
+              check(cycle - miss_taken_at[port][mshr] <= ANSWER_BOUND, $sformatf(
+                    "miss of port %0d mshr %0d unanswered for %0d cycles in state %s",
+                    port,
+                    mshr,
+                    cycle - miss_taken_at[port][mshr],
+                    miss_state[port][mshr].name()
+                    ));
+            end
+          end
+        end
+      end
+
+      // coverage of internal conditions, never used as expected values
+      if (u_dut.free == '0) begin
+        full_cycles++;
+      end
+      if (u_dut.pending_count != '0) begin
+        pending_cycles++;
+      end
+      if (u_dut.retry_valid && u_dut.new_valid_r && u_dut.free != '0 && u_dut.pending_count == '0 &&
+          u_dut.retry_match == '0 && u_dut.new_match == '0) begin
+        both_lanes_free++;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.retry_join[entry] && u_dut.state_r[entry] == 3'd5) begin
+          retry_joins_offered++;
+        end
+      end
+      if (32'(u_dut.pending_count) > pending_max) begin
+        pending_max = 32'(u_dut.pending_count);
+      end
+    end
+
+    // RESET CONTROL
+    // Resets stop halfway, because a reset abandons every miss and would hide
+    // one that the tracker lost shortly before it.
+    if (cycle < RUN_CYCLES / 2 && cycle == next_reset) begin
+      reset_left = $urandom_range(4, 1);
+      resets_seen++;
+      next_reset = cycle + $urandom_range(16000, 8000);
+    end
+    if (cycle >= RUN_CYCLES) begin
+      draining = 1'b1;
+    end
+    if (cycle % 2000 == 0) begin
+      new_phase();
+    end
+
+    holding_reset = (reset_left != 0);
+    if (holding_reset) begin
+      reset_left--;
+      rst_n <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+      first_after_reset = !rst_n && !draining;
+    end
+
+    if (holding_reset) begin
+      miss_valid      <= '0;
+      walk_req_ready  <= 1'b0;
+      walk_done_valid <= 1'b0;
+      walk_ans_ready  <= 1'b0;
+      report_valid    <= '0;
+      miss            <= {NUM_BANKS{bank_req_t'({6{$urandom()}})}};
+    end else begin
+      int free_contexts;
+
+      // L1 MISSES
+      if (!draining) begin
+        generate_misses(first_after_reset);
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        miss_valid[bank] <= (bank_queue[bank].size() != 0);
+        miss[bank]       <= (bank_queue[bank].size() != 0) ? bank_queue[bank][0] :
+                            bank_req_t'({6{$urandom()}});
+      end
+
+      // WALKER POOL
+      free_contexts = 0;
+      for (int index = 0; index < int'(contexts); index++) begin
+        if (!context_busy[index]) begin
+          free_contexts++;
+        end
+      end
+      walk_req_ready <= (free_contexts != 0) && ($urandom_range(99) < walk_ready_rate);
+
+      for (int index = 0; index < MAX_CONTEXTS; index++) begin
+        if (context_busy[index] && context_done_at[index] <= cycle) begin
+          context_busy[index] = 1'b0;
+          done_queue.push_back(context_entry[index]);
+        end
+      end
+      if (done_queue.size() != 0) begin
+        walk_done_t  done;
+        int unsigned entry;
+        entry                 = done_queue.pop_front();
+        done.entry            = TRACKER_W'(entry);
+        done.epoch            = EPOCH_W'($urandom());
+        done.result           = walk_result_t'({4{$urandom()}});
+        done.result.xlate.ppn = key_hash(entry_key[entry]);
+        walk_done_valid <= 1'b1;
+        walk_done       <= done;
+      end else begin
+        walk_done_valid <= 1'b0;
+        walk_done       <= walk_done_t'({5{$urandom()}});
+      end
+
+      // SCHEDULER
+      walk_ans_ready <= ($urandom_range(99) < answer_ready_rate);
+      begin
+        logic         [NUM_BANKS-1:0] next_valid;
+        fill_report_t [NUM_BANKS-1:0] next_report;
+        next_valid = '0;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          next_report[bank] = fill_report_t'($urandom());
+        end
+        for (int index = 0; index < report_plans.size(); index++) begin
+          int unsigned bank;
+          bank = report_plans[index].bank;
+          if (report_plans[index].due <= cycle && !next_valid[bank]) begin
+            next_valid[bank]          = 1'b1;
+            next_report[bank].entry   = TRACKER_W'(report_plans[index].entry);
+            next_report[bank].dropped = report_plans[index].dropped;
+            report_plans.delete(index);
+            index--;
+          end
+        end
+        report_valid <= next_valid;
+        report       <= next_report;
+      end
+    end
+
+    // END OF TEST
+    if (draining && rst_n && !holding_reset && all_quiet() && !o_done) begin
+      check(misses_answered > 2000, "enough misses answered");
+      check(coalesced_answers > 100, "coalesced answers seen");
+      check(drops > 50, "dropped fills seen");
+      check(full_cycles > 500, "tracker full");
+      check(pending_cycles > 500, "pending FIFO in use");
+      check(multi_report_cycles > 5, "several fill reports in one cycle");
+      check(resets_seen >= 3, "resets in mid-traffic");
+      check(first_cycle_takes == resets_seen + 1,
+            "a miss taken in the first cycle after each reset");
+      $display("miss_tracker: %m: %0d misses, %0d coalesced answers, %0d drops, %0d full cycles",
+               misses_answered, coalesced_answers, drops, full_cycles);
+      $display(
+          "miss_tracker: pending in use %0d cycles, at most %0d, %0d same-cycle races, %0d order checks, %0d resets",
+          pending_cycles, pending_max, same_cycle_races, rewalk_order_checks, resets_seen);
+      $display(
+          "miss_tracker: %0d cycles with both lanes missing and a free entry, %0d pending joins to an offered answer",
+          both_lanes_free, retry_joins_offered);
+      o_done = 1'b1;
+    end
+  end
+
+endmodule

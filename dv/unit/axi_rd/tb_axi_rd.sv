@@ -208,6 +208,8 @@ module tb_axi_rd;
       check(!rd_ready && !arvalid && !rready && !beat_valid, "a port is open during reset");
       reset_models();
     end else begin
+      check(rready, "RREADY low outside reset");
+
       // REQUEST SIDE
       ready_model = (ar_expected.size() == 0 || arready) && !busy[rd.id];
       if (rd_valid) begin

@@ -68,9 +68,25 @@ module hs_axi_rd
   logic                                  beat_valid_r;
   rd_beat_t                              beat_r;
 
+  function automatic logic [NUM_IDS-1:0] id_onehot(logic [AXI_ID_W-1:0] id);
+    logic [NUM_IDS-1:0] result;
+    for (int index = 0; index < NUM_IDS; index++) begin
+      result[index] = (id == AXI_ID_W'(index));
+    end
+    return result;
+  endfunction
+
+  logic [NUM_IDS-1:0] rd_id_onehot;
+  logic [NUM_IDS-1:0] ar_id_onehot;
+  logic [NUM_IDS-1:0] r_id_onehot;
+
+  assign rd_id_onehot = id_onehot(i_rd.id);
+  assign ar_id_onehot = id_onehot(ar_id_r);
+  assign r_id_onehot  = id_onehot(i_axi_rid);
+
   // REQUEST INTAKE
   // A new read for an ID waits until the last beat of its previous read.
-  assign id_free    = (32'(i_rd.id) < NUM_IDS) && !busy_r[i_rd.id];
+  assign id_free    = (|rd_id_onehot) && !(|(busy_r & rd_id_onehot));
   assign o_rd_ready = i_rst_n && (!ar_valid_r || i_axi_arready) && id_free;
   assign rd_fire    = i_rd_valid && o_rd_ready;
   assign ar_fire    = o_axi_arvalid && i_axi_arready;
@@ -111,7 +127,7 @@ module hs_axi_rd
 
   assign o_axi_rready = i_rst_n;
   assign r_fire       = i_axi_rvalid && o_axi_rready;
-  assign r_known      = (32'(i_axi_rid) < NUM_IDS) && expecting[i_axi_rid];
+  assign r_known      = |(expecting & r_id_onehot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,6 +198,23 @@ module hs_axi_rd
     o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst, o_axi_arcache, o_axi_arprot
   };
 
+  logic r_line;
+  logic r_first;
+  logic r_last_due;
+
+  always_comb begin
+    r_line     = 1'b0;
+    r_first    = 1'b0;
+    r_last_due = 1'b0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (r_id_onehot[id]) begin
+        r_line     = line_r[id];
+        r_first    = (beat_count_r[id] == '0);
+        r_last_due = !line_r[id] || (beat_count_r[id] == BEAT_W'(LINE_BEATS - 1));
+      end
+    end
+  end
+
   // requests
   a_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_hold |=> i_rd_valid);
@@ -217,22 +250,19 @@ module hs_axi_rd
   end
 
   a_ar_one_per_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |-> !check_sent_q[ar_id_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire |-> !(|(check_sent_q & ar_id_onehot)));
   a_sent_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_sent_q == expecting);
   a_ar_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> busy_r[ar_id_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> (|(busy_r & ar_id_onehot)));
 
   // AXI4 data channel
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> r_known);
   a_rlast_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_fire && r_known |->
-      (i_axi_rlast == (line_r[i_axi_rid] ? (beat_count_r[i_axi_rid] == BEAT_W'(LINE_BEATS - 1)) : 1'b1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire && r_known |-> i_axi_rlast == r_last_due);
   a_pte_single_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_fire && r_known && !line_r[i_axi_rid] |-> (beat_count_r[i_axi_rid] == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire && r_known && !r_line |-> r_first);
 `endif
 
 endmodule

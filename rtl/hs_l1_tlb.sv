@@ -44,8 +44,9 @@ module hs_l1_tlb
 
   // INVALIDATION
   // The broadcast is applied one cycle after it arrives: entries are cleared,
-  // the lookup stage filters its hit and held fills are asked for again. The
-  // acknowledge follows one cycle later. The epoch is adopted at once.
+  // the lookup stage filters its hit, and held fills that it covers, and held
+  // faults, are asked for again. The acknowledge follows one cycle later. The
+  // epoch is adopted at once, so a fill that arrives with the broadcast is dropped.
   logic                 inv_valid_r;
   fence_t               inv_fence_r;
   logic   [EPOCH_W-1:0] epoch_r;

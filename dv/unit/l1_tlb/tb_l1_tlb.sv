@@ -1,8 +1,10 @@
 // Unit testbench of the L1 TLB against a translation model written from the interface specification.
-module tb_l1_tlb;
+module tb_l1_tlb
   import hs_pkg::*;
+#(
+  parameter int unsigned ENTRIES = L1D_ENTRIES
+);
 
-  localparam int unsigned ENTRIES   = L1D_ENTRIES;
   localparam int unsigned MSHRS     = L1_MSHRS;
   localparam int unsigned CREDITS   = PORT_QUEUE_DEPTH;
   localparam int unsigned NUM_TAGS  = 1 << TAG_W;
@@ -755,8 +757,6 @@ module tb_l1_tlb;
   // LOOKUP DRIVER STATE
   bit          lookup_held;
   int unsigned lookup_rate;
-  int          hint_region;
-  int          hint_context;
   lookup_req_t directed_queue[$];
   bit          inv_rate_on;
   bit          fence_queued;
@@ -801,7 +801,6 @@ module tb_l1_tlb;
   // MONITOR
   // Everything is sampled at the rising edge, and inputs change at the falling edge.
   longint accept_of_last;
-  int unsigned hits_checked;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -949,7 +948,7 @@ module tb_l1_tlb;
           if (directed_queue.size() != 0) begin
             lookup = directed_queue.pop_front();
           end else begin
-            lookup = random_lookup((hint_context >= 0) ? hint_context : random_below(NUM_CTX), hint_region);
+            lookup = random_lookup(random_below(NUM_CTX), -1);
           end
           lookup.tag   = TAG_W'(tag);
           lookup_valid = 1'b1;
@@ -1108,7 +1107,6 @@ module tb_l1_tlb;
     issue(request, 8);
     wait_idle(200);
     check(answered_in_two == baseline + 8, "cached page not answered two cycles after accept");
-    hits_checked += answered_in_two - baseline;
     exact_latency   = 0;
     force_from_walk = -1;
   endtask
@@ -1254,8 +1252,6 @@ module tb_l1_tlb;
     credits_out       = 0;
     lookup_held       = 0;
     lookup_rate       = 0;
-    hint_region       = -1;
-    hint_context      = -1;
     fence_queued      = 0;
     fence_on_fill     = 0;
     fill_delay_min    = 2;

@@ -128,6 +128,7 @@ package tb_env_pkg;
     int              failed;
     int              printed;
     bit              translated[longint unsigned];
+    bit              traced[bit [63:0]];
 
     // Statistics
     int              answers;
@@ -137,6 +138,8 @@ package tb_env_pkg;
     int              window_max_slow;
     longint unsigned window_latency_sum;
     int              max_no_walk_latency;
+    int              port_max_slow[NUM_PORTS];
+    int              port_slow_answers[NUM_PORTS];
 
     function new(tb_memory mem);
       this.mem = mem;
@@ -222,8 +225,15 @@ package tb_env_pkg;
         string expected;
         expected = "";
         foreach (legal[i]) expected = {expected, " {", describe_rsp(legal[i].rsp), "}"};
-        fail($sformatf("port %0d tag %0d %s: expected%s, seen {%s}, latency %0d", port, rsp.tag,
-                       describe(entry.request), expected, describe_rsp(rsp), latency));
+        fail($sformatf("port %0d tag %0d %s: expected%s, seen {%s}, accepted in cycle %0d, latency %0d",
+                       port, rsp.tag, describe(entry.request), expected, describe_rsp(rsp),
+                       entry.accept_cycle, latency));
+        if (traced.size() < 8 && !traced.exists(entry.request.vaddr >> 12)) begin
+          traced[entry.request.vaddr >> 12] = 1;
+          model.trace = 1;
+          void'(model.translate(entry.request));
+          model.trace = 0;
+        end
       end
 
       // Answers the L1 gives alone come exactly two cycles after acceptance
@@ -247,6 +257,10 @@ package tb_env_pkg;
       if (legal[0].rsp.fault == FAULT_NONE)
         translated[page_key(entry.request.ctx, entry.request.vaddr)] = 1;
 
+      if (latency > L1_HIT_CYCLES) begin
+        port_slow_answers[port]++;
+        if (latency > port_max_slow[port]) port_max_slow[port] = latency;
+      end
       if (in_window) begin
         window_answers++;
         if (latency > L1_HIT_CYCLES) begin
@@ -351,6 +365,17 @@ package tb_env_pkg;
         request.hlvx = request.ctx.v && request.access == ACCESS_LOAD && $urandom_range(3) == 0;
       end
       request.prefetch = $urandom_range(99) < prefetch_percent;
+
+      // Fields the modes leave unused carry noise
+      if (request.ctx.s1_mode == MODE_BARE && $urandom_range(1)) begin
+        request.ctx.asid = ASID_W'($urandom);
+        request.ctx.s1_root = {$urandom, $urandom};
+      end
+      if (!request.ctx.v && $urandom_range(1)) begin
+        request.ctx.g_mode = mode_e'($urandom_range(2));
+        request.ctx.vmid = VMID_W'($urandom);
+        request.ctx.g_root = {$urandom, $urandom};
+      end
       return request;
     endfunction
 
@@ -487,6 +512,7 @@ package tb_env_pkg;
     bit                   counting;
     bit                   acking;
     xc_req_t              seen;
+    int                   seen_generation;  // block resets before the request was seen
     bit                   ack_valid;
     xc_ack_t              ack;
     int                   requests_seen;

@@ -41,18 +41,30 @@ package tb_model_pkg;
     G_ACCESS_FAULT
   } g_status_e;
 
+  // Values chosen for words that had several legal values
+  class tb_choice;
+    bit [52:0] words[$];
+    bit [63:0] values[$];
+  endclass
+
   class tb_ref_model;
     tb_memory  mem;
     bit [63:0] override_words[bit [52:0]];
+    bit        trace;
+    bit [52:0] read_log[$];
 
     function new(tb_memory mem);
       this.mem = mem;
     endfunction
 
     function bit [63:0] read_pte(bit [55:0] addr, output bit error);
+      bit [63:0] value;
       error = mem.resp(addr) != RESP_OKAY;
-      if (override_words.exists(addr[55:3])) return override_words[addr[55:3]];
-      return mem.read(addr);
+      if (override_words.exists(addr[55:3])) value = override_words[addr[55:3]];
+      else value = mem.read(addr);
+      if (trace) $display("  model read %h = %h%s", addr, value, error ? " error" : "");
+      read_log.push_back(addr[55:3]);
+      return value;
     endfunction
 
     static function bit reserved_encoding(bit [63:0] pte);
@@ -307,39 +319,55 @@ package tb_model_pkg;
       return result;
     endfunction
 
-    // Every answer legal for a lookup accepted at first and answered at last
+    // Every answer legal for a lookup accepted at first and answered at last.
+    // Words with more than one legal value are branched on only where a walk
+    // reads them.
     function void legal_answers(lookup_req_t request, longint unsigned first,
                                 longint unsigned last, ref model_rsp_t answers[$]);
-      bit [52:0] words[$];
-      bit [63:0] choices[$][$];
-      int count;
+      bit [52:0] ambiguous_list[$];
+      bit ambiguous[bit [52:0]];
+      tb_choice work[$];
+      int runs;
       answers.delete();
-      override_words.delete();
-      mem.ambiguous_words(first, last, words);
-      if (words.size() > 8) words = words[0:7];
-      count = 1;
-      foreach (words[i]) begin
-        bit [63:0] values[$];
-        mem.versions(words[i], first, last, values);
-        choices.push_back(values);
-        count *= values.size();
-      end
-      if (count > 256) count = 256;
-      for (int combination = 0; combination < count; combination++) begin
-        int rest;
+      mem.ambiguous_words(first, last, ambiguous_list);
+      foreach (ambiguous_list[i]) ambiguous[ambiguous_list[i]] = 1;
+      work.push_back(new());
+      runs = 0;
+      while (work.size() != 0 && runs < 64) begin
+        tb_choice choice;
         model_rsp_t answer;
-        bit duplicate;
-        rest = combination;
-        foreach (words[i]) begin
-          override_words[words[i]] = choices[i][rest % choices[i].size()];
-          rest = rest / choices[i].size();
-        end
+        int branch;
+        choice = work.pop_front();
+        override_words.delete();
+        foreach (choice.words[i]) override_words[choice.words[i]] = choice.values[i];
+        read_log.delete();
         answer = translate(request);
-        duplicate = 0;
-        foreach (answers[k]) if (answers[k].rsp == answer.rsp) duplicate = 1;
-        if (!duplicate) answers.push_back(answer);
+        runs++;
+        branch = -1;
+        foreach (read_log[i])
+          if (branch < 0 && ambiguous.exists(read_log[i]) && !override_words.exists(read_log[i]))
+            branch = i;
+        if (branch < 0) begin
+          bit duplicate;
+          duplicate = 0;
+          foreach (answers[k]) if (answers[k].rsp == answer.rsp) duplicate = 1;
+          if (!duplicate) answers.push_back(answer);
+        end else begin
+          bit [63:0] values[$];
+          mem.versions(read_log[branch], first, last, values);
+          foreach (values[v]) begin
+            tb_choice next;
+            next = new();
+            next.words = choice.words;
+            next.values = choice.values;
+            next.words.push_back(read_log[branch]);
+            next.values.push_back(values[v]);
+            work.push_back(next);
+          end
+        end
       end
       override_words.delete();
+      if (answers.size() == 0) answers.push_back(translate(request));
     endfunction
   endclass
 

@@ -99,6 +99,7 @@ module tb_top;
   int              window_ar_count;
   bit              expect_xc_resync;
   int              reset_count;
+  int              first_cycle_lookups;  // resets followed by a lookup in the first cycle
   string           test_name;
   longint unsigned last_latency[NUM_PORTS];
   longint unsigned last_accept[NUM_PORTS];
@@ -138,9 +139,11 @@ module tb_top;
                     axi_arvalid, axi_rready}))
       sb.fail($sformatf("cycle %0d: unknown value on a valid or ready output", cycle));
     if (!axi_rready) sb.fail($sformatf("cycle %0d: o_axi_rready low outside reset", cycle));
-    if (cycle == last_reset_cycle + 2)
+    if (cycle == last_reset_cycle + 2) begin
       sb.check(lookup_ready == '1,
                $sformatf("cycle %0d: first cycle after reset, o_lookup_ready %h", cycle, lookup_ready));
+      if (lookup_valid != '0) first_cycle_lookups++;
+    end
     if (sb.oldest(cycle) > no_answer_cycles) begin
       sb.report_missing(cycle);
       $fatal(1, "lookup unanswered for %0d cycles", no_answer_cycles);
@@ -218,11 +221,12 @@ module tb_top;
         far.ack_valid = 1;
         far.ack.toggle = far.seen.toggle;
         far.ack.resync = far.seen.resync;
-        if (!far.seen.resync) far.acked.push_back(far.seen.fence);
+        if (!far.seen.resync && far.seen_generation == reset_count) far.acked.push_back(far.seen.fence);
       end
     end else if (xc_req_valid_out) begin
       if (!xc_enable) sb.fail($sformatf("cycle %0d: cross-cluster request with the port disabled", cycle));
       far.seen = xc_req_out;
+      far.seen_generation = reset_count;
       far.counting = 1;
       far.count = tb_xc_far_end::ACK_DELAY - 1;
       far.requests_seen++;

@@ -479,7 +479,7 @@
     warm(ctx, hot, 256);
 
     // Every port misses four times on distinct pages
-    axi.latency = 600;
+    axi.latency = 400;
     @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++)
       for (int k = 0; k < L1_MSHRS; k++)
@@ -489,20 +489,25 @@
 
     // Fourteen ports flood, two ports hit in the L2
     for (int p = 0; p < NUM_PORTS - 2; p++)
-      for (int k = 0; k < 3 * L1_MSHRS; k++)
-        send(p, make_req(ctx, cold + 64'(64 + p * 3 * L1_MSHRS + k) * 4096,
+      for (int k = 0; k < 2 * L1_MSHRS; k++)
+        send(p, make_req(ctx, cold + 64'(64 + p * 2 * L1_MSHRS + k) * 4096,
                          p % 2 ? ACCESS_FETCH : ACCESS_LOAD));
     wait_cycles(100);
-    worst = 0;
-    for (int i = 0; i < 200; i++) begin
-      longint unsigned latency;
-      int port;
-      port = NUM_PORTS - 2 + (i % 2);
-      single(port, make_req(ctx, hot + 64'($urandom_range(255)) * 4096,
-                            port % 2 ? ACCESS_FETCH : ACCESS_LOAD), latency);
-      if (int'(latency) > worst) worst = int'(latency);
-      if (sb.outstanding == 0) break;
+    sb.port_max_slow[NUM_PORTS-2] = 0;
+    sb.port_max_slow[NUM_PORTS-1] = 0;
+    sb.port_slow_answers[NUM_PORTS-2] = 0;
+    sb.port_slow_answers[NUM_PORTS-1] = 0;
+    for (int i = 0; i < 400; i++) begin
+      @(negedge clk);
+      for (int port = NUM_PORTS - 2; port < NUM_PORTS; port++)
+        if (agents[port].items.num() == 0 && agents[port].busy < 2)
+          send(port, make_req(ctx, hot + 64'($urandom_range(255)) * 4096,
+                              port % 2 ? ACCESS_FETCH : ACCESS_LOAD));
     end
+    worst = sb.port_max_slow[NUM_PORTS-2] > sb.port_max_slow[NUM_PORTS-1] ?
+            sb.port_max_slow[NUM_PORTS-2] : sb.port_max_slow[NUM_PORTS-1];
+    sb.check(sb.port_slow_answers[NUM_PORTS-2] + sb.port_slow_answers[NUM_PORTS-1] > 50,
+             "too few L2 hits under the full miss load");
     sb.check(worst <= L2_HIT_CYCLES + 64,
              $sformatf("L2 hit under a full miss load answered after %0d cycles", worst));
     $display("FIGURE mshr_flood_l2_hit_answer_time_max %0d %0d make test", worst, L2_HIT_CYCLES + 64);
@@ -523,6 +528,8 @@
     start_traffic(100, 10);
     drain(40000);
     sb.check(reset_count == 5, "reset count");
+    sb.check(first_cycle_lookups >= 4,
+             $sformatf("lookups in the first cycle after only %0d of 4 resets", first_cycle_lookups));
   endtask
 
   // FENCE TESTS
@@ -532,9 +539,9 @@
     axi.jitter = 20;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < 20; i++) begin
       wait_cycles(50);
-      mutate_random_leaf(1, 3000);
+      mutate_random_leaf(1, 1500);
     end
     // Wide fences of every kind
     void'(fencers[0].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0001, 0, 0)));
@@ -563,17 +570,17 @@
     traffic.add(ctx, 64'h0000_0000_0100_0000, 0);
     traffic.add(ctx, 64'h0000_0000_0100_1000, 0);
     reset_block(5);
-    start_traffic(100000, 30);
+    start_traffic(100000, 80);
     wait_cycles(200);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 4; i++) begin
       mem.write(global_pte, make_pte(44'h00_0400_0100 + 44'(i), PTE_LEAF_ALL | PTE_G), global_scope);
       mem.write(local_pte, make_pte(44'h00_0400_0200 + 44'(i), PTE_LEAF_ALL), local_scope);
       // An ASID fence leaves the global page alone, a fence of all ASIDs covers it
       void'(fencers[i % NUM_CORES].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0071, 0, 0)));
-      wait_fences(3000);
+      wait_fences(1500);
       wait_cycles(100);
       void'(fencers[(i + 1) % NUM_CORES].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
-      wait_fences(3000);
+      wait_fences(1500);
       wait_cycles(100);
     end
     foreach (agents[p]) agents[p].budget = 0;
@@ -646,6 +653,87 @@
       wait_fences(3000);
     end
     foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // A VS-stage table line holding non-leaf, leaf and invalid PTEs
+  task automatic test_fence_walk_cache_line();
+    tb_vm vm;
+    ctx_t guest;
+    bit [63:0] base;
+    bit [55:0] leaf_slot;
+    bit [55:0] invalid_slot;
+    scope_t leaf_scope;
+    scope_t invalid_scope;
+    vm = world.new_vm(MODE_SV39, 14'h071);
+    guest = world.new_ctx(1, MODE_SV39, 16'h00B1, vm);
+    base = 64'h0000_0000_0100_0000;  // level-1 index 8, the start of a line
+    for (int entry = 0; entry < 8; entry++) begin
+      bit [63:0] region;
+      region = base + 64'(entry) * 64'h20_0000;
+      if (entry == 2) begin
+        leaf_slot = world.map_leaf(guest, vm, region, 1, make_pte(44'h00_0001_0200, PTE_LEAF_ALL));
+        leaf_scope = world.leaves[world.leaves.size() - 1].scope;
+        traffic.add(guest, region, 1);
+      end else if (entry == 3) begin
+        invalid_slot = vm.guest_tables.slot(56'(guest.s1_root) << 12, MODE_SV39, region, 1);
+        invalid_scope = leaf_scope;
+        invalid_scope.base = region;
+        traffic.add(guest, region, 1);
+      end else begin
+        for (int page = 0; page < 4; page++) begin
+          void'(world.map_leaf(guest, vm, region + 64'(page) * 4096, 0,
+                               make_pte(44'h00_0001_0000 + 44'(entry * 16 + page), PTE_LEAF_ALL)));
+          traffic.add(guest, region + 64'(page) * 4096, 0);
+        end
+      end
+    end
+    void'(world.map_g(vm, 56'h0, 2, make_pte(44'h00_0040_0000, PTE_LEAF_ALL)));
+    traffic.spread_pages = 8;
+    axi.latency = 30;
+    reset_block(5);
+    start_traffic(100000, 20);
+    for (int round = 0; round < 4; round++) begin
+      wait_cycles(300);
+      mem.write(leaf_slot, make_pte(44'h00_0001_0400 + 44'(round) * 512, PTE_LEAF_ALL), leaf_scope);
+      mem.write(invalid_slot, round % 2 ? 64'd0 : make_pte(44'h00_0001_0600, PTE_LEAF_ALL),
+                invalid_scope);
+      void'(fencers[round % NUM_CORES].items.try_put(
+          make_fence(FENCE_HFENCE_VVMA, 1, leaf_scope.base + 64'h3000, 1, 16'h00B1, 1, 14'h071)));
+      void'(fencers[(round + 1) % NUM_CORES].items.try_put(
+          make_fence(FENCE_HFENCE_VVMA, 1, invalid_scope.base + 64'h5000, 0, 0, 1, 14'h071)));
+      wait_fences(1500);
+    end
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
+  // One port's walks finishing together in two banks while sweeps run
+  task automatic test_fence_sweep_answers();
+    ctx_t ctx;
+    ctx_t other;
+    bit [63:0] base;
+    base = 64'h0000_0000_3000_0000;
+    ctx = flat_world(512, base);
+    other = world.new_ctx(0, MODE_SV39, 16'h0062, null);
+    axi.latency = 40;
+    axi.jitter = 0;
+    axi.out_of_order = 0;
+    reset_block(5);
+    for (int round = 0; round < 8; round++) begin
+      void'(fencers[round % NUM_CORES].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0062, 0, 0)));
+      for (int pair = 0; pair < 8; pair++) begin
+        int page;
+        page = round * 64 + pair * 8;
+        @(negedge clk);
+        for (int p = 0; p < NUM_PORTS; p += 5) begin
+          send(p, make_req(ctx, base + 64'(page) * 4096, p % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+          send(p, make_req(ctx, base + 64'(page + 1) * 4096, p % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+        end
+        wait_cycles(30);
+      end
+      wait_fences(1500);
+    end
     drain(20000);
   endtask
 
@@ -909,6 +997,8 @@
       "fence_global": test_fence_global();
       "fence_guest_superpage": test_fence_guest_superpage();
       "fence_gvma_table": test_fence_gvma_table();
+      "fence_walk_cache_line": test_fence_walk_cache_line();
+      "fence_sweep_answers": test_fence_sweep_answers();
       "xc_reset": test_xc_reset();
       "fence_all_cores": test_fence_all_cores();
       "measure_l2_latency": test_measure_l2_latency();

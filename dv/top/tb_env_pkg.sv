@@ -613,6 +613,11 @@ package tb_env_pkg;
     tb_pt_builder g_tables;
     leaf_rec_t    leaves[$];
     int           vm_count;
+    bit           address_spaces[bit [63:0]];
+
+    static function bit [VMID_W-1:0] vmid_of(tb_vm vm);
+      return vm.vmid;
+    endfunction
 
     function new(tb_memory mem, tb_traffic traffic);
       this.mem = mem;
@@ -661,6 +666,15 @@ package tb_env_pkg;
         if (s1_mode != MODE_BARE) ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
       end else if (s1_mode != MODE_BARE) begin
         ctx.s1_root = s1_tables.new_root(s1_mode)[55:12];
+      end
+
+      // An ASID names one address space in its VMID, so a reuse with other
+      // tables would be a stimulus error rather than a design fault
+      if (s1_mode != MODE_BARE) begin
+        bit [63:0] key;
+        key = {33'd0, v, (v ? vmid_of(vm) : 14'd0), asid};
+        if (address_spaces.exists(key)) $fatal(1, "ASID %h reused in VMID %h", asid, key[29:16]);
+        address_spaces[key] = 1;
       end
       return ctx;
     endfunction

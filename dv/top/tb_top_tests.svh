@@ -362,6 +362,51 @@
     end
   endtask
 
+  // One virtual page under many contexts, so entries differ only in their tags
+  task automatic test_context_alias();
+    tb_vm vm_a;
+    tb_vm vm_b;
+    ctx_t contexts[$];
+    bit [63:0] base;
+    base = 64'h0000_0000_1000_0000;
+    vm_a = world.new_vm(MODE_SV48, 14'h081);
+    vm_b = world.new_vm(MODE_SV48, 14'h082);
+    contexts.push_back(world.new_ctx(0, MODE_SV39, 16'h0005, null));
+    contexts.push_back(world.new_ctx(0, MODE_SV39, 16'h0006, null));
+    contexts.push_back(world.new_ctx(0, MODE_SV48, 16'h0007, null));
+    contexts.push_back(world.new_ctx(0, MODE_BARE, 16'h0000, null));
+    contexts.push_back(world.new_ctx(1, MODE_SV39, 16'h0005, vm_a));
+    contexts.push_back(world.new_ctx(1, MODE_SV39, 16'h0006, vm_a));
+    contexts.push_back(world.new_ctx(1, MODE_BARE, 16'h0000, vm_a));
+    contexts.push_back(world.new_ctx(1, MODE_SV39, 16'h0005, vm_b));
+    contexts.push_back(world.new_ctx(1, MODE_BARE, 16'h0000, vm_b));
+    foreach (contexts[i]) begin
+      for (int page = 0; page < 16; page++) begin
+        bit [63:0] vaddr;
+        int level;
+        vaddr = base + 64'(page) * 4096;
+        level = (page == 0 && i % 3 == 0) ? 1 : 0;
+        if (contexts[i].s1_mode != MODE_BARE) begin
+          bit [43:0] frame;
+          frame = 44'h00_0001_0000 + 44'(i * 64 + page) * (level ? 512 : 1);
+          if (!contexts[i].v) frame = 44'h00_0100_0000 + 44'(i * 64 + page) * (level ? 512 : 1);
+          void'(world.map_leaf(contexts[i], contexts[i].v ? (contexts[i].vmid == vm_a.vmid ? vm_a : vm_b) : null,
+                               vaddr & ~(world.level_size(level) - 1), level,
+                               make_pte(frame, page % 5 == 4 ? PTE_LEAF_ALL & ~PTE_W : PTE_LEAF_ALL)));
+        end
+        traffic.add(contexts[i], vaddr, 0);
+      end
+    end
+    // G stage of both guests: their frames and the guest-physical pages named by the Bare contexts
+    void'(world.map_g(vm_a, 56'h0000_0000_0000_0000, 2, make_pte(44'h00_0080_0000, PTE_LEAF_ALL)));
+    void'(world.map_g(vm_b, 56'h0000_0000_0000_0000, 2, make_pte(44'h00_00C0_0000, PTE_LEAF_ALL & ~PTE_X)));
+    traffic.spread_pages = 1;
+    axi.latency = 20;
+    reset_block(5);
+    start_traffic(250, 10);
+    drain(40000);
+  endtask
+
   // Misaligned superpages in each stage
   task automatic test_misaligned();
     tb_vm vm;
@@ -989,6 +1034,7 @@
       "guest_2m_host_4k": test_guest_2m_host_4k();
       "coalesce": test_coalesce();
       "misaligned": test_misaligned();
+      "context_alias": test_context_alias();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

@@ -156,7 +156,8 @@ ifeq ($(TOP_TESTS),)
 TOP_RESULTS := $(BUILD)/test/top/tests-list.result
 endif
 endif
-TEST_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(VERILATOR_RESULTS)
+# The Verilator build is the longest job, so it starts first.
+TEST_RESULTS := $(VERILATOR_RESULTS) $(TOP_RESULTS) $(UNIT_RESULTS)
 ifeq ($(TEST_RESULTS),)
 TEST_RESULTS := $(BUILD)/test/none.result
 endif
@@ -244,7 +245,7 @@ mutants: $(MUTANT_RESULTS)
 	@$(call summarize,$^)
 
 # CONTINUOUS INTEGRATION
-ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
+ci: $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
 	@$(call summarize,$^)
 
 model:

@@ -132,12 +132,18 @@ module hs_l1_tlb
   lookup_req_t s0_req;
   entry_tag_t  probe;
 
-  assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
-                          !(s1_valid_r && !mshr_free) &&
-                          (waiters_free > COUNT_W'(s1_valid_r));
+  // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
+  // an entry that no G-stage denial or invalidation can take from it.
+  logic        s1_may_miss_r;
+  logic        s1_may_wait;
 
-  assign replay_go   = replay_valid_r && !install_valid && !drain_busy && !s1_valid_r &&
-                       mshr_free && (waiters_free != '0);
+  assign s1_may_wait = s1_may_miss_r || (s1_valid_r && inv_valid_r);
+  assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
+                          !(s1_may_wait && !mshr_free) &&
+                          (waiters_free > COUNT_W'(s1_may_wait));
+
+  assign replay_go = replay_valid_r && !install_valid && !s1_valid_r && mshr_free &&
+                     (waiters_free != '0);
   assign lookup_fire = i_lookup_valid && o_lookup_ready;
   assign s0_valid = replay_go || lookup_fire;
   assign s0_req = replay_go ? replay_req_r : i_lookup;
@@ -208,11 +214,15 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r     <= 1'b0;
+      s1_may_miss_r  <= 1'b0;
       s1_match_r     <= '0;
       replay_valid_r <= 1'b0;
     end else begin
-      s1_valid_r     <= s0_valid;
-      s1_match_r     <= s0_valid ? (match & ~clear) : '0;
+      s1_valid_r <= s0_valid;
+      s1_may_miss_r  <= s0_valid && !(s0_passthrough || s0_noncanonical || s0_gpa_fault) &&
+                        (((match & ~clear) == '0) ||
+                         (s0_req.ctx.v && (s0_req.ctx.g_mode != MODE_BARE)));
+      s1_match_r <= s0_valid ? (match & ~clear) : '0;
       replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
     end
   end

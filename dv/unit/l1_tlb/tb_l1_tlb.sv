@@ -1241,6 +1241,49 @@ module tb_l1_tlb
     end
   endtask
 
+  // With every MSHR busy on slow misses, hits to a cached page without a G
+  // stage are still accepted every cycle and answered in two.
+  task automatic directed_hit_under_miss();
+    lookup_req_t cached;
+    lookup_req_t missing;
+    int          index;
+    int unsigned found;
+    int unsigned baseline;
+    longint      first_accept;
+    found = 0;
+    for (int attempt = 0; attempt < 200 && found == 0; attempt++) begin
+      if (find_request(FAULT_NONE, 0, cached, index) &&
+          !(cached.ctx.v && cached.ctx.g_mode != MODE_BARE)) begin
+        found = 1;
+      end
+    end
+    if (found == 0) begin
+      check(0, "no translation without a G stage for the hit under miss case");
+      return;
+    end
+    wait_idle(3000);
+    flush_all();
+    issue(cached, 1);
+    wait_idle(500);
+    fill_delay_min = 200;
+    fill_delay_max = 200;
+    for (int count = 0; count < MSHRS; count++) begin
+      void'(find_request(FAULT_NONE, 0, missing, index));
+      missing.vaddr[PAGE_OFFSET_W+3:PAGE_OFFSET_W] = 4'(count);
+      issue(missing, 1);
+    end
+    step(4);
+    baseline     = answered_in_two;
+    first_accept = cycle + 1;
+    issue(cached, 8);
+    check(accept_of_last == first_accept + 7, "hits under misses not accepted every cycle");
+    step(3);
+    check(answered_in_two == baseline + 8, "hits under misses not answered in two cycles");
+    wait_idle(1000);
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -1273,7 +1316,7 @@ module tb_l1_tlb
     inv_valid         = 1'b0;
     inv               = '0;
     rst_n             = 1'b0;
-    random_cycles     = 30000;
+    random_cycles     = 100000;
     if ($value$plusargs("cycles=%d", random_cycles)) begin
       $display("tb_l1_tlb: %0d random cycles", random_cycles);
     end
@@ -1292,6 +1335,7 @@ module tb_l1_tlb
     directed_coalesce();
     directed_refetch();
     directed_superpage();
+    directed_hit_under_miss();
     directed_fence_race();
     directed_drain_fence();
     directed_pressure();

@@ -48,6 +48,11 @@ module hs_l1_miss
     input  logic      i_miss_credit
 );
 
+  // MSHR numbers travel in miss_req_t and l1_fill_t, which name at most four.
+  if (MSHRS > (1 << MSHR_W)) begin : g_mshr_limit
+    $error("MSHRS exceeds the MSHR field of the miss and fill types");
+  end
+
   localparam int unsigned VPN_LSB = PAGE_OFFSET_W;
   localparam int unsigned VPN_MSB = PAGE_OFFSET_W + VPN_W - 1;
 

@@ -331,7 +331,11 @@ package tb_model_pkg;
       answers.delete();
       mem.ambiguous_words(first, last, ambiguous_list);
       foreach (ambiguous_list[i]) ambiguous[ambiguous_list[i]] = 1;
-      work.push_back(new());
+      begin
+        tb_choice start;
+        start = new();
+        work.push_back(start);
+      end
       runs = 0;
       while (work.size() != 0 && runs < 64) begin
         tb_choice choice;

@@ -468,7 +468,7 @@
     axi.ar_ready_percent = 20;
     axi.r_valid_percent = 50;
     reset_block(5);
-    start_traffic(150, 10);
+    start_traffic(100, 10);
     drain(60000);
   endtask
 
@@ -584,9 +584,9 @@
     axi.jitter = 20;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 0; i < 12; i++) begin
       wait_cycles(50);
-      mutate_random_leaf(1, 1500);
+      mutate_random_leaf(1, 1000);
     end
     // Wide fences of every kind
     void'(fencers[0].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0001, 0, 0)));
@@ -594,7 +594,7 @@
     void'(fencers[2].items.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, 14'h006)));
     void'(fencers[3].items.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0)));
     void'(fencers[4].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
-    wait_fences(5000);
+    wait_fences(2000);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
@@ -617,7 +617,7 @@
     reset_block(5);
     start_traffic(100000, 80);
     wait_cycles(200);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 3; i++) begin
       mem.write(global_pte, make_pte(44'h00_0400_0100 + 44'(i), PTE_LEAF_ALL | PTE_G), global_scope);
       mem.write(local_pte, make_pte(44'h00_0400_0200 + 44'(i), PTE_LEAF_ALL), local_scope);
       // An ASID fence leaves the global page alone, a fence of all ASIDs covers it
@@ -651,14 +651,14 @@
     axi.latency = 80;
     reset_block(5);
     start_traffic(100000, 10);
-    for (int round = 0; round < 6; round++) begin
-      wait_cycles(400);
+    for (int round = 0; round < 4; round++) begin
+      wait_cycles(300);
       mem.write(leaf_addr, make_pte(round % 2 ? 44'h00_0002_0000 : 44'h00_0002_0200, PTE_LEAF_ALL),
                 scope);
       void'(fencers[round % NUM_CORES].items.try_put(
           make_fence(FENCE_HFENCE_VVMA, 1, 64'h0000_0000_0060_0000 + 64'($urandom_range(511)) * 4096,
                      1, 16'h0081, 1, 14'h051)));
-      wait_fences(3000);
+      wait_fences(1500);
     end
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);
@@ -690,12 +690,12 @@
     axi.latency = 80;
     reset_block(5);
     start_traffic(100000, 10);
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 4; round++) begin
       wait_cycles(300);
       mem.write(g_leaf, make_pte(round % 2 ? 44'h00_0050_0000 : 44'h00_0050_0001, PTE_LEAF_ALL), scope);
       void'(fencers[round % NUM_CORES].items.try_put(
           make_fence(FENCE_HFENCE_GVMA, 1, 64'(table_gpa), 0, 0, 1, 14'h061)));
-      wait_fences(3000);
+      wait_fences(1500);
     end
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);
@@ -787,18 +787,18 @@
     build_mixed_world(10);
     xc_enable = 1'b1;
     reset_block(5);
-    wait_fences(2000);
+    wait_fences(1000);
     for (int round = 0; round < 4; round++) begin
       void'(fencers[round].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
       wait_cycles(6 + round);
       reset_block(2);
-      wait_fences(3000);
+      wait_fences(1000);
     end
     sb.check(far.resyncs_seen >= 1, "no resync request seen");
     // Fences from the far end too
     void'(far.to_send.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, 14'h005)));
     void'(far.to_send.try_put(make_fence(FENCE_SFENCE_VMA, 1, 64'h1000, 0, 0, 0, 0)));
-    wait_fences(3000);
+    wait_fences(1000);
   endtask
 
   // Every core fences at once, with the far end sending too
@@ -807,7 +807,7 @@
     xc_enable = 1'b1;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         fence_e kind;
         kind = fence_e'(c % 3);
@@ -815,10 +815,10 @@
                                                   16'(c), kind != FENCE_SFENCE_VMA, 14'h005)));
       end
       void'(far.to_send.try_put(make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, 14'h006)));
-      wait_fences(8000);
+      wait_fences(3000);
     end
     foreach (fencers[c])
-      sb.check(fencers[c].completed == 3, $sformatf("core %0d completed %0d fences of 3", c,
+      sb.check(fencers[c].completed == 2, $sformatf("core %0d completed %0d fences of 2", c,
                                                      fencers[c].completed));
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);

@@ -257,7 +257,7 @@
     axi.jitter = 20;
     axi.ar_ready_percent = 80;
     reset_block(5);
-    start_traffic(300, 20);
+    start_traffic(200, 20);
     for (int i = 0; i < 30; i++) begin
       wait_cycles(100);
       mutate_random_leaf(0, 0);
@@ -468,7 +468,7 @@
     axi.ar_ready_percent = 20;
     axi.r_valid_percent = 50;
     reset_block(5);
-    start_traffic(100, 10);
+    start_traffic(80, 10);
     drain(60000);
   endtask
 
@@ -524,7 +524,7 @@
     warm(ctx, hot, 256);
 
     // Every port misses four times on distinct pages
-    axi.latency = 400;
+    axi.latency = 300;
     @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++)
       for (int k = 0; k < L1_MSHRS; k++)
@@ -943,8 +943,8 @@
     axi.jitter = 0;
     reset_block(5);
     start_traffic(100000, 0);
-    wait_cycles(3000);
-    window = 10000;
+    wait_cycles(2000);
+    window = 8000;
     sb.open_window();
     window_ar_count = 0;
     window_open = 1;

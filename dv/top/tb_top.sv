@@ -192,7 +192,7 @@ module tb_top;
           fencers[c].cooldown = 1;
           if (xc_enable) begin
             found = -1;
-            foreach (far.acked[i]) if (found < 0 && far.acked[i] == fencers[c].current) found = i;
+            foreach (far.acked[i]) if (found < 0 && same_fence(far.acked[i], fencers[c].current)) found = i;
             if (found < 0)
               sb.fail($sformatf("cycle %0d: core %0d fence done before the far end acknowledged it",
                                 cycle, c));
@@ -206,6 +206,16 @@ module tb_top;
         end
       end
     end
+  endfunction
+
+  // Operands a fence does not use may travel with any value
+  function automatic bit same_fence(fence_t a, fence_t b);
+    if (a.kind != b.kind || a.has_addr != b.has_addr || a.has_asid != b.has_asid ||
+        a.has_vmid != b.has_vmid) return 0;
+    if (a.has_addr && a.addr != b.addr) return 0;
+    if (a.has_asid && a.asid != b.asid) return 0;
+    if (a.has_vmid && a.vmid != b.vmid) return 0;
+    return 1;
   endfunction
 
   function automatic void step_far_end();

@@ -407,6 +407,80 @@
     drain(40000);
   endtask
 
+  // More pages than the L2 holds, with more superpages than its arrays hold
+  task automatic test_l2_capacity();
+    ctx_t ctx;
+    bit [63:0] base;
+    bit [63:0] super_base;
+    base = 64'h0000_0000_4000_0000;
+    super_base = 64'h0000_0040_0000_0000;
+    ctx = world.new_ctx(0, MODE_SV48, 16'h0063, null);
+    for (int i = 0; i < 3072; i++) begin
+      void'(world.map_leaf(ctx, null, base + 64'(i) * 4096, 0,
+                           make_pte(44'h00_0320_0000 + 44'(i), PTE_LEAF_ALL)));
+      traffic.add(ctx, base + 64'(i) * 4096, 0);
+    end
+    for (int i = 0; i < 256; i++) begin
+      void'(world.map_leaf(ctx, null, super_base + 64'(i) * 64'h20_0000, 1,
+                           make_pte(44'h00_0400_0000 + 44'(i) * 512, PTE_LEAF_ALL)));
+      traffic.add(ctx, super_base + 64'(i) * 64'h20_0000, 1);
+    end
+    traffic.spread_pages = 512;
+    axi.latency = 4;
+    axi.jitter = 4;
+    reset_block(5);
+    start_traffic(250, 0);
+    drain(40000);
+  endtask
+
+  // Many ports and lookups on a few cold pages at once
+  task automatic test_coalesce_storm();
+    tb_vm vm;
+    ctx_t host;
+    ctx_t guest;
+    bit [63:0] flag_mix[6];
+    flag_mix[0] = PTE_LEAF_ALL;
+    flag_mix[1] = PTE_LEAF_ALL & ~PTE_D;
+    flag_mix[2] = PTE_V | PTE_X | PTE_U | PTE_A | PTE_D;
+    flag_mix[3] = PTE_V | PTE_R | PTE_U | PTE_A;
+    flag_mix[4] = (PTE_LEAF_ALL & ~PTE_U);
+    flag_mix[5] = PTE_LEAF_ALL & ~PTE_A;
+    vm = world.new_vm(MODE_SV39, 14'h091);
+    host = world.new_ctx(0, MODE_SV39, 16'h00C1, null);
+    guest = world.new_ctx(1, MODE_SV48, 16'h00C2, vm);
+    void'(world.map_g(vm, 56'h0, 2, make_pte(44'h00_0060_0000, PTE_LEAF_ALL)));
+    void'(world.map_g(vm, 56'h4000_0000, 2, make_pte(44'h00_0070_0000, PTE_LEAF_ALL & ~PTE_D)));
+    axi.latency = 50;
+    axi.jitter = 10;
+    reset_block(5);
+    for (int round = 0; round < 16; round++) begin
+      ctx_t ctx;
+      bit [63:0] pages[8];
+      ctx = round % 2 ? guest : host;
+      foreach (pages[i]) begin
+        pages[i] = 64'h0000_0000_2000_0000 + 64'(round * 8 + i) * 4096;
+        void'(world.map_leaf(ctx, round % 2 ? vm : null, pages[i], 0,
+                             make_pte((round % 4 == 1 ? 44'h00_0004_0000 : 44'h00_0001_0000) +
+                                      44'(round * 8 + i), flag_mix[(round + i) % 6])));
+      end
+      @(negedge clk);
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int k = 0; k < 6; k++) begin
+          lookup_req_t request;
+          access_e access;
+          access = p % 2 ? ACCESS_FETCH : access_e'($urandom_range(2));
+          request = make_req(ctx, pages[$urandom_range(7)] + 64'($urandom_range(4095)), access,
+                             1'($urandom));
+          request.sum = 1'($urandom);
+          request.mxr = 1'($urandom);
+          request.vs_mxr = 1'($urandom);
+          request.hlvx = ctx.v && access == ACCESS_LOAD && $urandom_range(3) == 0;
+          send(p, request);
+        end
+      drain(20000);
+    end
+  endtask
+
   // Misaligned superpages in each stage
   task automatic test_misaligned();
     tb_vm vm;
@@ -1035,6 +1109,8 @@
       "coalesce": test_coalesce();
       "misaligned": test_misaligned();
       "context_alias": test_context_alias();
+      "l2_capacity": test_l2_capacity();
+      "coalesce_storm": test_coalesce_storm();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

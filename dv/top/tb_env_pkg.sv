@@ -133,6 +133,8 @@ package tb_env_pkg;
     // Statistics
     int              answers;
     int              path_count[5];
+    int              reason_count[13];
+    int              stage_count[4];
     int              window_answers;
     int              window_slow_answers;
     int              window_max_slow;
@@ -251,6 +253,8 @@ package tb_env_pkg;
       else if (entry.seen_before && latency <= L2_HIT_CYCLES + 2) kind = PATH_L2_HIT;
       else kind = PATH_WALK;
       path_count[kind]++;
+      reason_count[int'(legal[0].reason)]++;
+      stage_count[int'(legal[0].stage)]++;
       coverage.sample_answer(entry.request, legal[0], kind);
       if (entry.paired && kind == PATH_WALK)
         coverage.sample_pair(entry.request.access, entry.pair_access);
@@ -827,6 +831,37 @@ package tb_env_pkg;
         end
         if (map_leaf(ctx, vm, vaddr, level, make_pte(ppn, flags)) != 0)
           traffic.add(ctx, vaddr, level);
+      end
+
+      // Broken table entries, added last so that no later mapping walks through them
+      for (int i = 0; i < count / 10 + 1; i++) begin
+        bit [63:0] vaddr;
+        bit [63:0] pte;
+        int level;
+        int kind;
+        vaddr = canonical(ctx.s1_mode, {$urandom, $urandom}) & ~64'hFFF;
+        kind = $urandom_range(g_paged ? 3 : 1);
+        case (kind)
+          0: begin  // pointer at the last level
+            level = 0;
+            pte = make_pte(44'h00_0100_0000 + 44'($urandom_range(4095)), PTE_V);
+          end
+          1: begin  // pointer with A, D or U set
+            level = 1;
+            pte = make_pte(44'h00_0100_0000 + 44'($urandom_range(4095)),
+                           PTE_V | (64'd1 << (4 + 2 * $urandom_range(1) + $urandom_range(1))));
+          end
+          2: begin  // pointer to a guest physical page the G stage does not map
+            level = 1;
+            pte = make_pte(44'h00_0006_0000 + 44'($urandom_range(65535)), PTE_V);
+          end
+          default: begin  // pointer above the guest physical range
+            level = 1;
+            pte = make_pte(44'h00_0006_0000 | (44'd1 << (38 + $urandom_range(5))), PTE_V);
+          end
+        endcase
+        if (map_leaf(ctx, vm, vaddr & ~(level_size(level) - 1), level, pte) != 0)
+          traffic.add(ctx, vaddr, 0);
       end
 
       // Unmapped and non-canonical addresses

@@ -531,7 +531,7 @@
       single(8, make_req(guest, 64'h0000_0000_0040_0000 + (offset & 64'hFFF), ACCESS_LOAD), latency);
       single(9, make_req(guest, 64'h0000_0000_0040_0000 + (offset & 64'hFFC), ACCESS_FETCH), latency);
       single(10, make_req(vs_bare, 64'h0000_0001_0000_0000 + offset, ACCESS_LOAD), latency);
-      single(12, make_req(guest_bad_table, 64'h0000_00C0_0000_0000 + offset, ACCESS_LOAD), latency);
+      single(12, make_req(guest_bad_table, 64'h0000_0000_C000_0000 + offset, ACCESS_LOAD), latency);
     end
   endtask
 
@@ -1134,6 +1134,8 @@
     $display("tb_top %s: answers by path: no walk %0d, L1 hit %0d, L2 hit %0d, walk %0d, refetch %0d",
              test_name, sb.path_count[PATH_NO_WALK], sb.path_count[PATH_L1_HIT],
              sb.path_count[PATH_L2_HIT], sb.path_count[PATH_WALK], sb.path_count[PATH_REFETCH]);
+    $display("tb_top %s: answers by fault reason: %p, by stage: %p", test_name, sb.reason_count,
+             sb.stage_count);
     $display("tb_top %s: %0d lookups answered, %0d reads, %0d cycles", test_name, sb.answers,
              axi.ar_count, cycle);
     $display("tb_top %s: %0d passed, %0d failed", test_name, sb.passed, sb.failed);

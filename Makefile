@@ -185,6 +185,9 @@ $(BUILD)/test/top/%.result: FORCE
 	$(call run_sim_test,top:$*,dv/top/files.f,tb_top,$$seed,+test=$*,$(BUILD)/test/top/$*.log,$@)
 
 # The first top-level test also runs in Verilator, which later measures coverage.
+# It runs one short test, so the C++ is built without optimization, which
+# halves the build time.
+VERILATOR_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(BUILD)/test/verilator/%.result: FORCE
 	@$(RECORD)
 	dir=$(BUILD)/test/verilator
@@ -195,7 +198,7 @@ $(BUILD)/test/verilator/%.result: FORCE
 	if [ ! -f dv/top/files.f ]; then
 	  record_test verilator:$* MISSING "file list dv/top/files.f not found" $@
 	elif ! verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-	    --build-jobs $(JOBS) -Mdir $$dir/obj -o Vtb_top --top-module tb_top -f dv/top/files.f \
+	    --build-jobs $(JOBS) -MAKEFLAGS "$(VERILATOR_OPT)" -Mdir $$dir/obj -o Vtb_top --top-module tb_top -f dv/top/files.f \
 	    > $$log.build 2>&1; then
 	  record_test verilator:$* BUILD "build error, see $$log.build" $@ $$log.build
 	else

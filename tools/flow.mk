@@ -12,6 +12,7 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 # The RAM wrappers place ASAP7 macros when SYNTHESIS is defined. The check
 # reads port-only declarations of them, cut from the platform's models at run
 # time, because the register file model does not parse.
+FLOW_HOME ?= /opt/orfs/flow
 MACRO_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_128x64.sv \
   $(FLOW_HOME)/platforms/asap7/verilog/fakeregfile_32x46.v
 ELAB_RESULTS := $(BUILD)/elab/full.result $(BUILD)/elab/small.result

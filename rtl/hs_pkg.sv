@@ -16,8 +16,6 @@ package hs_pkg;
   localparam int unsigned TRACKER_ENTRIES = 32;
   localparam int unsigned PENDING_DEPTH = 32;
   localparam int unsigned NUM_WALKERS = 16;
-  localparam int unsigned PWC_ENTRIES = 64;
-  localparam int unsigned GTLB_ENTRIES = 128;
 
   // FIELD WIDTHS
   // Port, tracker and walker fields are sized for the full-scale counts, so the
@@ -262,6 +260,8 @@ package hs_pkg;
     return result;
   endfunction
 
+  // The roots and the G-stage mode take no part in an entry's tag.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_tag_t ctx_tag(ctx_t ctx, logic [VPN_W-1:0] vpn);
     entry_tag_t tag;
     tag.vpn     = vpn;
@@ -271,6 +271,7 @@ package hs_pkg;
     tag.vmid    = ctx.v ? ctx.vmid : '0;
     return tag;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mask of the VPN bits an entry of the given size compares.
   function automatic logic [VPN_W-1:0] level_vpn_mask(level_e level);

@@ -1,0 +1,22 @@
+-- Endless unrelated address fences, each landing during a walk read.
+-- expect: No error found.
+const
+  FENCE_CORES: 2;
+  MAX_FENCES: 1;
+  FAR_FENCES: 0;
+  MAX_RESETS: 0;
+  ACKS_DIE_AT_RESET: true;
+  SUPPRESS: false;
+  RESYNC: true;
+  OLD_SNOOP: false;
+  STORM: true;
+  XC_ENABLE: false;
+  ALLOW_ADDR: true;
+  ALLOW_WIDE: false;
+  ALLOW_GVMA: false;
+  LOOKUPS: true;
+  WRITE_LEAF: false;
+  WRITE_NONLEAF: false;
+  WRITE_GSTAGE: false;
+  RESET_LOCAL: false;
+  RESET_FAR: false;

@@ -127,6 +127,8 @@ package tb_mem_pkg;
       record.write_cycle = now;
       record.retire_cycle = NEVER;
       record.scope = scope;
+      // Replacing a table pointer needs a fence without an address
+      if (record.old_value[0] && !record.old_value[1] && !record.old_value[3]) record.scope.leaf = 0;
       history.push_back(record);
       words[addr[55:3]] = value;
     endfunction

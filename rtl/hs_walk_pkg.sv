@@ -17,7 +17,8 @@ package hs_walk_pkg;
     STATUS_READY = 3'd1,  // waits for the step pipeline
     STATUS_PIPE  = 3'd2,  // in the step pipeline
     STATUS_ISSUE = 3'd3,  // read waits for the AR slot
-    STATUS_WAIT  = 3'd4   // read issued, no beat yet
+    STATUS_WAIT  = 3'd4,  // read issued, no beat yet
+    STATUS_CACHE = 3'd5   // walk cache RAM read in flight
   } status_e;
 
   typedef enum logic [1:0] {
@@ -50,14 +51,37 @@ package hs_walk_pkg;
   } pte_beat_t;
 
   typedef struct packed {
-    walk_state_t  state;
-    logic         read;
-    logic         finish;
-    walk_result_t result;
-    logic         s1_checked;      // a first-stage PTE was checked
-    logic         s1_pointer;      // and it was a valid non-leaf
-    logic         s1_global_leaf;  // and it was a valid global leaf
+    walk_state_t      state;
+    logic             read;
+    logic             finish;
+    walk_result_t     result;
+    logic             s1_checked;      // a first-stage PTE was checked
+    logic             s1_pointer;      // and it was a valid non-leaf
+    logic             s1_global_leaf;  // and it was a valid global leaf
+    logic             g_entry;         // a G-stage PTE passed every check
+    logic             g_leaf;
+    level_e           g_level;
+    logic [VPN_W-1:0] g_gpn;           // guest physical page it translates
+    logic [XLEN-1:0]  pte;
   } step_out_t;
+
+  // WALK CACHES
+  localparam int unsigned SLOT_W = 3;  // PTE within a 64-byte line
+  localparam int unsigned LINE_OFFSET_W = SLOT_W + PTE_OFFSET_W;
+  localparam int unsigned LINE_ADDR_W = GPA_W - LINE_OFFSET_W;
+
+  typedef struct packed {
+    logic                   v;
+    logic [VMID_W-1:0]      vmid;
+    logic [ASID_W-1:0]      asid;
+    level_e                 level;
+    logic [LINE_ADDR_W-1:0] line;   // guest physical when v
+  } pwc_key_t;
+
+  typedef struct packed {
+    logic [VMID_W-1:0] vmid;
+    logic [VPN_W-1:0]  gpn;
+  } gtlb_key_t;
 
   // HELPERS
   function automatic level_e mode_top_level(mode_e mode);

@@ -3,9 +3,9 @@ module hs_walk_step
   import hs_pkg::*;
   import hs_walk_pkg::*;
 (
-  input  walk_state_t i_state,
-  input  pte_beat_t   i_beat,
-  output step_out_t   o_step
+    input  walk_state_t i_state,
+    input  pte_beat_t   i_beat,
+    output step_out_t   o_step
 );
 
   localparam logic [PAGE_OFFSET_W-1:0] PAGE_ZERO = '0;
@@ -24,14 +24,14 @@ module hs_walk_step
   assign check_level = g_check ? i_state.g_level : i_state.s1_level;
 
   hs_walk_pte_check u_pte_check (
-    .i_pte    (i_beat.data),
-    .i_level  (check_level),
-    .i_g_stage(g_check),
-    .o_fault  (pte_fault),
-    .o_pointer(pte_pointer),
-    .o_ppn    (pte_ppn),
-    .o_perm   (pte_perm),
-    .o_global (pte_global)
+      .i_pte    (i_beat.data),
+      .i_level  (check_level),
+      .i_g_stage(g_check),
+      .o_fault  (pte_fault),
+      .o_pointer(pte_pointer),
+      .o_ppn    (pte_ppn),
+      .o_perm   (pte_perm),
+      .o_global (pte_global)
   );
 
   // ADDRESSES
@@ -234,6 +234,11 @@ module hs_walk_step
     o_step.s1_checked     = s1_checked;
     o_step.s1_pointer     = s1_pointer;
     o_step.s1_global_leaf = s1_global_leaf;
+    o_step.g_entry        = g_check && !i_beat.error && !pte_fault;
+    o_step.g_leaf         = !pte_pointer;
+    o_step.g_level        = i_state.g_level;
+    o_step.g_gpn          = g_page[VPN_W-1:0];
+    o_step.pte            = i_beat.data;
     if (fault != FAULT_NONE) begin
       o_step.finish               = 1'b1;
       o_step.result.fault         = fault;

@@ -3,47 +3,54 @@ module hs_walker_pool
   import hs_pkg::*;
   import hs_walk_pkg::*;
 #(
-  // The count defaults to the package's full size under the same name.
-  /* verilator lint_off VARHIDDEN */
-  parameter  int unsigned NUM_WALKERS = hs_pkg::NUM_WALKERS,
-  /* verilator lint_on VARHIDDEN */
-  localparam int unsigned INDEX_W     = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1
+    // The count defaults to the package's full size under the same name.
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned NUM_WALKERS  = hs_pkg::NUM_WALKERS,
+    /* verilator lint_on VARHIDDEN */
+    parameter  int unsigned PWC_ENTRIES  = 64,
+    parameter  int unsigned GTLB_ENTRIES = 128,
+    localparam int unsigned INDEX_W      = (NUM_WALKERS > 1) ? $clog2(NUM_WALKERS) : 1,
+    localparam int unsigned LINE_INDEX_W = (PWC_ENTRIES > 1) ? $clog2(PWC_ENTRIES) : 1
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // WALK REQUESTS
-  input  logic       i_walk_req_valid,
-  output logic       o_walk_req_ready,
-  input  walk_req_t  i_walk_req,
-  output logic       o_walk_done_valid,
-  output walk_done_t o_walk_done,
+    // WALK REQUESTS
+    input  logic       i_walk_req_valid,
+    output logic       o_walk_req_ready,
+    input  walk_req_t  i_walk_req,
+    output logic       o_walk_done_valid,
+    output walk_done_t o_walk_done,
 
-  // MEMORY READS
-  output logic     o_rd_valid,
-  input  logic     i_rd_ready,
-  output rd_req_t  o_rd,
-  input  logic     i_beat_valid,
-  input  rd_beat_t i_beat,
+    // MEMORY READS
+    output logic     o_rd_valid,
+    input  logic     i_rd_ready,
+    output rd_req_t  o_rd,
+    input  logic     i_beat_valid,
+    input  rd_beat_t i_beat,
 
-  // INVALIDATION
-  input  logic i_inv_valid,
-  input  inv_t i_inv,
-  output logic o_inv_ack
+    // INVALIDATION
+    input  logic i_inv_valid,
+    input  inv_t i_inv,
+    output logic o_inv_ack
 );
 
   // CONTEXTS
-  status_e     [NUM_WALKERS-1:0] status_r;
-  status_e     [NUM_WALKERS-1:0] status_nxt;
-  walk_state_t [NUM_WALKERS-1:0] state_r;
-  pte_beat_t   [NUM_WALKERS-1:0] beat_r;
-  logic        [NUM_WALKERS-1:0] overtaken_r;
-  logic        [NUM_WALKERS-1:0] pend_any_r;
-  logic        [NUM_WALKERS-1:0] pend_asid_r;
+  status_e     [NUM_WALKERS-1:0]             status_r;
+  status_e     [NUM_WALKERS-1:0]             status_nxt;
+  walk_state_t [NUM_WALKERS-1:0]             state_r;
+  pte_beat_t   [NUM_WALKERS-1:0]             beat_r;
+  logic        [NUM_WALKERS-1:0]             overtaken_r;
+  logic        [NUM_WALKERS-1:0]             pend_any_r;
+  logic        [NUM_WALKERS-1:0]             pend_asid_r;
+  logic        [NUM_WALKERS-1:0]             from_cache_r;  // beat_r holds a walk cache PTE
+  logic        [NUM_WALKERS-1:0]             rd_line_r;  // the read is a line burst
+  logic        [NUM_WALKERS-1:0][SLOT_W-1:0] beat_count_r;
+  logic        [NUM_WALKERS-1:0]             fill_ok_r;  // no broadcast since the read was issued
 
-  logic        [NUM_WALKERS-1:0] idle;
-  logic        [NUM_WALKERS-1:0] ready;
-  logic        [NUM_WALKERS-1:0] issue;
+  logic        [NUM_WALKERS-1:0]             idle;
+  logic        [NUM_WALKERS-1:0]             ready;
+  logic        [NUM_WALKERS-1:0]             issue;
 
   for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_status
     assign idle[k]  = (status_r[k] == STATUS_IDLE);
@@ -89,21 +96,31 @@ module hs_walker_pool
   logic [INDEX_W-1:0] pick_index;
 
   hs_walk_arbiter #(
-    .N(NUM_WALKERS)
+      .N(NUM_WALKERS)
   ) u_pick (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_request(ready),
-    .i_advance(1'b1),
-    .o_valid  (pick_valid),
-    .o_index  (pick_index)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(ready),
+      .i_advance(1'b1),
+      .o_valid  (pick_valid),
+      .o_index  (pick_index)
   );
 
   logic                      check_valid_r;
   logic        [INDEX_W-1:0] check_index_r;
   walk_state_t               check_state_r;
   pte_beat_t                 check_beat_r;
+  logic                      check_from_cache_r;
   step_out_t                 check_step;
+
+  // A walk cache PTE that arrives in the cycle its context is picked goes
+  // straight to the check stage.
+  logic                      cache_valid_r2;
+  logic        [INDEX_W-1:0] cache_index_r2;
+  logic        [   XLEN-1:0] cache_pte;
+  logic                      pick_cached;
+
+  assign pick_cached = cache_valid_r2 && (cache_index_r2 == pick_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,19 +134,27 @@ module hs_walker_pool
     if (pick_valid) begin
       check_index_r <= pick_index;
       check_state_r <= state_r[pick_index];
-      check_beat_r  <= beat_r[pick_index];
+      if (pick_cached) begin
+        check_beat_r.data  <= cache_pte;
+        check_beat_r.error <= 1'b0;
+        check_from_cache_r <= 1'b1;
+      end else begin
+        check_beat_r       <= beat_r[pick_index];
+        check_from_cache_r <= from_cache_r[pick_index];
+      end
     end
   end
 
   hs_walk_step u_step (
-    .i_state(check_state_r),
-    .i_beat (check_beat_r),
-    .o_step (check_step)
+      .i_state(check_state_r),
+      .i_beat (check_beat_r),
+      .o_step (check_step)
   );
 
   logic                    wb_valid_r;
   logic      [INDEX_W-1:0] wb_index_r;
   step_out_t               wb_step_r;
+  logic                    wb_from_cache_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,8 +166,9 @@ module hs_walker_pool
 
   always_ff @(posedge i_clk) begin
     if (check_valid_r) begin
-      wb_index_r <= check_index_r;
-      wb_step_r  <= check_step;
+      wb_index_r      <= check_index_r;
+      wb_step_r       <= check_step;
+      wb_from_cache_r <= check_from_cache_r;
     end
   end
 
@@ -153,22 +179,22 @@ module hs_walker_pool
 
   for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_snoop
     hs_walk_snoop u_snoop (
-      .i_inv_valid    (i_inv_valid),
-      .i_fence        (i_inv.fence),
-      .i_busy         (!idle[k]),
-      .i_v            (state_r[k].ctx.v),
-      .i_s1_mode      (state_r[k].ctx.s1_mode),
-      .i_asid         (state_r[k].ctx.asid),
-      .i_vmid         (state_r[k].ctx.vmid),
-      .i_vpn          (state_r[k].vpn),
-      .i_phase        (state_r[k].phase),
-      .i_s1_level     (state_r[k].s1_level),
-      .i_s1_leaf      (state_r[k].s1_leaf),
-      .i_s1_leaf_level(state_r[k].s1_leaf_level),
-      .i_is_global    (state_r[k].is_global),
-      .o_overtake     (snoop_overtake[k]),
-      .o_pend_any     (snoop_pend_any[k]),
-      .o_pend_asid    (snoop_pend_asid[k])
+        .i_inv_valid    (i_inv_valid),
+        .i_fence        (i_inv.fence),
+        .i_busy         (!idle[k]),
+        .i_v            (state_r[k].ctx.v),
+        .i_s1_mode      (state_r[k].ctx.s1_mode),
+        .i_asid         (state_r[k].ctx.asid),
+        .i_vmid         (state_r[k].ctx.vmid),
+        .i_vpn          (state_r[k].vpn),
+        .i_phase        (state_r[k].phase),
+        .i_s1_level     (state_r[k].s1_level),
+        .i_s1_leaf      (state_r[k].s1_leaf),
+        .i_s1_leaf_level(state_r[k].s1_leaf_level),
+        .i_is_global    (state_r[k].is_global),
+        .o_overtake     (snoop_overtake[k]),
+        .o_pend_any     (snoop_pend_any[k]),
+        .o_pend_asid    (snoop_pend_asid[k])
     );
   end
 
@@ -196,6 +222,206 @@ module hs_walker_pool
     restart_state.s1_leaf = 1'b0;
   end
 
+  // WALK CACHE LOOKUP
+  // The next read of a step is looked up in the write-back cycle. A VS-stage
+  // PTE is looked up by its guest physical address before its G-stage
+  // translation, so a hit skips both. The G-stage TLB is looked up when a
+  // G-stage translation starts, and a hit resumes the G-stage walk at the
+  // entry's level. The RAM is read in the next cycle, and the PTE reaches the
+  // context one cycle later, as a beat would.
+  walk_state_t              wb_next;
+  logic                     wb_read;
+  logic                     g_start;
+  pwc_key_t                 pwc_key;
+  logic        [SLOT_W-1:0] pwc_slot;
+  logic                     pwc_line_hit;
+  logic                     pwc_line_busy;
+  logic                     pwc_slot_hit;
+  logic        [  XLEN-1:0] pwc_pte;
+  gtlb_key_t                gtlb_key;
+  logic                     gtlb_hit;
+  level_e                   gtlb_hit_level;
+  logic        [  XLEN-1:0] gtlb_pte;
+  logic                     pwc_take;
+  logic                     gtlb_take;
+  logic                     cache_take;
+  logic                     wb_line;
+  walk_state_t              cached_state;
+
+  assign wb_next = wb_step_r.state;
+  assign wb_read = wb_valid_r && !wb_overtaken && wb_step_r.read;
+  assign g_start = (wb_next.phase == PHASE_G) && (wb_next.g_level == mode_top_level(
+      wb_next.ctx.g_mode
+  ));
+
+  always_comb begin
+    pwc_key.v = wb_next.ctx.v;
+    pwc_key.vmid = wb_next.ctx.vmid;
+    pwc_key.asid = wb_next.ctx.asid;
+    pwc_key.level = wb_next.s1_level;
+    pwc_key.line = wb_next.s1_addr[GPA_W-1:LINE_OFFSET_W];
+    pwc_slot = wb_next.s1_addr[LINE_OFFSET_W-1:PTE_OFFSET_W];
+    gtlb_key.vmid = wb_next.ctx.vmid;
+    gtlb_key.gpn = wb_next.g_final ? wb_next.gpn[VPN_W-1:0] : wb_next.s1_addr[PAGE_OFFSET_W+:VPN_W];
+  end
+
+  assign pwc_take   = wb_read && pwc_slot_hit
+                   && ((wb_next.phase == PHASE_S1) || (g_start && !wb_next.g_final));
+  assign gtlb_take = wb_read && g_start && gtlb_hit && !pwc_take;
+  assign cache_take = pwc_take || gtlb_take;
+
+  // A VS-stage read above the last level fetches the whole line when the
+  // line is neither cached nor being filled, and allocates it at once. A
+  // cached line whose slot is a leaf or invalid is read one PTE at a time.
+  logic                    pwc_alloc;
+  logic                    pwc_alloc_ok;
+  logic [LINE_INDEX_W-1:0] pwc_alloc_line;
+
+  assign pwc_alloc = wb_read && !cache_take && (wb_next.phase == PHASE_S1)
+                  && (wb_next.s1_level != LEVEL_4K) && !pwc_line_hit && !pwc_line_busy;
+  assign wb_line = pwc_alloc && pwc_alloc_ok;
+
+  always_comb begin
+    cached_state = wb_next;
+    if (pwc_take) begin
+      cached_state.phase = PHASE_S1;
+    end else begin
+      cached_state.g_level = gtlb_hit_level;
+    end
+  end
+
+  logic               cache_valid_r1;
+  logic [INDEX_W-1:0] cache_index_r1;
+  logic               cache_pwc_r1;
+  logic               cache_pwc_r2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cache_valid_r1 <= 1'b0;
+      cache_valid_r2 <= 1'b0;
+    end else begin
+      cache_valid_r1 <= cache_take;
+      cache_valid_r2 <= cache_valid_r1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cache_take) begin
+      cache_index_r1 <= wb_index_r;
+      cache_pwc_r1   <= pwc_take;
+    end
+    if (cache_valid_r1) begin
+      cache_index_r2 <= cache_index_r1;
+      cache_pwc_r2   <= cache_pwc_r1;
+    end
+  end
+
+  assign cache_pte = cache_pwc_r2 ? pwc_pte : gtlb_pte;
+
+  // G-STAGE TLB FILL
+  // Only a G-stage PTE read from memory that passed its checks is filled,
+  // and only when no broadcast came after its read was issued.
+  logic gtlb_fill;
+
+  assign gtlb_fill = wb_valid_r && !wb_overtaken && wb_step_r.g_entry && !wb_from_cache_r
+                  && fill_ok_r[wb_index_r] && !i_inv_valid;
+
+  hs_gtlb #(
+      .ENTRIES(GTLB_ENTRIES)
+  ) u_gtlb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lookup_key(gtlb_key),
+      .o_hit       (gtlb_hit),
+      .o_hit_level (gtlb_hit_level),
+      .i_read      (gtlb_take),
+      .o_read_pte  (gtlb_pte),
+      .i_fill      (gtlb_fill),
+      .i_fill_key  ({wb_next.ctx.vmid, wb_step_r.g_gpn}),
+      .i_fill_level(wb_step_r.g_level),
+      .i_fill_leaf (wb_step_r.g_leaf),
+      .i_fill_pte  (wb_step_r.pte),
+      .i_inv_valid (i_inv_valid),
+      .i_fence     (i_inv.fence)
+  );
+
+  // WALK CACHE FILL
+  // Beats of a line are registered and written one a cycle. The line becomes
+  // valid with its last beat when no broadcast came after its read was
+  // issued, which is the epoch rule for walk cache fills without a wrapping
+  // compare.
+  logic [NUM_WALKERS-1:0]                   beat_match;
+  logic [    INDEX_W-1:0]                   beat_index;
+  logic                                     beat_line;
+  logic                                     fill_beat_valid_r;
+  logic [    INDEX_W-1:0]                   fill_beat_index_r;
+  logic [     SLOT_W-1:0]                   fill_beat_count_r;
+  logic [       XLEN-1:0]                   fill_beat_pte_r;
+  logic                                     fill_beat_last_r;
+  logic                                     fill_beat_ok_r;
+  logic [NUM_WALKERS-1:0][LINE_INDEX_W-1:0] fill_line_r;
+
+  always_comb begin
+    beat_index = '0;
+    beat_line  = 1'b0;
+    for (int k = 0; k < NUM_WALKERS; k++) begin
+      if (beat_match[k]) begin
+        beat_index = INDEX_W'(k);
+        beat_line  = rd_line_r[k] && (status_r[k] == STATUS_WAIT);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_beat_valid_r <= 1'b0;
+    end else begin
+      fill_beat_valid_r <= beat_line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_line) begin
+      fill_beat_index_r <= beat_index;
+      fill_beat_count_r <= beat_count_r[beat_index];
+      fill_beat_pte_r   <= i_beat.data;
+      fill_beat_last_r  <= i_beat.last;
+      fill_beat_ok_r    <= fill_ok_r[beat_index] && !i_beat.error && !i_inv_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_line) begin
+      fill_line_r[wb_index_r] <= pwc_alloc_line;
+    end
+  end
+
+  hs_pwc #(
+      .ENTRIES(PWC_ENTRIES)
+  ) u_pwc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lookup_key  (pwc_key),
+      .i_lookup_slot (pwc_slot),
+      .o_line_hit    (pwc_line_hit),
+      .o_line_busy   (pwc_line_busy),
+      .o_slot_hit    (pwc_slot_hit),
+      .i_read        (pwc_take),
+      .o_read_pte    (pwc_pte),
+      .i_alloc       (pwc_alloc),
+      .i_alloc_key   (pwc_key),
+      .o_alloc_ok    (pwc_alloc_ok),
+      .o_alloc_line  (pwc_alloc_line),
+      .i_write       (fill_beat_valid_r),
+      .i_write_line  (fill_line_r[fill_beat_index_r]),
+      .i_write_slot  (fill_beat_count_r),
+      .i_write_pte   (fill_beat_pte_r),
+      .i_write_last  (fill_beat_last_r),
+      .i_write_commit(fill_beat_ok_r && !i_inv_valid),
+      .i_inv_valid   (i_inv_valid),
+      .i_fence       (i_inv.fence)
+  );
+
   // READ ISSUE
   logic                  issue_valid;
   logic    [INDEX_W-1:0] issue_index;
@@ -204,14 +430,14 @@ module hs_walker_pool
   rd_req_t               rd_r;
 
   hs_walk_arbiter #(
-    .N(NUM_WALKERS)
+      .N(NUM_WALKERS)
   ) u_issue (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_request(issue),
-    .i_advance(issue_load),
-    .o_valid  (issue_valid),
-    .o_index  (issue_index)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(issue),
+      .i_advance(issue_load),
+      .o_valid  (issue_valid),
+      .o_index  (issue_index)
   );
 
   logic [AXI_ID_W-1:0] issue_id;
@@ -235,8 +461,12 @@ module hs_walker_pool
   always_ff @(posedge i_clk) begin
     if (issue_load) begin
       rd_r.id   <= issue_id;
-      rd_r.addr <= state_r[issue_index].rd_addr;
-      rd_r.line <= 1'b0;
+      rd_r.line <= rd_line_r[issue_index];
+      if (rd_line_r[issue_index]) begin
+        rd_r.addr <= {state_r[issue_index].rd_addr[PA_W-1:LINE_OFFSET_W], {LINE_OFFSET_W{1'b0}}};
+      end else begin
+        rd_r.addr <= state_r[issue_index].rd_addr;
+      end
     end
   end
 
@@ -250,12 +480,18 @@ module hs_walker_pool
     logic wb_here;
     logic issue_here;
     logic beat_here;
+    logic cache_here;
+    logic slot_beat;
 
     assign dispatch_here = dispatch && (dispatch_index == INDEX_W'(k));
-    assign pick_here     = pick_valid && (pick_index == INDEX_W'(k));
-    assign wb_here       = wb_valid_r && (wb_index_r == INDEX_W'(k));
-    assign issue_here    = issue_load && (issue_index == INDEX_W'(k));
-    assign beat_here     = i_beat_valid && (i_beat.id == AXI_ID_W'(k));
+    assign pick_here = pick_valid && (pick_index == INDEX_W'(k));
+    assign wb_here = wb_valid_r && (wb_index_r == INDEX_W'(k));
+    assign issue_here = issue_load && (issue_index == INDEX_W'(k));
+    assign beat_here = i_beat_valid && (i_beat.id == AXI_ID_W'(k));
+    assign cache_here = cache_valid_r2 && (cache_index_r2 == INDEX_W'(k));
+    assign beat_match[k] = beat_here;
+    assign slot_beat     = !rd_line_r[k]
+                        || (beat_count_r[k] == state_r[k].rd_addr[LINE_OFFSET_W-1:PTE_OFFSET_W]);
 
     always_comb begin
       status_nxt[k] = status_r[k];
@@ -276,6 +512,8 @@ module hs_walker_pool
               status_nxt[k] = STATUS_READY;
             end else if (wb_step_r.finish) begin
               status_nxt[k] = STATUS_IDLE;
+            end else if (cache_take) begin
+              status_nxt[k] = STATUS_CACHE;
             end else begin
               status_nxt[k] = STATUS_ISSUE;
             end
@@ -291,6 +529,9 @@ module hs_walker_pool
             status_nxt[k] = STATUS_READY;
           end
         end
+        STATUS_CACHE: begin
+          status_nxt[k] = STATUS_READY;
+        end
         default: begin
           status_nxt[k] = STATUS_IDLE;
         end
@@ -303,8 +544,21 @@ module hs_walker_pool
         overtaken_r[k] <= 1'b0;
         pend_any_r[k]  <= 1'b0;
         pend_asid_r[k] <= 1'b0;
+        beat_count_r[k] <= '0;
+        fill_ok_r[k]    <= 1'b0;
       end else begin
         status_r[k] <= status_nxt[k];
+        if (issue_here) begin
+          beat_count_r[k] <= '0;
+          fill_ok_r[k]    <= !overtaken_r[k] && !snoop_overtake[k] && !i_inv_valid;
+        end else begin
+          if (beat_here && (status_r[k] == STATUS_WAIT)) begin
+            beat_count_r[k] <= beat_count_r[k] + 1'b1;
+          end
+          if (i_inv_valid || (beat_here && i_beat.error)) begin
+            fill_ok_r[k] <= 1'b0;
+          end
+        end
         if (dispatch_here || wb_here) begin
           overtaken_r[k] <= 1'b0;
           pend_any_r[k]  <= 1'b0;
@@ -321,14 +575,29 @@ module hs_walker_pool
       if (dispatch_here) begin
         state_r[k] <= dispatch_state;
       end else if (wb_here) begin
-        state_r[k] <= wb_restart ? restart_state : wb_step_r.state;
+        if (wb_restart) begin
+          state_r[k] <= restart_state;
+        end else if (cache_take) begin
+          state_r[k] <= cached_state;
+        end else begin
+          state_r[k] <= wb_next;
+        end
+        rd_line_r[k] <= wb_line;
       end
     end
 
+    // An error on any beat of a line faults the walk.
     always_ff @(posedge i_clk) begin
       if (beat_here && (status_r[k] == STATUS_WAIT)) begin
-        beat_r[k].data  <= i_beat.data;
-        beat_r[k].error <= i_beat.error;
+        if (slot_beat) begin
+          beat_r[k].data <= i_beat.data;
+        end
+        beat_r[k].error <= i_beat.error || ((beat_count_r[k] != '0) && beat_r[k].error);
+        from_cache_r[k] <= 1'b0;
+      end else if (cache_here) begin
+        beat_r[k].data  <= cache_pte;
+        beat_r[k].error <= 1'b0;
+        from_cache_r[k] <= 1'b1;
       end
     end
   end
@@ -418,12 +687,31 @@ module hs_walker_pool
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
-    o_rd
+      o_rd
   )))
   else $error("read request changed before it was accepted");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> i_beat.last)
-  else $error("single PTE read answered by a burst");
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_burst
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (g_context[k].beat_here && (status_r[k] == STATUS_WAIT))
+      |-> (i_beat.last == (!rd_line_r[k] || (beat_count_r[k] == '1))))
+    else $error("context %0d got a burst of the wrong length", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (status_r[k] == STATUS_CACHE) |-> g_context[k].cache_here == 1'b0)
+    else $error("context %0d got its cached PTE early", k);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cache_valid_r2 |-> (status_r[cache_index_r2] == STATUS_READY))
+  else $error("cached PTE for a context that does not wait for it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_valid && o_rd.line) |-> (o_rd.addr[LINE_OFFSET_W-1:0] == '0))
+  else $error("line read not aligned");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pwc_take && gtlb_take))
+  else $error("both walk caches taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wb_valid_r |-> (status_r[wb_index_r] == STATUS_PIPE))

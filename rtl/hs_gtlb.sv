@@ -1,0 +1,221 @@
+// G-stage TLB of leaf and non-leaf G-stage PTEs for the walkers' guest physical reads.
+module hs_gtlb
+  import hs_pkg::*;
+  import hs_walk_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 128,
+    localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LOOKUP
+    input  gtlb_key_t            i_lookup_key,
+    output logic                 o_hit,
+    output level_e               o_hit_level,
+    input  logic                 i_read,        // take the hit
+    output logic      [XLEN-1:0] o_read_pte,    // two cycles after i_read
+
+    // FILL
+    input logic                 i_fill,
+    input gtlb_key_t            i_fill_key,
+    input level_e               i_fill_level,
+    input logic                 i_fill_leaf,
+    input logic      [XLEN-1:0] i_fill_pte,
+
+    // INVALIDATION
+    // HFENCE.GVMA names no ASID, so those fields are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic   i_inv_valid,
+    input fence_t i_fence
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned LEVELS = 4;
+
+  // ENTRIES
+  logic      [ENTRIES-1:0]              valid_r;
+  logic      [ENTRIES-1:0]              leaf_r;
+  level_e    [ENTRIES-1:0]              level_r;
+  gtlb_key_t [ENTRIES-1:0]              key_r;
+
+  // LOOKUP
+  // A leaf wins, else the deepest pointer, so a walk resumes one level
+  // above the leaf.
+  logic      [ENTRIES-1:0]              match;
+  logic      [ENTRIES-1:0]              leaf_match;
+  logic      [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_match
+    assign match[entry] = valid_r[entry] && (key_r[entry].vmid == i_lookup_key.vmid)
+                       && ~|((key_r[entry].gpn ^ i_lookup_key.gpn) & level_vpn_mask(
+        level_r[entry]
+    ));
+    assign leaf_match[entry] = match[entry] && leaf_r[entry];
+    for (genvar level = 1; level < LEVELS; level++) begin : g_level
+      assign pointer_match[level][entry] = match[entry] && !leaf_r[entry]
+                                        && (level_r[entry] == level_e'(level));
+    end
+  end
+
+  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (request[entry]) begin
+        index = INDEX_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [INDEX_W-1:0]              leaf_index;
+  logic [ LEVELS-1:1][INDEX_W-1:0] pointer_index;
+  logic [INDEX_W-1:0]              hit_index;
+
+  assign leaf_index = first_index(leaf_match);
+  for (genvar level = 1; level < LEVELS; level++) begin : g_index
+    assign pointer_index[level] = first_index(pointer_match[level]);
+  end
+
+  always_comb begin
+    o_hit       = 1'b1;
+    o_hit_level = LEVEL_4K;
+    hit_index   = leaf_index;
+    if (|leaf_match) begin
+      o_hit_level = level_r[leaf_index];
+    end else if (|pointer_match[LEVEL_2M]) begin
+      o_hit_level = LEVEL_2M;
+      hit_index   = pointer_index[LEVEL_2M];
+    end else if (|pointer_match[LEVEL_1G]) begin
+      o_hit_level = LEVEL_1G;
+      hit_index   = pointer_index[LEVEL_1G];
+    end else if (|pointer_match[LEVEL_512G]) begin
+      o_hit_level = LEVEL_512G;
+      hit_index   = pointer_index[LEVEL_512G];
+    end else begin
+      o_hit = 1'b0;
+    end
+  end
+
+  // INVALIDATION
+  // HFENCE.GVMA removes the entries of its VMID that cover its address, or
+  // every entry of the VMID without one. Other fences leave the G stage alone.
+  logic [ENTRIES-1:0] inv_clear;
+  logic [  VPN_W-1:0] inv_gpn;
+
+  assign inv_gpn = i_fence.addr[PAGE_OFFSET_W+:VPN_W];
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_inv
+    logic vmid_match;
+    logic addr_match;
+
+    assign vmid_match = !i_fence.has_vmid || (i_fence.vmid == key_r[entry].vmid);
+    assign addr_match = !i_fence.has_addr || ~|((key_r[entry].gpn ^ inv_gpn) & level_vpn_mask(
+        level_r[entry]
+    ));
+    assign inv_clear[entry] = i_inv_valid && (i_fence.kind == FENCE_HFENCE_GVMA)
+                           && vmid_match && addr_match;
+  end
+
+  // FILL
+  // The tag is valid from the cycle after the fill and the RAM word is written
+  // in that cycle, so the earliest read of it, one cycle later, finds it.
+  // A free entry goes first, else the pseudo-LRU victim.
+  logic [ENTRIES-1:0] fill_here;
+  logic [INDEX_W-1:0] free_index;
+  logic [INDEX_W-1:0] lru_index;
+  logic [INDEX_W-1:0] victim;
+
+  assign free_index = first_index(~valid_r);
+  assign victim     = (&valid_r) ? lru_index : free_index;
+
+  always_comb begin
+    fill_here = '0;
+    fill_here[victim] = i_fill;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= (valid_r & ~inv_clear) | fill_here;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill) begin
+      key_r[victim]   <= i_fill_key;
+      level_r[victim] <= i_fill_level;
+      leaf_r[victim]  <= i_fill_leaf;
+    end
+  end
+
+  hs_pwc_plru #(
+      .ENTRIES(ENTRIES)
+  ) u_plru (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_victim      (lru_index),
+      .i_first_touch (i_fill),
+      .i_first_index (victim),
+      .i_second_touch(i_read),
+      .i_second_index(hit_index)
+  );
+
+  // DATA
+  logic               read_valid_r;
+  logic [INDEX_W-1:0] read_index_r;
+  logic               write_valid_r;
+  logic [INDEX_W-1:0] write_index_r;
+  logic [   XLEN-1:0] write_pte_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r  <= 1'b0;
+      write_valid_r <= 1'b0;
+    end else begin
+      read_valid_r  <= i_read;
+      write_valid_r <= i_fill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_index_r <= hit_index;
+    end
+    if (i_fill) begin
+      write_index_r <= victim;
+      write_pte_r   <= i_fill_pte;
+    end
+  end
+
+  hs_ram_1p #(
+      .DEPTH(ENTRIES),
+      .WIDTH(XLEN)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (i_rst_n && (read_valid_r || write_valid_r)),
+      .i_we   (write_valid_r),
+      .i_addr (write_valid_r ? write_index_r : read_index_r),
+      .i_wdata(write_pte_r),
+      .o_rdata(o_read_pte)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> o_hit)
+  else $error("G-stage TLB read without a hit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_fill))
+  else $error("G-stage TLB read and fill in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> !i_inv_valid)
+  else $error("G-stage TLB fill during an invalidation");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> (i_fill_leaf || (i_fill_level != LEVEL_4K)))
+  else $error("G-stage pointer at the last level filled");
+`endif
+
+endmodule

@@ -67,6 +67,7 @@ package tb_walk_model_pkg;
     bit        final_gpa;  // G stage translating the final address
     int        level;
     bit [55:0] pa;
+    bit [55:0] gpa;        // address translated (G stage) or of the PTE (first stage)
     bit [63:0] pte;
   } load_t;
 
@@ -87,13 +88,14 @@ package tb_walk_model_pkg;
       seq = 0;
     endfunction
 
-    local function bit [63:0] load(bit [55:0] pa, bit g_stage, bit final_gpa, int level,
-                                   output bit error);
+    local function bit [63:0] load(bit [55:0] pa, bit [55:0] gpa, bit g_stage, bit final_gpa,
+                                   int level, output bit error);
       load_t record;
       record.g_stage   = g_stage;
       record.final_gpa = final_gpa;
       record.level     = level;
       record.pa        = pa;
+      record.gpa       = gpa;
       record.pte       = mem.read_at(pa, seq);
       trace.push_back(record);
       error = mem.is_error(pa);
@@ -140,7 +142,7 @@ package tb_walk_model_pkg;
       forever begin
         index = (i == levels - 1) ? 11'((gpa >> (12 + 9 * i)) & 56'h7ff)
                                   : 11'((gpa >> (12 + 9 * i)) & 56'h1ff);
-        pte = load(a + 56'(index) * 8, 1'b1, final_gpa, i, error);
+        pte = load(a + 56'(index) * 8, gpa, 1'b1, final_gpa, i, error);
         if (error) begin
           out.fault = FAULT_ACCESS;
           return out;
@@ -226,7 +228,9 @@ package tb_walk_model_pkg;
       i           = levels - 1;
       global_path = 1'b0;
       forever begin
+        bit [55:0] pte_gpa;
         pte_addr = a + 56'((vpn >> (9 * i)) & 38'h1ff) * 8;
+        pte_gpa  = pte_addr;
         if (ctx.v) begin
           g = g_translate(ctx, pte_addr, 1'b0);
           if (g.fault != FAULT_NONE) begin
@@ -237,7 +241,7 @@ package tb_walk_model_pkg;
           end
           pte_addr = g.pa;
         end
-        pte = load(pte_addr, 1'b0, 1'b0, i, error);
+        pte = load(pte_addr, pte_gpa, 1'b0, 1'b0, i, error);
         if (error) begin
           result.fault = FAULT_ACCESS;
           return result;

@@ -82,6 +82,8 @@ module tb_walker_pool
 
   target_t    targets[$];
   target_t    starve_targets[$];
+  int         line_contexts[$];
+  int         g_contexts[$];
   bit [63:0]  leaf_pool[int][int][$];  // valid first-stage leaves by context and level
 
   function automatic bit [63:0] random64();
@@ -453,6 +455,21 @@ module tb_walker_pool
       starve_targets.push_back(target);
     end
 
+    // contexts of the directed walk cache cases; the G-stage one maps its
+    // table pool with 4 KiB G-stage pages so a table can move alone
+    line_contexts = {add_context(1'b0, MODE_SV48, MODE_BARE, -1),
+                     add_context(1'b0, MODE_SV39, MODE_BARE, -1),
+                     add_context(1'b1, MODE_SV48, MODE_SV48, -1),
+                     add_context(1'b1, MODE_SV39, MODE_BARE, -1)};
+    g_contexts = {add_context(1'b1, MODE_SV48, MODE_SV48, -1),
+                  add_context(1'b1, MODE_SV39, MODE_SV39, -1)};
+    foreach (g_contexts[n]) begin
+      for (int page = 0; page < 16; page++) begin
+        map_page(g_contexts[n], 1'b1, 44'h8_0000 + 44'(page), 0,
+                 make_leaf(random_frame(0, 56, 1'b1), 1'b1));
+      end
+    end
+
     foreach (targets[n]) begin
       if ($urandom_range(0, 99) < 50) inject(targets[n]);
     end
@@ -471,8 +488,10 @@ module tb_walker_pool
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [PA_W-1:0]     addr;
-    logic [63:0]         data;
-    logic                error;
+    int                  beats;
+    int                  sent;
+    logic [63:0]         data[8];
+    logic                error[8];
     int                  due;
   } read_t;
 
@@ -495,6 +514,16 @@ module tb_walker_pool
   int        ready_percent;
   int        latency_min;
   int        latency_max;
+  int        beat_percent;
+  int        ar_count;
+  int        line_count;
+  int        pwc_hits;
+  int        gtlb_hits;
+  int        pwc_fills;
+  int        gtlb_fills;
+  int        line_cases;
+  int        g_cases;
+  walk_result_t last_result;
   action_t   actions[$];
   int        seq_now;
   int        seq_last;
@@ -586,15 +615,19 @@ module tb_walker_pool
       begin
         automatic int due[$];
         foreach (reads[n]) if (reads[n].due <= cycle) due.push_back(n);
-        if (due.size() > 0 && $urandom_range(0, 3) != 0) begin
+        if (due.size() > 0 && $urandom_range(0, 99) < beat_percent) begin
           automatic int n = due[$urandom_range(0, due.size() - 1)];
+          automatic int k = reads[n].sent;
           beat.id    = reads[n].id;
-          beat.data  = reads[n].data;
-          beat.error = reads[n].error;
-          beat.last  = 1'b1;
+          beat.data  = reads[n].data[k];
+          beat.error = reads[n].error[k];
+          beat.last  = (k == reads[n].beats - 1);
           beat_valid = 1'b1;
-          id_busy[reads[n].id] = 1'b0;
-          reads.delete(n);
+          reads[n].sent = k + 1;
+          if (beat.last) begin
+            id_busy[reads[n].id] = 1'b0;
+            reads.delete(n);
+          end
         end else begin
           beat      = '0;
           beat.id   = AXI_ID_W'($urandom);
@@ -650,6 +683,14 @@ module tb_walker_pool
       $fatal(1, "cycle watchdog: no walk finished in %0d cycles", STALL_LIMIT);
     end
 
+    // walk cache activity, for coverage only
+    if (rst_n) begin
+      if (dut.pwc_take) pwc_hits++;
+      if (dut.gtlb_take) gtlb_hits++;
+      if (dut.gtlb_fill) gtlb_fills++;
+      if (dut.u_pwc.commit_here != '0) pwc_fills++;
+    end
+
     if (!rst_n) begin
       check(!walk_req_ready && !rd_valid && !walk_done_valid && !inv_ack,
             "a port is active in reset");
@@ -674,6 +715,7 @@ module tb_walker_pool
           automatic walk_t w = outstanding[entry];
           ctx      = contexts[w.target.ctx_index];
           expected = model.walk(ctx, w.target.vpn, s);
+          last_result = walk_done.result;
           check(walk_done.result == expected,
                 $sformatf("entry %0d ctx_index %0d vpn %h\n  got      %s\n  expected %s", entry,
                           w.target.ctx_index, w.target.vpn, show(walk_done.result), show(expected)));
@@ -716,14 +758,21 @@ module tb_walker_pool
       if (rd_valid && rd_ready) begin
         automatic read_t r;
         check(!id_busy[rd.id], $sformatf("second read outstanding on ID %0d", rd.id));
-        check(rd.line == 1'b0 && rd.addr[2:0] == 3'b000, "read is not one aligned PTE");
+        check(rd.line ? (rd.addr[5:0] == 6'd0) : (rd.addr[2:0] == 3'd0),
+              "read is not one aligned PTE or line");
         id_busy[rd.id] = 1'b1;
-        r.id   = rd.id;
+        r.id    = rd.id;
         r.addr  = rd.addr;
-        r.data  = memory.read(rd.addr);
-        r.error = memory.is_error(rd.addr);
-        r.due  = cycle + $urandom_range(latency_min, latency_max);
+        r.beats = rd.line ? 8 : 1;
+        r.sent  = 0;
+        for (int n = 0; n < r.beats; n++) begin
+          r.data[n]  = memory.read(rd.addr + 56'(8 * n));
+          r.error[n] = memory.is_error(rd.addr + 56'(8 * n));
+        end
+        r.due = cycle + $urandom_range(latency_min, latency_max);
         reads.push_back(r);
+        ar_count++;
+        if (rd.line) line_count++;
       end
 
       // acknowledge
@@ -824,12 +873,15 @@ module tb_walker_pool
             else value[53:10] = random_frame(pick.level, 56, 1'b1);
           end
         endcase
+        // An address fence names the guest physical address the changed
+        // leaf maps; a changed pointer needs a fence without one.
         action.fence          = '0;
         action.fence.kind     = FENCE_HFENCE_GVMA;
         action.fence.has_vmid = ($urandom_range(0, 3) != 0);
         action.fence.vmid     = ctx.vmid;
-        action.fence.has_addr = ($urandom_range(0, 1) == 0);
-        action.fence.addr     = random64() >> 8;
+        action.fence.has_addr = ($urandom_range(0, 1) == 0) && !is_pointer(pick.pte)
+                             && !is_pointer(value);
+        action.fence.addr     = 64'(pick.gpa);
       end
     endcase
     action.addr.push_back(pick.pa);
@@ -882,6 +934,295 @@ module tb_walker_pool
     actions.push_back(action);
   endtask
 
+  // WALK CACHE DIRECTED CASES
+  task automatic walk_one(target_t target, output walk_result_t result, output int reads);
+    int start_reads = ar_count;
+    offer_queue.push_back(target);
+    wait_drain();
+    reads  = ar_count - start_reads;
+    result = last_result;
+  endtask
+
+  task automatic change_and_fence(bit [55:0] addr[$], bit [63:0] value[$], fence_t fence);
+    action_t action;
+    action.fence = fence;
+    action.addr  = addr;
+    action.value = value;
+    actions.push_back(action);
+    wait_drain();
+  endtask
+
+  // Maps the final guest physical page of a first-stage leaf in the G stage.
+  function automatic void map_final(int c, bit [37:0] vpn);
+    ctx_t         ctx = contexts[c];
+    walk_result_t r;
+    if (!ctx.v || ctx.g_mode == MODE_BARE) return;
+    r = model.walk(ctx, vpn, NOW);
+    if (r.fault == FAULT_GUEST_PAGE && !r.implicit) begin
+      map_page(c, 1'b1, r.gpa[55:12], $urandom_range(0, 1),
+               make_leaf(random_frame(1, 56, 1'b1), 1'b1));
+    end
+  endfunction
+
+  // Address of the last first-stage PTE a walk reads.
+  function automatic bit [55:0] last_s1_pte(int c, bit [37:0] vpn);
+    walk_result_t r;
+    bit [55:0]    pa = '0;
+    r = model.walk(contexts[c], vpn, NOW);
+    foreach (model.trace[n]) if (!model.trace[n].g_stage) pa = model.trace[n].pa;
+    return pa;
+  endfunction
+
+  function automatic fence_t s1_address_fence(int c, bit [37:0] vpn);
+    fence_t fence = '0;
+    ctx_t   ctx = contexts[c];
+    fence.kind     = ctx.v ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+    fence.has_vmid = ctx.v;
+    fence.vmid     = ctx.vmid;
+    fence.has_addr = 1'b1;
+    fence.addr     = {{14{vpn[37]}}, vpn, 12'h000};
+    return fence;
+  endfunction
+
+  // One level-1 line holds a pointer, a 2 MiB leaf, an invalid PTE and a
+  // second pointer. The leaf and the invalid PTE then change under address
+  // fences, which leave the line cached, and the walks must see the change.
+  task automatic line_case(int c);
+    ctx_t         ctx = contexts[c];
+    bit [37:0]    base;
+    bit [37:0]    vpn[4];
+    target_t      target[4];
+    walk_result_t result;
+    walk_result_t old_result;
+    int           reads;
+    int           hits;
+    int           width = ctx.v ? g_width(ctx) : 56;
+    bit [55:0]    addr[$];
+    bit [63:0]    value[$];
+    base = random_vpn(ctx);
+    base[11:0] = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      vpn[slot] = base + 38'(slot * 512) + 38'($urandom_range(0, 511));
+      target[slot].ctx_index = c;
+      target[slot].vpn = vpn[slot];
+    end
+    map_page(c, 1'b0, 44'(vpn[0]), 0, make_leaf(random_frame(0, width, !ctx.v), 1'b0));
+    map_page(c, 1'b0, 44'(vpn[1]), 1, make_leaf(random_frame(1, width, !ctx.v), 1'b0));
+    map_page(c, 1'b0, 44'(vpn[3]), 0, make_leaf(random_frame(0, width, !ctx.v), 1'b0));
+    foreach (vpn[slot]) map_final(c, vpn[slot]);
+
+    walk_one(target[0], result, reads);
+    hits = pwc_hits;
+    walk_one(target[3], result, reads);
+    check(pwc_hits - hits >= (ctx.s1_mode == MODE_SV48 ? 3 : 2),
+          $sformatf("context %0d: walk through a cached line missed the walk cache", c));
+    if (!ctx.v) check(reads == 1, $sformatf("cached pointer path read %0d PTEs, not 1", reads));
+    walk_one(target[1], old_result, reads);
+    check(old_result.fault == FAULT_NONE && old_result.xlate.guest_level == LEVEL_2M,
+          "2 MiB leaf in the line not translated");
+    walk_one(target[2], result, reads);
+    check(result.fault == FAULT_PAGE, "invalid PTE in the line did not fault");
+
+    // new leaf in place of the old one, and a leaf in place of the invalid PTE
+    addr  = {last_s1_pte(c, vpn[1])};
+    value = {make_leaf(random_frame(1, width, !ctx.v), 1'b0)};
+    change_and_fence(addr, value, s1_address_fence(c, vpn[1]));
+    addr  = {last_s1_pte(c, vpn[2])};
+    value = {make_leaf(random_frame(1, width, !ctx.v), 1'b0)};
+    change_and_fence(addr, value, s1_address_fence(c, vpn[2]));
+    map_final(c, vpn[1]);
+    map_final(c, vpn[2]);
+
+    hits = pwc_hits;
+    walk_one(target[1], result, reads);
+    check(result.fault == FAULT_NONE && result.xlate.ppn != old_result.xlate.ppn,
+          "changed leaf in a cached line returned the old page after its fence");
+    walk_one(target[2], result, reads);
+    check(result.fault == FAULT_NONE, "leaf written over an invalid PTE faults after its fence");
+    walk_one(target[0], result, reads);
+    check(pwc_hits > hits, "address fences emptied the walk cache");
+    line_cases++;
+  endtask
+
+  // A G-stage leaf of the final address and one of a VS-stage table change
+  // under HFENCE.GVMA, once by address and once for the whole VMID.
+  task automatic g_case(int c);
+    ctx_t         ctx = contexts[c];
+    target_t      target;
+    walk_result_t result;
+    walk_result_t old_result;
+    walk_result_t expected;
+    int           reads;
+    int           hits;
+    load_t        final_leaf;
+    load_t        table_leaf;
+    bit [55:0]    addr[$];
+    bit [63:0]    value[$];
+    fence_t       fence = '0;
+    target.ctx_index = c;
+    target.vpn = random_vpn(ctx);
+    make_target(c, target.vpn, target);
+    walk_one(target, old_result, reads);
+    hits = gtlb_hits;
+    walk_one(target, old_result, reads);
+    check(gtlb_hits > hits, "second walk missed the G-stage TLB");
+    if (old_result.fault != FAULT_NONE) begin
+      check(1'b0, "G-stage case target faults");
+      return;
+    end
+
+    void'(model.walk(ctx, target.vpn, NOW));
+    foreach (model.trace[n]) begin
+      if (model.trace[n].g_stage && model.trace[n].final_gpa) final_leaf = model.trace[n];
+    end
+    foreach (model.trace[n]) begin
+      if (model.trace[n].g_stage && !model.trace[n].final_gpa) table_leaf = model.trace[n];
+    end
+
+    // final leaf moved, fenced at its guest physical address
+    fence.kind     = FENCE_HFENCE_GVMA;
+    fence.has_vmid = 1'b1;
+    fence.vmid     = ctx.vmid;
+    fence.has_addr = 1'b1;
+    fence.addr     = 64'(final_leaf.gpa);
+    begin
+      bit [63:0] moved = final_leaf.pte;
+      moved[53:10] = random_frame(final_leaf.level, 56, 1'b1);
+      value = {moved};
+      addr  = {final_leaf.pa};
+    end
+    change_and_fence(addr, value, fence);
+    walk_one(target, result, reads);
+    check(result.fault == FAULT_NONE && result.xlate.ppn != old_result.xlate.ppn,
+          "G-stage leaf moved under HFENCE.GVMA by address, old page returned");
+
+    // table page moved to a fresh host page holding another leaf, fenced for the VMID
+    begin
+      bit [43:0] frame = random_frame(table_leaf.level, 56, 1'b1);
+      bit [55:0] low = table_leaf.gpa & ((56'd1 << (12 + 9 * table_leaf.level)) - 1);
+      bit [63:0] leaf = make_leaf(random_frame(0, g_width(ctx), 1'b0), 1'b0);
+      bit [63:0] moved = table_leaf.pte;
+      check(table_leaf.level == 0, "VS-stage table not mapped by a 4 KiB G-stage page");
+      moved[53:10] = frame;
+      value = {moved, leaf};
+      addr  = {table_leaf.pa, {frame, 12'h000} + low};
+    end
+    fence.has_addr = 1'b0;
+    change_and_fence(addr, value, fence);
+    map_final(c, target.vpn);
+    expected = model.walk(ctx, target.vpn, NOW);
+    walk_one(target, result, reads);
+    check(result == expected && expected.xlate.ppn != old_result.xlate.ppn,
+          "VS-stage table moved in the G stage under HFENCE.GVMA, old page returned");
+    g_cases++;
+  endtask
+
+  // WALK WORKLOAD
+  // A 1 GiB guest footprint of 4 KiB pages over a random permutation of a
+  // 1 GiB guest physical region, guest tables in their own pool, and 2 MiB
+  // host pages over all guest memory at a fixed offset.
+  localparam bit [55:0] WORK_DATA_GPA = 56'h0000_4000_0000;
+  localparam bit [55:0] WORK_POOL_GPA = 56'h0001_0000_0000;
+  localparam bit [55:0] WORK_HOST_OFFSET = 56'h0010_0000_0000;
+  localparam bit [37:0] WORK_VPN = 38'h000_0800_0000;
+  localparam int WORK_PAGES = 1 << 18;
+
+  function automatic void work_g_map(int c, bit [55:0] gpa);
+    bit [63:0] leaf = '0;
+    leaf[7:0]   = 8'hdf;  // D A U X W R V
+    leaf[53:10] = 44'((gpa + WORK_HOST_OFFSET) >> 12) & ~44'h1ff;
+    map_page(c, 1'b1, gpa[55:12], 1, leaf);
+  endfunction
+
+  function automatic void work_write(bit [55:0] gpa, bit [63:0] pte);
+    memory.write(gpa + WORK_HOST_OFFSET, pte);
+  endfunction
+
+  function automatic bit [63:0] work_pointer(bit [55:0] gpa);
+    bit [63:0] pte = '0;
+    pte[0]     = 1'b1;
+    pte[53:10] = gpa[55:12];
+    return pte;
+  endfunction
+
+  function automatic void build_workload();
+    ctx_t      ctx = '0;
+    int        perm[];
+    bit [55:0] pool = WORK_POOL_GPA;
+    bit [55:0] l3 = pool;
+    bit [55:0] l2 = pool + 56'h1000;
+    bit [55:0] l1 = pool + 56'h2000;
+    bit [55:0] l0 = pool + 56'h3000;
+    host_table_next = 56'h0000_1000_0000;
+    ctx.v       = 1'b1;
+    ctx.s1_mode = MODE_SV48;
+    ctx.g_mode  = MODE_SV48;
+    ctx.asid    = 16'h00a1;
+    ctx.vmid    = 14'h0a1;
+    ctx.g_root  = alloc_host_table(4) >> 12;
+    ctx.s1_root = l3[55:12];
+    contexts.push_back(ctx);
+    for (bit [55:0] gpa = WORK_DATA_GPA; gpa < WORK_DATA_GPA + 56'h4000_0000; gpa += 56'h20_0000) begin
+      work_g_map(0, gpa);
+    end
+    for (bit [55:0] gpa = WORK_POOL_GPA; gpa < l0 + 56'(512 * 4096); gpa += 56'h20_0000) begin
+      work_g_map(0, gpa);
+    end
+    perm = new[WORK_PAGES];
+    foreach (perm[n]) perm[n] = n;
+    perm.shuffle();
+    work_write(l3 + 56'(WORK_VPN[35:27]) * 8, work_pointer(l2));
+    work_write(l2 + 56'(WORK_VPN[26:18]) * 8, work_pointer(l1));
+    for (int l0_index = 0; l0_index < 512; l0_index++) begin
+      work_write(l1 + 56'(l0_index) * 8, work_pointer(l0 + 56'(l0_index) * 4096));
+    end
+    for (int n = 0; n < WORK_PAGES; n++) begin
+      bit [63:0] leaf = '0;
+      leaf[7:0]   = 8'hc7;  // D A W R V
+      leaf[53:10] = 44'(WORK_DATA_GPA >> 12) + 44'(perm[n]);
+      work_write(l0 + 56'(n) * 8, leaf);
+    end
+  endfunction
+
+  task automatic measure_workload();
+    int        warm = 4000;
+    int        window = 40000;
+    int        walks_before;
+    int        reads_before;
+    int        start;
+    real       reads_per_walk;
+    real       cycles_per_walk;
+    target_t   target;
+    ready_percent = 100;
+    latency_min   = 100;
+    latency_max   = 100;
+    beat_percent  = 100;
+    offer_percent = 100;
+    target.ctx_index = 0;
+    for (int n = 0; n < warm; n++) begin
+      target.vpn = WORK_VPN + 38'($urandom_range(0, WORK_PAGES - 1));
+      offer_queue.push_back(target);
+    end
+    while (offer_queue.size() > 0) @(posedge clk);
+    for (int n = 0; n < window; n++) begin
+      target.vpn = WORK_VPN + 38'($urandom_range(0, WORK_PAGES - 1));
+      offer_queue.push_back(target);
+    end
+    wait_cycles(200);
+    walks_before = walks_done;
+    reads_before = ar_count;
+    start = cycle;
+    wait_cycles(window);
+    reads_per_walk  = real'(ar_count - reads_before) / real'(walks_done - walks_before);
+    cycles_per_walk = real'(cycle - start) / real'(walks_done - walks_before);
+    $display("walker_pool: workload window %0d cycles, %0d walks, %0d reads",
+             cycle - start, walks_done - walks_before, ar_count - reads_before);
+    $display("FIGURE reads_per_walk %0.2f target 2.5", reads_per_walk);
+    $display("FIGURE cycles_per_walk %0.1f target 20", cycles_per_walk);
+    while (offer_queue.size() > 1) void'(offer_queue.pop_back());
+    wait_drain();
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -903,8 +1244,28 @@ module tb_walker_pool
     latency_min = 1;
     latency_max = 30;
     offer_percent = 70;
+    beat_percent = 75;
+    ar_count = 0;
+    line_count = 0;
     memory = new();
     model = new(memory);
+
+    // WALK WORKLOAD MEASUREMENT ONLY
+    if ($test$plusargs("measure")) begin
+      build_workload();
+      $display("walker_pool: workload of %0d words of page tables", memory.words.size());
+      request_after_reset = 1'b0;
+      reset_cycles = 4;
+      wait_cycles(8);
+      measure_workload();
+      $display("walker_pool: walk caches %0d line hits, %0d G-stage hits, %0d lines and %0d G-stage entries filled",
+               pwc_hits, gtlb_hits, pwc_fills, gtlb_fills);
+      check(walks_done > 0, "no walk completed");
+      $display("walker_pool: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("walker_pool: %0d checks failed", failed);
+      $finish;
+    end
+
     build_world();
     $display("walker_pool: %0d contexts, %0d targets, %0d words of page tables", contexts.size(),
              targets.size(), memory.words.size());
@@ -940,6 +1301,11 @@ module tb_walker_pool
     offer_percent = 100;
     offer_random(400);
     wait_drain();
+
+    // WALK CACHE LINES AND G-STAGE CHANGES
+    foreach (line_contexts[n]) line_case(line_contexts[n]);
+    foreach (g_contexts[n]) g_case(g_contexts[n]);
+    $display("walker_pool: directed walk cache cases done at cycle %0d", cycle);
 
     // PAGE-TABLE CHANGES UNDER WALKS IN FLIGHT
     ready_percent = 70;
@@ -1043,6 +1409,12 @@ module tb_walker_pool
     check(held_leaf_changes > 0, "no leaf changed under a walk in its final G-stage translation");
     check(starve_done == starve_targets.size(), "starvation walks missing");
     check(resets_done > 0, "no reset in mid-walk");
+    check(line_cases == line_contexts.size(), "walk cache line cases missing");
+    check(g_cases == g_contexts.size(), "G-stage change cases missing");
+    check(line_count > 0 && pwc_hits > 0 && pwc_fills > 0, "walk cache never filled or hit");
+    check(gtlb_hits > 0 && gtlb_fills > 0, "G-stage TLB never filled or hit");
+    $display("walker_pool: %0d reads, %0d of them lines, walk caches %0d line hits, %0d G-stage hits, %0d lines and %0d G-stage entries filled",
+             ar_count, line_count, pwc_hits, gtlb_hits, pwc_fills, gtlb_fills);
     $display("walker_pool: %0d walks, %0d fences, %0d resets, %0d cycles", walks_done, fences_sent,
              resets_done, cycle);
     $display("walker_pool: %0d passed, %0d failed", passed, failed);

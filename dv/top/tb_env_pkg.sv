@@ -618,6 +618,7 @@ package tb_env_pkg;
     leaf_rec_t    leaves[$];
     int           vm_count;
     bit           address_spaces[bit [63:0]];
+    bit [55:0]    data_gpa = GUEST_DATA_GPA;  // where populate places guest frames
 
     static function bit [VMID_W-1:0] vmid_of(tb_vm vm);
       return vm.vmid;
@@ -790,7 +791,7 @@ package tb_env_pkg;
             bit [55:0] gpa;
             level = random_level(vm.g_mode == MODE_SV48 ? MODE_SV48 : MODE_SV39);
             if (level > 2) level = 2;
-            gpa = (GUEST_DATA_GPA + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
+            gpa = (data_gpa + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
                   ~56'(level_size(level) - 1);
             void'(map_g(vm, gpa, level, make_pte(random_frame(level, $urandom_range(19) == 0),
                                                  random_flags(1))));
@@ -817,7 +818,7 @@ package tb_env_pkg;
         end else begin
           bit [55:0] gpa;
           int g_level;
-          gpa = (GUEST_DATA_GPA + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
+          gpa = (data_gpa + (56'({$urandom, $urandom}) % GUEST_DATA_BYTES)) &
                 ~56'(level_size(level) - 1);
           if ($urandom_range(29) == 0) gpa[41 + $urandom_range(12)] = 1'b1;
           ppn = gpa[55:12];

@@ -143,6 +143,8 @@
   tb_vm vm_sv39x4;
   tb_vm vm_sv48x4;
   tb_vm vm_bare;
+  tb_vm vm_giant_1g;
+  tb_vm vm_giant_512g;
 
   function automatic void build_mixed_world(int leaves);
     ctx_t ctx;
@@ -169,6 +171,24 @@
     world.populate(ctx, vm_bare, leaves);
     ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm_bare);
     world.populate(ctx, vm_bare, leaves / 4);
+    ctx = world.new_ctx(1, MODE_SV39, 16'h000A, vm_bare);
+    world.populate(ctx, vm_bare, leaves / 2);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h000B, vm_sv39x4);
+    world.populate(ctx, vm_sv39x4, leaves / 2);
+
+    // Guests over G-stage superpages only: 1 GiB leaves, and one 512 GiB leaf
+    vm_giant_1g = world.new_vm(MODE_SV39, 14'h00A);
+    for (int i = 0; i < 4; i++)
+      void'(world.map_g(vm_giant_1g, 56'(i) << 30, 2,
+                        make_pte(world.random_frame(2, 0), tb_world::random_flags(1))));
+    ctx = world.new_ctx(1, MODE_SV39, 16'h000C, vm_giant_1g);
+    world.populate(ctx, vm_giant_1g, leaves / 2);
+    vm_giant_512g = world.new_vm(MODE_SV48, 14'h00B);
+    void'(world.map_g(vm_giant_512g, 56'h80_0000_0000, 3, make_pte(world.random_frame(3, 0), PTE_LEAF_ALL)));
+    ctx = world.new_ctx(1, MODE_SV48, 16'h000D, vm_giant_512g);
+    world.data_gpa = 56'h80_1000_0000;
+    world.populate(ctx, vm_giant_512g, leaves / 2);
+    world.data_gpa = GUEST_DATA_GPA;
   endfunction
 
   // TESTS

@@ -183,11 +183,15 @@
                         make_pte(world.random_frame(2, 0), tb_world::random_flags(1))));
     ctx = world.new_ctx(1, MODE_SV39, 16'h000C, vm_giant_1g);
     world.populate(ctx, vm_giant_1g, leaves / 2);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h000E, vm_giant_1g);
+    world.populate(ctx, vm_giant_1g, leaves / 2);
     vm_giant_512g = world.new_vm(MODE_SV48, 14'h00B);
     void'(world.map_g(vm_giant_512g, 56'h80_0000_0000, 3, make_pte(world.random_frame(3, 0), PTE_LEAF_ALL)));
     ctx = world.new_ctx(1, MODE_SV48, 16'h000D, vm_giant_512g);
     world.data_gpa = 56'h80_1000_0000;
     world.populate(ctx, vm_giant_512g, leaves / 2);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm_giant_512g);
+    world.populate(ctx, vm_giant_512g, leaves / 4);
     world.data_gpa = GUEST_DATA_GPA;
   endfunction
 

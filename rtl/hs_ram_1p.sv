@@ -13,12 +13,12 @@ module hs_ram_1p #(
 );
 
   localparam int unsigned MACRO_DEPTH = 128;
-  localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned FLOP_LIMIT  = 4096;
   localparam bit          USE_MACRO   = (DEPTH * WIDTH > FLOP_LIMIT);
 
 `ifdef SYNTHESIS
   if (USE_MACRO) begin : g_macro
+    localparam int unsigned MACRO_WIDTH = 64;
     localparam int unsigned MACROS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     logic [MACROS*MACRO_WIDTH-1:0] wdata_wide;
     logic [MACROS*MACRO_WIDTH-1:0] rdata_wide;

@@ -247,11 +247,14 @@ module hs_sched_resolve #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     place |-> (grant_valid_nxt & answer_waiters) == '0);
 
+  // Waiters may still join an answer on offer, so they only have to grow.
   a_walk_ans_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_ans_valid && !o_walk_ans_ready |=> i_walk_ans_valid && $stable(
-      i_walk_ans
-  ));
+    i_walk_ans_valid && !o_walk_ans_ready |=> i_walk_ans_valid
+      && $stable(i_walk_ans.entry) && $stable(i_walk_ans.epoch) && $stable(i_walk_ans.tag)
+      && $stable(i_walk_ans.result)
+      && ((i_walk_ans.waiters.valid & $past(i_walk_ans.waiters.valid))
+          == $past(i_walk_ans.waiters.valid)));
 
   a_credit_with_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -179,7 +179,9 @@ not wait for ``o_lookup_ready``, and ready may be low in any cycle.
 
 A lookup that hits in the L1, and a lookup that faults in the L1 without a
 walk (a non-canonical address, a Bare pass-through), is answered exactly two
-cycles after it is accepted. A lookup that misses in the L1 and hits in the
+cycles after it is accepted. Ready is low while a fill is being installed or
+its answers are due, and while the L1 holds a lookup that needs an MSHR and
+none is free. Each L1 keeps eight waiting lookups, two per MSHR. A lookup that misses in the L1 and hits in the
 L2 is answered at most ten cycles after it is accepted when no other request
 competes for the scheduler or the bank. Everything else is answered when its
 walk completes.
@@ -218,6 +220,8 @@ rules.
   address.
 * An AXI error response (SLVERR or DECERR) on any PTE read is
   ``FAULT_ACCESS``.
+* The root of an Sv39x4 or Sv48x4 G stage is a 16 KiB table, so bits 1:0 of
+  ``ctx.g_root`` are ignored.
 
 A VS-stage page fault is ``FAULT_PAGE``. A G-stage fault is
 ``FAULT_GUEST_PAGE``. When it happened while translating the guest physical
@@ -303,7 +307,9 @@ Fence bus
      - the VMID operand of HFENCE.GVMA; HFENCE.VVMA always names the
        ``hgatp.VMID`` of the core with ``has_vmid`` set
 
-``FENCE_SFENCE_VMA`` covers translations with V=0 only. A core in VS mode
+``FENCE_SFENCE_VMA`` covers translations with V=0 only. A fence may remove
+more than it covers (for example, HFENCE.VVMA also removes that VMID's
+translations made with a Bare VS stage), which costs only a walk. A core in VS mode
 executing SFENCE.VMA sends ``FENCE_HFENCE_VVMA`` with its current VMID, which
 is what the privileged specification makes that instruction do.
 
@@ -353,7 +359,9 @@ Cross-cluster port
      - acknowledge pulse for the incoming request
 
 A request carries a fence, a toggle bit that alternates from one request to
-the next, and a resync flag. The acknowledge echoes both bits. An acknowledge
+the next (a resync request toggles too), and a resync flag. A sender holds
+valid until a matching acknowledge and then leaves valid low for at least one
+cycle, and a receiver takes a request when valid rises. The acknowledge echoes both bits. An acknowledge
 whose toggle or resync bit does not match the request outstanding, or that
 arrives with none outstanding, is ignored. After reset, the first outgoing
 request is a resync request that carries no fence, and no fence is sent until
@@ -363,6 +371,13 @@ request dropped by the reset. A local fence completes only after the far end
 has acknowledged it. An incoming fence is acknowledged once the local agents
 are done with it. The engine never waits on the far end before taking its
 next request, so two clusters that fence each other do not deadlock.
+
+The acknowledge path between two clusters must be shorter than a reset
+pulse, so that every acknowledge launched before a cluster's reset reaches it
+while it is still in reset. Without that, a far end reset while it holds an
+acknowledged request acknowledges it twice, and a near reset that follows
+lets the resync request take the duplicate as its own acknowledge. The
+protocol model shows both the failure and that the rule removes it.
 
 AXI4 read master
 ----------------
@@ -469,7 +484,7 @@ These are the specification's figures. The measurements are run by
    * - grant bound
      - no request waits more than ``PORT_QUEUE_DEPTH * NUM_PORTS`` cycles
        (64) from entering its scheduler queue to its bank
-     - any traffic
+     - all sixteen ports offering uniform random L2 hits, every bank open
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below
@@ -497,7 +512,11 @@ Every transfer below is valid for exactly the cycles in which its valid is
 high. Payloads are driven from registers unless a row says otherwise.
 Invalidation ports are ``i_inv_valid`` (one-cycle broadcast), ``i_inv``
 (``inv_t``) and ``o_inv_ack`` (one pulse per broadcast, at least one cycle
-after it) on every L1, bank and the walker pool.
+after it) on every L1, bank and the walker pool. The engine never broadcasts
+before every agent has acknowledged the previous broadcast. A fill that
+reaches an agent in the broadcast cycle is checked against the incoming
+epoch. A hit compared in the broadcast cycle carries the old epoch, so the L1
+drops it. ``o_slot_open`` is low during reset.
 
 .. list-table::
    :header-rows: 1
@@ -523,7 +542,9 @@ after it) on every L1, bank and the walker pool.
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)
      - Valid and ready. The scheduler takes it when it places it on a bank
-       and leaves its waiters out of that cycle's matching.
+       and leaves its waiters out of that cycle's matching. Waiters can join
+       an answer on offer, so ``waiters`` may grow while valid is high and
+       ready low. Every other field is stable.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle
@@ -538,7 +559,8 @@ after it) on every L1, bank and the walker pool.
      - ``o_miss_valid``, ``i_miss_ready``, ``o_miss`` (``bank_req_t``)
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
        lookup always goes here. The bank closes its slot when the queue could
-       overflow.
+       overflow. The tracker's ready is a round-robin grant to one bank per
+       cycle and depends on the banks' valid signals.
    * - fill report, bank to tracker
      - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
      - One report per fill, two cycles after the fill, no back-pressure.
@@ -548,6 +570,13 @@ after it) on every L1, bank and the walker pool.
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)
      - Valid and ready; ready means a walk context is free.
+   * - walk answer content
+     - ``walk_result_t``
+     - A fault leaves every ``xlate`` field zero except ``s1_perm`` when
+       ``s1_perm_valid`` is set, and ``gpa`` zero except on a guest-page
+       fault. A walk with a Bare first stage sets ``s1_perm`` to all ones.
+       A hit answer from a bank has ``gpa``, ``implicit`` and
+       ``s1_perm_valid`` zero.
    * - walk done, walker pool to tracker
      - ``o_walk_done_valid``, ``o_walk_done`` (``walk_done_t``)
      - No back-pressure. One per walk request; an overtaken walk restarts

@@ -508,15 +508,18 @@ package tb_env_pkg;
   endclass
 
   // CROSS-CLUSTER FAR END
-  // Answers each outgoing request a fixed time after it sees it, in order,
-  // and is never reset with the block.
+  // Takes each outgoing request when its valid rises and acknowledges it a
+  // fixed time later, in order. It is never reset with the block.
+  typedef struct {
+    xc_req_t         request;
+    longint unsigned due_cycle;
+    int              generation;  // block resets before the request was taken
+  } xc_taken_t;
+
   class tb_xc_far_end;
     localparam int ACK_DELAY = 16;
-    int                   count;
-    bit                   counting;
-    bit                   acking;
-    xc_req_t              seen;
-    int                   seen_generation;  // block resets before the request was seen
+    xc_taken_t            taken[$];
+    bit                   last_valid;
     bit                   ack_valid;
     xc_ack_t              ack;
     int                   requests_seen;
@@ -526,6 +529,7 @@ package tb_env_pkg;
     // Incoming requests toward the block
     std::mailbox #(fence_t) to_send;
     bit                   req_valid;
+    bit                   req_rest;  // the low cycle after an acknowledge
     xc_req_t              req;
     bit                   next_toggle;
     int                   incoming_done;

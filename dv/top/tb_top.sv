@@ -124,6 +124,7 @@ module tb_top;
       axi.abandon();
       far.abandon_acked();
       expect_xc_resync = 1;
+      step_far_end_in_reset();
     end else begin
       step_checks();
       step_lookups();
@@ -208,6 +209,19 @@ module tb_top;
     end
   endfunction
 
+  // The far end is not reset, so acknowledges it owes still go out
+  function automatic void step_far_end_in_reset();
+    far.ack_valid = 0;
+    if (far.taken.size() != 0 && far.taken[0].due_cycle <= cycle + 1) begin
+      xc_taken_t head;
+      head = far.taken.pop_front();
+      far.ack_valid = 1;
+      far.ack.toggle = head.request.toggle;
+      far.ack.resync = head.request.resync;
+    end
+    far.last_valid = 1'b0;
+  endfunction
+
   // Operands a fence does not use may travel with any value
   function automatic bit same_fence(fence_t a, fence_t b);
     if (a.kind != b.kind || a.has_addr != b.has_addr || a.has_asid != b.has_asid ||
@@ -220,25 +234,22 @@ module tb_top;
 
   function automatic void step_far_end();
     // Outgoing requests
-    if (far.acking) begin
-      far.acking = 0;
-      far.ack_valid = 0;
-    end else if (far.counting) begin
-      far.count--;
-      if (far.count == 0) begin
-        far.counting = 0;
-        far.acking = 1;
-        far.ack_valid = 1;
-        far.ack.toggle = far.seen.toggle;
-        far.ack.resync = far.seen.resync;
-        if (!far.seen.resync && far.seen_generation == reset_count) far.acked.push_back(far.seen.fence);
-      end
-    end else if (xc_req_valid_out) begin
+    far.ack_valid = 0;
+    if (far.taken.size() != 0 && far.taken[0].due_cycle <= cycle + 1) begin
+      xc_taken_t head;
+      head = far.taken.pop_front();
+      far.ack_valid = 1;
+      far.ack.toggle = head.request.toggle;
+      far.ack.resync = head.request.resync;
+      if (!head.request.resync && head.generation == reset_count) far.acked.push_back(head.request.fence);
+    end
+    if (xc_req_valid_out && !far.last_valid) begin
+      xc_taken_t item;
       if (!xc_enable) sb.fail($sformatf("cycle %0d: cross-cluster request with the port disabled", cycle));
-      far.seen = xc_req_out;
-      far.seen_generation = reset_count;
-      far.counting = 1;
-      far.count = tb_xc_far_end::ACK_DELAY - 1;
+      item.request = xc_req_out;
+      item.due_cycle = cycle + tb_xc_far_end::ACK_DELAY;
+      item.generation = reset_count;
+      far.taken.push_back(item);
       far.requests_seen++;
       if (xc_req_out.resync) far.resyncs_seen++;
       if (expect_xc_resync)
@@ -246,11 +257,14 @@ module tb_top;
                  $sformatf("cycle %0d: first cross-cluster request after reset is not a resync", cycle));
       expect_xc_resync = 0;
     end
+    far.last_valid = xc_req_valid_out;
 
     // Incoming requests
+    far.req_rest = 0;
     if (xc_ack_valid_out) begin
       if (far.req_valid && xc_ack_out.toggle == far.req.toggle && xc_ack_out.resync == far.req.resync) begin
         far.req_valid = 0;
+        far.req_rest = 1;
         far.incoming_done++;
         sb.pass();
       end else begin
@@ -258,7 +272,7 @@ module tb_top;
                           xc_ack_out.resync, xc_ack_out.toggle));
       end
     end
-    if (!far.req_valid) begin
+    if (!far.req_valid && !far.req_rest) begin
       fence_t item;
       if (far.to_send.try_get(item) > 0) begin
         far.req_valid = 1;

@@ -900,6 +900,29 @@
     wait_fences(1000);
   endtask
 
+  // Resets while fences from the cores and the far end are in flight
+  task automatic test_reset_fences();
+    build_mixed_world(20);
+    xc_enable = 1'b1;
+    axi.latency = 20;
+    reset_block(5);
+    for (int round = 0; round < 4; round++) begin
+      start_traffic(100000, 30);
+      for (int c = 0; c < NUM_CORES; c += 2)
+        void'(fencers[c].items.try_put(make_fence(fence_e'((c / 2) % 3), 0, 0, 0, 0, c != 0, 14'h005)));
+      void'(far.to_send.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, 14'h006)));
+      wait_cycles(5 + $urandom_range(40));
+      reset_block(1 + $urandom_range(4));
+      wait_fences(3000);
+    end
+    foreach (fencers[c])
+      sb.check(fencers[c].completed == (c % 2 ? 0 : 4),
+               $sformatf("core %0d completed %0d fences", c, fencers[c].completed));
+    sb.check(far.incoming_done == 4, $sformatf("%0d of 4 incoming fences acknowledged", far.incoming_done));
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(20000);
+  endtask
+
   // Every core fences at once, with the far end sending too
   task automatic test_fence_all_cores();
     build_mixed_world(20);
@@ -1148,6 +1171,7 @@
       "fence_sweep_answers": test_fence_sweep_answers();
       "xc_reset": test_xc_reset();
       "fence_all_cores": test_fence_all_cores();
+      "reset_fences": test_reset_fences();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

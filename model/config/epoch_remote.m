@@ -1,10 +1,10 @@
--- Far-end fences against local lookups and walks, no local fences.
+-- Far-end fences against local lookups, walks and leaf writes, no local fences, no reset.
 -- expect: No error found.
 const
-  FENCE_CORES: 1;
-  MAX_FENCES: 0;
+  FENCE_CORES: 0;
+  MAX_FENCES: 1;
   FAR_FENCES: 1;
-  MAX_RESETS: 1;
+  MAX_RESETS: 0;
   ACKS_DIE_AT_RESET: true;
   SUPPRESS: false;
   RESYNC: true;
@@ -16,7 +16,7 @@ const
   ALLOW_GVMA: true;
   LOOKUPS: true;
   WRITE_LEAF: true;
-  WRITE_NONLEAF: true;
-  WRITE_GSTAGE: true;
-  RESET_LOCAL: true;
+  WRITE_NONLEAF: false;
+  WRITE_GSTAGE: false;
+  RESET_LOCAL: false;
   RESET_FAR: false;

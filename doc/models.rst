@@ -1,0 +1,306 @@
+Protocol models
+===============
+
+We check the invalidation protocol in two Murphi models before the
+shootdown engine is written. ``model/epoch.m`` holds the messages between the
+engine, the agents and the far cluster. ``model/bank.m`` holds one L2 bank
+cycle by cycle. Each model is run in several configurations, one small file
+each in ``model/config/``, which sets the constants and names the verdict
+we expect. ``make model`` runs them all with rumur and fails if a
+configuration gives another verdict or none within 300 seconds. It is not
+part of CI.
+
+Epoch and acknowledge model
+---------------------------
+
+The near cluster has the shootdown engine, two cores on the fence bus, one
+L1 with one MSHR, one bank, a miss tracker with one entry and the walker pool
+with one walk context, a VS-stage walk cache line and a G-stage TLB entry. The
+far cluster has only its engine, one core and an abstract set of agents that
+finish some time after each broadcast. The cross-cluster port carries the
+toggle and resync bits both ways, and acknowledges travel in order through a
+link of three places.
+
+Memory holds one non-leaf PTE, a leaf PTE for each of two guest pages, and the
+G-stage leaf of the guest page-table page. A page-table write bumps one of
+them. Every translation carries the versions it was built from. A fence
+records memory when its core raises it, and when it completes it raises the
+oldest version that a later lookup may return, for the fields it covers:
+
+* an address fence covers the leaf of its page,
+* a fence without address covers the non-leaf and both leaves,
+* HFENCE.GVMA covers the G-stage leaf.
+
+A walk translates the table page, reads the non-leaf PTE and then the leaf,
+each through a read that samples memory when it is issued. It follows the
+snoop rules of the architecture (Invalidation and epochs) with the adopted
+address rule: an address fence during an outstanding first-stage read marks
+the walk pending, a non-leaf answer clears the mark, and a leaf of the fenced
+page replays the walk. Epochs count modulo eight.
+
+A message that its receiver does not expect stops the run. The model checks:
+
+* an L1 hit, an answer accepted by the L1 and every valid L1 or unfiltered
+  bank entry are no older than the completed fences;
+* a local fence completes only after the far end has finished exactly that
+  request (not an earlier one from the same core);
+* every fence retires, every miss is answered, and every queue, walk and
+  port drains, from every reachable state (rumur liveness);
+* no acknowledge queue overflows and no MSHR sends a second miss.
+
+Bank pipeline model
+-------------------
+
+One bank with two sets of two ways, advanced by one rule per clock. Pages 0
+and 1 are 4 KiB pieces of one guest 2 MiB page (V=1, splintered) and sit in
+different sets. Page 2 is a V=0 page in set 0. Valid, splintered and the V copy
+are flops, page and version sit in the RAM. A slot is a lookup, a fill write,
+or a cleanup read, and the bank closes the slot of a cleanup read. The stages
+are the RAM access (cycle 4 of the latency table), the compare and filter
+(cycle 5), the bank answer, and the response network register in front of the
+L1. The invalidations are:
+
+* an address fence at page 1 (V=1), which clears every splintered entry in
+  the broadcast cycle and reads set 1 two cycles later,
+* an address fence at page 2 (V=0), which reads set 0,
+* a fence covering every V=1 entry, cleared through the V copy in the
+  broadcast cycle,
+* a sweep, which reads set 0 and set 1 on alternate cycles.
+
+The hit filter holds every covered hit back as a miss until the cleanup
+acknowledges. A finished walk is abstracted as an answer that reads memory
+when it finishes and carries the pool's epoch, and that waits any number of
+cycles for a fill slot. The model checks that no valid unfiltered entry and no
+answer the L1 accepts is older than a completed fence, that a page has at
+most one valid way, and that every fence retires and every walk answer is
+written or dropped.
+
+What the models leave out
+-------------------------
+
+* Timing. Apart from the bank model, any number of steps may pass between
+  two events, which covers every latency but says nothing of the targets.
+* Sizes. One MSHR, one tracker entry and one walk context, so coalescing and
+  the pending queue are not modelled. Two guest pages of one 2 MiB region,
+  one table page and one VMID and ASID. No superpage array, no global bit and
+  no faults.
+* The scheduler's walk answer placement and its one-answer-per-L1 rule.
+* The far cluster's translations. Its agents are one flag.
+* Epoch wrap. Fences are few enough between resets that epochs never wrap,
+  except in the storm configurations, where walk answers are delivered
+  before the next broadcast.
+* The engine's turn between local and remote requests. It picks any waiting
+  request, so liveness shows a path to retirement, not fairness.
+* The epoch model was cut down to finish within 300 seconds. With two
+  fencing cores, three kinds of fence and every write in one run it passed
+  48 million states without finishing, so the runs split the traffic:
+  leaf and non-leaf writes with address and wide fences in ``epoch_leaf``,
+  G-stage remaps with address fences and HFENCE.GVMA in ``epoch_gvma``, far
+  fences against local traffic in ``epoch_remote``, and the port protocol
+  with two cores and wide fences but no lookups in ``epoch_xc``. There is one
+  reset per cluster in each, except ``epoch_remote``, which has none because
+  with a reset it did not finish within 300 seconds.
+
+Results
+-------
+
+The figures below are from ``make model`` on an eight-thread machine that
+was running other jobs at the same time. Seconds are the verifier's own time,
+liveness included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Contents
+     - Verdict
+     - States
+     - Seconds
+   * - ``bank``
+     - bank pipeline, fill checked against the incoming epoch
+     - no error
+     - 2,699,636
+     - 195
+   * - ``bank_answer_incoming``
+     - hit in the broadcast cycle stamped with the incoming epoch
+     - counterexample, as expected
+     - 99,622
+     - 1
+   * - ``bank_fill_registered``
+     - fill in the broadcast cycle checked against the registered epoch
+     - counterexample, as expected
+     - 16,130
+     - 0
+   * - ``epoch_gvma``
+     - G-stage remap, address fences and HFENCE.GVMA, one reset
+     - no error
+     - 4,266,074
+     - 137
+   * - ``epoch_leaf``
+     - leaf and non-leaf writes, address and wide fences, one reset
+     - no error
+     - 4,778,311
+     - 189
+   * - ``epoch_remote``
+     - far fences against local lookups, walks and leaf writes, no reset
+     - no error
+     - 1,510,328
+     - 65
+   * - ``epoch_xc``
+     - port protocol with resync, acknowledges lost at the receiving reset
+     - no error
+     - 1,943,308
+     - 86
+   * - ``epoch_xc_near``
+     - resync, only the near cluster reset
+     - no error
+     - 322,383
+     - 18
+   * - ``epoch_xc_resync_only``
+     - resync, acknowledges kept across the receiving reset
+     - counterexample, as expected
+     - 863,572
+     - 6
+   * - ``epoch_xc_suppress``
+     - as above, acknowledge dropped once its request is withdrawn
+     - counterexample, as expected
+     - 1,290,045
+     - 10
+   * - ``epoch_xc_toggle``
+     - toggle bit alone
+     - counterexample, as expected
+     - 17,938
+     - 0
+   * - ``epoch_xc_toggle_die``
+     - toggle bit alone, acknowledges lost at the receiving reset
+     - counterexample, as expected
+     - 24,788
+     - 0
+   * - ``storm``
+     - unrelated address fences during every walk read
+     - no error
+     - 1,589
+     - 0
+   * - ``storm_replay``
+     - as storm, replay on every address fence before the leaf
+     - counterexample, as expected
+     - 1,237
+     - 0
+
+Findings
+--------
+
+* The resync request alone does not protect against stale acknowledges. If
+  the far end is reset while it holds a request that it has already
+  acknowledged, it takes the request again and acknowledges it twice. A near
+  reset that follows, with that duplicate still in the link, lets a resync
+  take the duplicate as its own acknowledge, and the next fence then retires
+  on an acknowledge meant for the request before the reset
+  (``epoch_xc_resync_only``). Dropping an acknowledge whose request was
+  withdrawn does not help, because the duplicate is already in flight
+  (``epoch_xc_suppress``). The protocol holds once every acknowledge launched
+  before a cluster's reset reaches it while it is still in reset
+  (``epoch_xc``), so the acknowledge path between the clusters must be
+  shorter than the reset pulse. With only the near cluster reset the resync
+  rule holds as specified (``epoch_xc_near``), and the toggle bit alone fails
+  even with that link rule (``epoch_xc_toggle_die``).
+* With the leaf-only address rule a walk completes under an endless stream
+  of unrelated address fences, one landing during each of its reads
+  (``storm``). Replaying on every address fence before the leaf is known
+  starves it (``storm_replay``).
+* In the broadcast cycle a fill must be checked against the incoming epoch.
+  Checked against the registered epoch, an old fill is written in the same
+  cycle as the one-cycle clear of the V copy and survives it
+  (``bank_fill_registered``).
+* A hit compared in the broadcast cycle must carry the registered epoch,
+  because the filter only sees the invalidation from the next cycle on.
+  Stamped with the incoming epoch it reaches the L1 as current
+  (``bank_answer_incoming``).
+
+Decisions taken in the models
+-----------------------------
+
+* A sender leaves its request valid low for at least one cycle after a
+  matching acknowledge, and the receiver takes a request when valid rises.
+  The toggle bit then only matches acknowledges to requests.
+* A resync request also toggles, so the first fence after it carries
+  toggle 1.
+* The far end acknowledges a resync as soon as it has no earlier request in
+  progress, and acknowledges requests in the order it took them.
+* A local fence is sent to the far end independently of its local broadcast,
+  and completes when both are done.
+* A walk with an address fence pending clears it on a valid non-leaf PTE and
+  replays only when its leaf page contains a fenced address. The walk's
+  epoch moves forward when the mark is set.
+* Walk-cache and G-stage TLB fills are dropped when the pool's epoch changed
+  since the read was issued.
+* A fill that arrives in the broadcast cycle is compared with the incoming
+  epoch. A hit registered in the broadcast cycle carries the registered
+  epoch, and the L1 drops it.
+* A set read or the first sweep read takes the slot two cycles after the
+  broadcast, so the slot the scheduler was already promised is kept.
+
+Counterexamples as top-level tests
+----------------------------------
+
+These tests need the shootdown engine and a far-end responder whose
+acknowledge delay the test sets. In each, the check is the one the
+testbench makes on every fence: ``o_fence_done`` of a local fence comes only
+after the responder has acknowledged a request carrying that fence after it
+was raised, and a lookup accepted after ``o_fence_done`` returns the new
+mapping.
+
+**Stale acknowledge after a near reset (toggle alone).**
+
+1. Core 1 raises HFENCE.VVMA without address. The request leaves with
+   toggle 0, and the responder takes it and holds its acknowledge.
+2. ``i_rst_n`` is low for two cycles. Core 1 keeps its request.
+3. In the first cycle after reset core 0 raises HFENCE.VVMA without
+   address.
+4. The responder now sends the acknowledge with toggle 0.
+5. Expected: the block sends a resync request first and ignores the old
+   acknowledge. Core 0's fence is done only after the responder has
+   acknowledged a request carrying it.
+
+**Duplicate acknowledge across two resets.**
+
+1. Reset the block. It sends a resync request with toggle 0, which the
+   responder takes and acknowledges at once.
+2. Reset the responder's side while the request is still held, so that it
+   takes the resync again and sends a second acknowledge.
+3. The block takes the first acknowledge and sends core 0's fence with
+   toggle 1. The responder finishes it and acknowledges.
+4. Assert ``i_rst_n`` while both acknowledges are still in the responder's
+   link, with the link shorter than the reset pulse.
+5. After reset, core 1 raises a fence. Expected: both old acknowledges
+   arrive during reset and are lost. Core 1's fence is done only after the
+   responder has acknowledged the new resync and then core 1's request.
+
+**Cold walk under an address-fence loop.**
+
+1. Memory answers in 100 cycles. Port 0 misses on a cold guest page whose
+   walk needs three reads.
+2. Core 1 issues HFENCE.VVMA with an address in the same 2 MiB guest region
+   but on another page, again each time the previous one is done, so that
+   one lands during each read of the walk.
+3. Expected: the walk finishes with its three reads and no replay, and
+   port 0 is answered with the translation in memory.
+
+**Fill in the broadcast cycle.**
+
+1. A V=1 walk answer for a splintered page, made before a page-table write
+   to its guest leaf, waits for a fill slot.
+2. After the write a core raises HFENCE.VVMA without address and ASID,
+   which covers every V=1 entry.
+3. The fill takes its bank slot in the cycle of the broadcast.
+4. Expected: the fill is dropped and reported, the tracker walks again, and a
+   lookup accepted after the fence is done gets the new mapping.
+
+**Hit in the broadcast cycle.**
+
+1. A splintered V=1 entry is in the bank with the old mapping, after a
+   page-table write to its guest leaf.
+2. A lookup of that page is in the bank's compare stage in the cycle of the
+   broadcast of a fence covering every V=1 entry.
+3. Expected: the hit answer carries the old epoch and the L1 drops it and
+   misses again, so it never caches the old mapping.

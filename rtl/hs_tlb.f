@@ -33,4 +33,5 @@ rtl/hs_pwc.sv
 rtl/hs_gtlb.sv
 rtl/hs_walker_pool.sv
 rtl/hs_axi_rd.sv
+rtl/hs_shootdown.sv
 rtl/hs_tlb.sv

@@ -99,16 +99,31 @@ module hs_tlb
   logic         [NUM_BANKS-1:0] bank_inv_ack;
   logic                         walker_inv_ack;
 
-  // SHOOTDOWN PLACEHOLDER
-  // The shootdown engine is not built yet. No invalidation is broadcast, fences
-  // are never completed and the cross-cluster port stays idle.
-  assign inv_valid      = 1'b0;
-  assign inv            = '0;
-  assign o_fence_done   = '0;
-  assign o_xc_req_valid = 1'b0;
-  assign o_xc_req       = '0;
-  assign o_xc_ack_valid = 1'b0;
-  assign o_xc_ack       = '0;
+  // SHOOTDOWN ENGINE
+  hs_shootdown #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_BANKS(NUM_BANKS)
+  ) u_shootdown (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_fence_valid   (i_fence_valid),
+    .i_fence         (i_fence),
+    .o_fence_done    (o_fence_done),
+    .i_xc_enable     (i_xc_enable),
+    .o_xc_req_valid  (o_xc_req_valid),
+    .o_xc_req        (o_xc_req),
+    .i_xc_ack_valid  (i_xc_ack_valid),
+    .i_xc_ack        (i_xc_ack),
+    .i_xc_req_valid  (i_xc_req_valid),
+    .i_xc_req        (i_xc_req),
+    .o_xc_ack_valid  (o_xc_ack_valid),
+    .o_xc_ack        (o_xc_ack),
+    .o_inv_valid     (inv_valid),
+    .o_inv           (inv),
+    .i_l1_inv_ack    (l1_inv_ack),
+    .i_bank_inv_ack  (bank_inv_ack),
+    .i_walker_inv_ack(walker_inv_ack)
+  );
 
   // L1 TLBS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_l1

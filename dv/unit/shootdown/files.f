@@ -1,0 +1,3 @@
+rtl/hs_pkg.sv
+rtl/hs_shootdown.sv
+dv/unit/shootdown/tb_shootdown.sv

@@ -63,10 +63,16 @@ Units
    * - ``hs_axi_rd``
      - 1
      - AXI4 read master, one read per ID
+   * - ``hs_pwc``
+     - 1
+     - 64-line VS-stage walk cache, inside the walker pool
+   * - ``hs_gtlb``
+     - 1
+     - 128-entry G-stage TLB, inside the walker pool
    * - ``hs_shootdown``
      - 1
-     - fence intake, epochs, broadcast and acknowledge collection (not built
-       yet)
+     - fence intake, epochs, broadcast, acknowledge collection and the
+       cross-cluster port
    * - ``hs_ram_1p``, ``hs_ram_2p``
      - many
      - RAM wrappers
@@ -79,7 +85,11 @@ match vector. Stage 2 selects one entry, checks permissions and registers the
 answer, so an L1 hit is answered two cycles after it is accepted. A miss
 takes an MSHR keyed by page and translation context. A second miss on the
 same key waits on that MSHR. Privilege, SUM, MXR, HLVX and the access type
-stay with each waiting lookup, because a walk never depends on them.
+stay with each waiting lookup, because a walk never depends on them. Each
+L1 keeps eight waiting lookups, two per MSHR, and one replay register for a
+lookup that needs an MSHR when none is free. A fill is installed one cycle
+after it arrives, through the compare port of that cycle, and its answers use
+the cycles the lookup stage leaves free, so answers never collide.
 
 The scheduler keeps a queue of four requests per port in age order. Each port
 nominates its two oldest. A request's priority is its class exponent
@@ -115,7 +125,10 @@ cycles before, because they are still among the registered nominations.
    * - 7
      - fill at the L1, answer registered by the L1
 
-Every bank answers at the same depth. The scheduler places at most one walk
+A 4 KiB fill reads its set first and writes the same-tag way, else an empty
+way, else the pseudo-LRU victim in the next slot, so it closes the bank's
+slot for one cycle. A superpage fill is written in its own cycle. Every bank
+answers at the same depth. The scheduler places at most one walk
 answer per cycle, and leaves the ports that wait on it out of that cycle's
 matching, so an L1 never receives two fills in one cycle and the response
 network needs no arbitration.
@@ -127,9 +140,19 @@ Each bank queues its misses and the tracker takes one per cycle from the
 banks in turn. A miss that matches an entry whose answer has not been sent
 joins it as a waiter (one slot per port). Otherwise it takes a free entry or
 waits in the pending queue. Entries plus pending slots cover every L1 MSHR,
-so the bank queues always drain. The walker pool picks a ready context round
+so the bank queues always drain. The tracker registers an incoming miss
+before its 32-entry key compare, and the pending queue keeps a 167-bit miss
+(port, MSHR, page and normalized context) in register-file macros. The walker
+pool picks a ready context round
 robin each cycle, checks its returned PTE and issues its next read or
-finishes. A walk answer goes through the scheduler to its home bank, which
+finishes. Its pipeline is pick, check and compute, and write back, with a
+round-robin read register in front of the AR port. Both walk caches compare
+their tags in the write-back cycle and read their data RAM in the next, and a
+cached PTE returns to its walk as if it were a memory beat. The VS-stage walk
+cache keeps 64 lines of eight PTEs with a valid bit per slot, set only for a
+valid non-leaf PTE, and reserves a line when its burst is issued. The G-stage
+TLB keeps 128 G-stage PTEs and returns the leaf, or else the deepest non-leaf
+entry. Both replace by tree pseudo-LRU. A walk answer goes through the scheduler to its home bank, which
 writes it and answers every waiter. A bank that finds the answer's epoch
 stale drops it and the tracker walks again.
 
@@ -147,6 +170,28 @@ leaf compares at the guest leaf size. Every HFENCE.GVMA overtakes every walk
 of its VMID, because the walk's own page-table reads depend on G-stage
 translations.
 
+The protocol was model-checked in Murphi before the engine was written
+(``doc/models.rst``). The models settled these points:
+
+* A walk with an address fence pending clears it on a valid non-leaf PTE and
+  replays only when its leaf page contains the fenced address. The walk's
+  epoch moves forward when the mark is set. Under a stream of unrelated
+  address fences the walk then completes, where replaying on every address
+  fence starves it.
+* Walk-cache and G-stage TLB fills are dropped when the pool's epoch has
+  changed since their read was issued.
+* A fill that reaches a bank in the broadcast cycle is checked against the
+  incoming epoch, because one checked against the registered epoch can be
+  written in the same cycle as the one-cycle clear of the V copy and
+  survive it. A hit compared in the broadcast cycle carries the registered
+  epoch, so the L1 drops it.
+* A set read or the first sweep read takes the slot two cycles after the
+  broadcast, so the slot already promised to the scheduler is kept. Every
+  bank reads the set of an address fence, since the bank is not told its own
+  index.
+* A local fence is sent to the far end independently of its local
+  broadcast, and completes when both are done.
+
 RAMs
 ----
 
@@ -160,8 +205,14 @@ RAMs
      - 4 per bank, 128 words of at most 128 bits
      - two ``fakeram7_128x64`` per way
    * - tracker pending queue
-     - 32 words of about 180 bits
-     - ``fakeregfile_32x46`` macros through ``hs_ram_2p``
+     - 32 words of 167 bits
+     - four ``fakeregfile_32x46`` macros through ``hs_ram_2p``
+   * - VS-stage walk cache data
+     - eight RAMs of 64 words of 45 bits, one per PTE slot
+     - flops through ``hs_ram_2p``, each under 4,096 bits
+   * - G-stage TLB data
+     - 128 words of 64 bits
+     - one ``fakeram7_128x64`` through ``hs_ram_1p``
    * - L1 entries, superpage arrays, valid, LRU, V copy and splintered bits
      - small or searched every cycle
      - flops

@@ -124,11 +124,26 @@
     endcase
   endfunction
 
+  // One lookup of a page from every port, ahead of other traffic
+  function automatic void touch(ctx_t ctx, bit [63:0] vaddr);
+    for (int p = 0; p < NUM_PORTS; p++)
+      send(p, make_req(ctx, vaddr + 64'($urandom_range(4095)), p % 2 ? ACCESS_FETCH : ACCESS_LOAD,
+                       1'($urandom)));
+  endfunction
+
   task automatic mutate_random_leaf(bit fenced, int fence_limit);
     leaf_rec_t leaf;
     bit [63:0] value;
+    bit first_stage;
     if (world.leaves.size() == 0) return;
     leaf = world.leaves[$urandom_range(world.leaves.size() - 1)];
+    first_stage = leaf.scope.space != SPACE_G;
+
+    // Cache the old translation everywhere first
+    if (fenced && first_stage) begin
+      touch(leaf.ctx, leaf.scope.base);
+      wait_cycles(150);
+    end
     value = mutate(mem.read(leaf.addr));
     mem.write(leaf.addr, value, leaf.scope);
     if (fenced) begin
@@ -136,6 +151,7 @@
       core = $urandom_range(NUM_CORES - 1);
       void'(fencers[core].items.try_put(covering_fence(leaf, $urandom_range(1))));
       wait_fences(fence_limit);
+      if (first_stage) touch(leaf.ctx, leaf.scope.base);
     end
   endtask
 
@@ -683,8 +699,8 @@
     axi.jitter = 20;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int i = 0; i < 12; i++) begin
-      wait_cycles(50);
+    for (int i = 0; i < 40; i++) begin
+      wait_cycles(20);
       mutate_random_leaf(1, 1000);
     end
     // Wide fences of every kind
@@ -716,7 +732,7 @@
     reset_block(5);
     start_traffic(100000, 80);
     wait_cycles(200);
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 6; i++) begin
       mem.write(global_pte, make_pte(44'h00_0400_0100 + 44'(i), PTE_LEAF_ALL | PTE_G), global_scope);
       mem.write(local_pte, make_pte(44'h00_0400_0200 + 44'(i), PTE_LEAF_ALL), local_scope);
       // An ASID fence leaves the global page alone, a fence of all ASIDs covers it
@@ -750,8 +766,8 @@
     axi.latency = 80;
     reset_block(5);
     start_traffic(100000, 10);
-    for (int round = 0; round < 4; round++) begin
-      wait_cycles(300);
+    for (int round = 0; round < 10; round++) begin
+      wait_cycles(200);
       mem.write(leaf_addr, make_pte(round % 2 ? 44'h00_0002_0000 : 44'h00_0002_0200, PTE_LEAF_ALL),
                 scope);
       void'(fencers[round % NUM_CORES].items.try_put(
@@ -789,8 +805,8 @@
     axi.latency = 80;
     reset_block(5);
     start_traffic(100000, 10);
-    for (int round = 0; round < 4; round++) begin
-      wait_cycles(300);
+    for (int round = 0; round < 10; round++) begin
+      wait_cycles(200);
       mem.write(g_leaf, make_pte(round % 2 ? 44'h00_0050_0000 : 44'h00_0050_0001, PTE_LEAF_ALL), scope);
       void'(fencers[round % NUM_CORES].items.try_put(
           make_fence(FENCE_HFENCE_GVMA, 1, 64'(table_gpa), 0, 0, 1, 14'h061)));
@@ -837,8 +853,8 @@
     axi.latency = 30;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int round = 0; round < 4; round++) begin
-      wait_cycles(300);
+    for (int round = 0; round < 10; round++) begin
+      wait_cycles(200);
       mem.write(leaf_slot, make_pte(44'h00_0001_0400 + 44'(round) * 512, PTE_LEAF_ALL), leaf_scope);
       mem.write(invalid_slot, round % 2 ? 64'd0 : make_pte(44'h00_0001_0600, PTE_LEAF_ALL),
                 invalid_scope);

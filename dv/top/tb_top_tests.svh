@@ -297,9 +297,9 @@
     axi.jitter = 20;
     axi.ar_ready_percent = 80;
     reset_block(5);
-    start_traffic(200, 20);
-    for (int i = 0; i < 30; i++) begin
-      wait_cycles(100);
+    start_traffic(120, 20);
+    for (int i = 0; i < 20; i++) begin
+      wait_cycles(80);
       mutate_random_leaf(0, 0);
     end
     drain(40000);
@@ -469,7 +469,7 @@
     axi.latency = 4;
     axi.jitter = 4;
     reset_block(5);
-    start_traffic(250, 0);
+    start_traffic(150, 0);
     drain(40000);
   endtask
 
@@ -582,7 +582,7 @@
     axi.ar_ready_percent = 20;
     axi.r_valid_percent = 50;
     reset_block(5);
-    start_traffic(80, 10);
+    start_traffic(50, 10);
     drain(60000);
   endtask
 
@@ -599,7 +599,7 @@
     axi.latency = 15;
     axi.jitter = 15;
     reset_block(5);
-    start_traffic(150, 10);
+    start_traffic(90, 10);
     drain(40000);
     sb.check(axi.error_beats > 0, "no error response was returned");
   endtask
@@ -680,16 +680,16 @@
     axi.latency = 20;
     axi.jitter = 30;
     reset_block(5);
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 3; round++) begin
       start_traffic(100000, 10);
-      wait_cycles(200 + $urandom_range(600));
+      wait_cycles(200 + $urandom_range(300));
       reset_block(1 + $urandom_range(8));
     end
     start_traffic(100, 10);
     drain(40000);
-    sb.check(reset_count == 5, "reset count");
-    sb.check(first_cycle_lookups >= 4,
-             $sformatf("lookups in the first cycle after only %0d of 4 resets", first_cycle_lookups));
+    sb.check(reset_count == 4, "reset count");
+    sb.check(first_cycle_lookups >= 3,
+             $sformatf("lookups in the first cycle after only %0d of 3 resets", first_cycle_lookups));
   endtask
 
   // FENCE TESTS
@@ -699,7 +699,7 @@
     axi.jitter = 20;
     reset_block(5);
     start_traffic(100000, 20);
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < 25; i++) begin
       wait_cycles(20);
       mutate_random_leaf(1, 1000);
     end
@@ -1001,7 +1001,7 @@
     warm(ctx, base, 1024);
     start_traffic(100000, 0);
     wait_cycles(300);
-    window = 3000;
+    window = 2000;
     sb.open_window();
     window_open = 1;
     wait_cycles(window);

@@ -365,7 +365,8 @@ cycle, and a receiver takes a request when valid rises. The acknowledge echoes b
 whose toggle or resync bit does not match the request outstanding, or that
 arrives with none outstanding, is ignored. After reset, the first outgoing
 request is a resync request that carries no fence, and no fence is sent until
-its acknowledge returns. The far end answers requests in the order it took
+its acknowledge returns. The toggle starts at 0 after reset, so the resync
+carries toggle 0 and the first fence after it toggle 1. The far end answers requests in the order it took
 them, so that acknowledge also flushes out any acknowledge still owed for a
 request dropped by the reset. A local fence completes only after the far end
 has acknowledged it. An incoming fence is acknowledged once the local agents

@@ -148,6 +148,10 @@ lint: $(LINT_RESULTS)
 # TESTS
 UNITS := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/))))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach seed,$(UNIT_SEEDS),$(BUILD)/test/unit/$(unit)/$(seed).result))
+# A unit may list more runs in dv/unit/<unit>/tests.txt, one "NAME SEED ARGS" a line.
+UNIT_EXTRA := $(foreach unit,$(UNITS),$(shell awk -v unit=$(unit) 'NF && $$1 !~ /^#/ { print unit "/" $$1 }' \
+  dv/unit/$(unit)/tests.txt 2>/dev/null))
+UNIT_RESULTS += $(UNIT_EXTRA:%=$(BUILD)/test/extra/%.result)
 TOP_TESTS := $(shell awk 'NF && $$1 !~ /^#/ { print $$1 }' dv/top/tests.txt 2>/dev/null)
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/top/%.result)
 VERILATOR_RESULTS := $(addprefix $(BUILD)/test/verilator/,$(addsuffix .result,$(firstword $(TOP_TESTS))))
@@ -174,6 +178,12 @@ $(BUILD)/test/unit/%.result: FORCE
 	  args="$(call sim_random_state,$(*F),hs_$$unit)"
 	fi
 	$(call run_sim_test,$$unit:$(*F),dv/unit/$$unit/files.f,tb_$$unit,$(*F),$$args,$(BUILD)/test/unit/$*.log,$@)
+
+$(BUILD)/test/extra/%.result: FORCE
+	@$(RECORD)
+	unit=$(*D)
+	read -r seed args < <(awk -v name=$(*F) '$$1 == name { $$1 = ""; print; exit }' dv/unit/$$unit/tests.txt)
+	$(call run_sim_test,$$unit:$(*F),dv/unit/$$unit/files.f,tb_$$unit,$$seed,$$args,$(BUILD)/test/extra/$*.log,$@)
 
 $(BUILD)/test/top/tests-list.result: FORCE
 	@$(RECORD)
@@ -225,7 +235,9 @@ test: $(TEST_RESULTS)
 	@$(call summarize,$^)
 
 # One test by name, as mutants/run.sh calls it: UNIT:SEED, top:NAME or verilator:NAME.
-test_result = $(BUILD)/test/$(if $(filter top:% verilator:%,$(1)),$(subst :,/,$(1)),unit/$(subst :,/,$(1))).result
+# A unit run named by a word instead of a seed is one of its listed runs.
+test_kind = $(if $(filter top:% verilator:%,$(1)),,$(if $(shell echo '$(1)' | grep -E ':[0-9]+$$'),unit/,extra/))
+test_result = $(BUILD)/test/$(call test_kind,$(1))$(subst :,/,$(1)).result
 
 test-one: $(call test_result,$(TEST))
 

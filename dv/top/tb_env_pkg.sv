@@ -570,6 +570,7 @@ package tb_env_pkg;
     bit                r_last;
     int                ar_count;
     int                beat_count;
+    longint unsigned   delivered[bit [52:0]];  // cycle of the last beat of each word
     int                error_beats;
     int                line_reads;
 

@@ -306,6 +306,7 @@ module tb_top;
       if (window_open) window_ar_count++;
     end
     if (axi.r_valid && axi_rready) begin
+      axi.delivered[(axi.reads[axi.r_index].addr + 56'(axi.reads[axi.r_index].sent) * 8) >> 3] = cycle;
       axi.beat_count++;
       if (axi.r_resp != RESP_OKAY) axi.error_beats++;
       axi.reads[axi.r_index].sent++;

@@ -916,6 +916,54 @@
     wait_fences(1000);
   endtask
 
+  // A leaf changed and fenced right after the walk has read it, before its fill
+  task automatic test_fence_walk_race();
+    tb_vm vm;
+    ctx_t host;
+    ctx_t guest;
+    bit [63:0] base;
+    vm = world.new_vm(MODE_SV48, 14'h0A1);
+    host = world.new_ctx(0, MODE_SV39, 16'h00D1, null);
+    guest = world.new_ctx(1, MODE_SV39, 16'h00D2, vm);
+    base = 64'h0000_0000_5000_0000;
+    void'(world.map_g(vm, 56'h0, 2, make_pte(44'h00_0090_0000, PTE_LEAF_ALL)));
+    for (int i = 0; i < 64; i++) begin
+      void'(world.map_leaf(host, null, base + 64'(i) * 4096, 0,
+                           make_pte(44'h00_0500_0000 + 44'(i), PTE_LEAF_ALL)));
+      void'(world.map_leaf(guest, vm, base + 64'(i) * 4096, 0,
+                           make_pte(44'h00_0001_0000 + 44'(i), PTE_LEAF_ALL)));
+    end
+    axi.latency = 30;
+    axi.jitter = 0;
+    reset_block(5);
+    for (int round = 0; round < 48; round++) begin
+      leaf_rec_t leaf;
+      ctx_t ctx;
+      bit [63:0] page;
+      int waited;
+      int delay;
+      page = base + 64'(round) * 4096;
+      ctx = round % 2 ? guest : host;
+      leaf = world.leaves[1 + 2 * round + round % 2];
+      delay = round % 8;
+      axi.delivered.delete();
+      send(2 * (round % NUM_CORES), make_req(ctx, page + 64'h10, ACCESS_LOAD));
+      waited = 0;
+      while (!axi.delivered.exists(leaf.addr[55:3]) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      sb.check(axi.delivered.exists(leaf.addr[55:3]),
+               $sformatf("round %0d: leaf at %h never read", round, leaf.addr));
+      wait_cycles(delay);
+      mem.write(leaf.addr, mutate(mem.read(leaf.addr)) | PTE_V, leaf.scope);
+      void'(fencers[round % NUM_CORES].items.try_put(covering_fence(leaf, round % 3 != 0)));
+      wait_fences(1000);
+      touch(ctx, page);
+      drain(5000);
+    end
+  endtask
+
   // Resets while fences from the cores and the far end are in flight
   task automatic test_reset_fences();
     build_mixed_world(20);
@@ -1188,6 +1236,7 @@
       "xc_reset": test_xc_reset();
       "fence_all_cores": test_fence_all_cores();
       "reset_fences": test_reset_fences();
+      "fence_walk_race": test_fence_walk_race();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

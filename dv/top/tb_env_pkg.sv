@@ -43,6 +43,9 @@ package tb_env_pkg;
     int access;
     int path;
     int pair_access;
+    int fence_kind;
+    int fence_operands;  // address, then ASID or VMID
+    bit fence_from_far_end;
 
     covergroup cg_answer;
       cp_mode_mix: coverpoint mode_mix {
@@ -79,6 +82,17 @@ package tb_env_pkg;
       cp_access_fault: cross cp_access, cp_fault_stage;
     endgroup
 
+    covergroup cg_fence;
+      cp_kind: coverpoint fence_kind {
+        bins kind[] = {[0:2]};
+      }
+      cp_operands: coverpoint fence_operands {
+        bins operands[] = {[0:3]};
+      }
+      cp_kind_operands: cross cp_kind, cp_operands;
+      cp_from_far_end: coverpoint fence_from_far_end;
+    endgroup
+
     covergroup cg_coalesce;
       cp_pair: coverpoint pair_access {
         bins pair[] = {[0:15]};
@@ -88,6 +102,15 @@ package tb_env_pkg;
     function new();
       cg_answer = new();
       cg_coalesce = new();
+      cg_fence = new();
+    endfunction
+
+    function void sample_fence(fence_t fence, bit from_far_end);
+      fence_kind = int'(fence.kind);
+      fence_operands = 2 * int'(fence.has_addr) +
+                       int'(fence.kind == FENCE_HFENCE_GVMA ? fence.has_vmid : fence.has_asid);
+      fence_from_far_end = from_far_end;
+      cg_fence.sample();
     endfunction
 
     function void sample_answer(lookup_req_t request, model_rsp_t model, path_e kind);

@@ -187,6 +187,7 @@ module tb_top;
         end else begin
           int found;
           void'(mem.retire(fencers[c].current, fencers[c].issue_cycle, cycle));
+          sb.coverage.sample_fence(fencers[c].current, 0);
           fencers[c].latencies.push_back(cycle - fencers[c].issue_cycle);
           fencers[c].completed++;
           fencers[c].active = 0;
@@ -265,6 +266,7 @@ module tb_top;
       if (far.req_valid && xc_ack_out.toggle == far.req.toggle && xc_ack_out.resync == far.req.resync) begin
         far.req_valid = 0;
         far.req_rest = 1;
+        sb.coverage.sample_fence(far.req.fence, 1);
         far.incoming_done++;
         sb.pass();
       end else begin

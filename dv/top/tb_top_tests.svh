@@ -521,6 +521,41 @@
     end
   endtask
 
+  // G-stage permissions on the implicit reads of VS-stage page tables
+  task automatic test_implicit_g_perm();
+    bit [63:0] table_flags[5];
+    longint unsigned latency;
+    table_flags[0] = PTE_V | PTE_X | PTE_U | PTE_A | PTE_D;           // execute-only
+    table_flags[1] = PTE_V | PTE_R | PTE_X | PTE_U | PTE_A;           // readable, clean
+    table_flags[2] = PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D;   // no U
+    table_flags[3] = PTE_V | PTE_R | PTE_U | PTE_D;                   // no A
+    table_flags[4] = PTE_V | PTE_R | PTE_U | PTE_A | PTE_D;           // read-only
+    reset_block(5);
+    foreach (table_flags[k]) begin
+      tb_vm vm;
+      ctx_t guest;
+      bit [55:0] table_gpa;
+      bit [55:0] table_hpa;
+      vm = world.new_vm(k % 2 ? MODE_SV48 : MODE_SV39, 14'h0B0 + 14'(k));
+      guest = world.new_ctx(1, MODE_SV39, 16'h00E0 + 16'(k), vm);
+      // Root entry 2 points at a level-1 table in its own G-stage page
+      table_gpa = 56'h0000_3400_0000 + 56'(k) * 56'h1000;
+      table_hpa = 56'h0000_7400_0000 + 56'(k) * 56'h1000;
+      mem.poke((56'(guest.s1_root) << 12) + GUEST_POOL_OFFSET + 8 * 2, make_pte(44'(table_gpa >> 12), PTE_V));
+      void'(world.map_g(vm, table_gpa, 0, make_pte(44'(table_hpa >> 12), table_flags[k])));
+      for (int i = 0; i < 4; i++)
+        mem.poke(table_hpa + 56'(i) * 8, make_pte(44'h00_0002_0000 + 44'(i) * 512, PTE_LEAF_ALL));
+      void'(world.map_g(vm, 56'h0000_2000_0000, 1, make_pte(44'h00_0A00_0000, PTE_LEAF_ALL)));
+      for (int i = 0; i < 4; i++) begin
+        lookup_req_t request;
+        request = make_req(guest, 64'h0000_0000_8000_0000 + 64'(i) * 64'h20_0000 + 64'h1230,
+                           i % 2 ? ACCESS_STORE : ACCESS_LOAD);
+        request.mxr = i[1];
+        single(2 * (i % NUM_CORES), request, latency);
+      end
+    end
+  endtask
+
   // Misaligned superpages in each stage
   task automatic test_misaligned();
     tb_vm vm;
@@ -1220,6 +1255,7 @@
       "guest_2m_host_4k": test_guest_2m_host_4k();
       "coalesce": test_coalesce();
       "misaligned": test_misaligned();
+      "implicit_g_perm": test_implicit_g_perm();
       "context_alias": test_context_alias();
       "l2_capacity": test_l2_capacity();
       "coalesce_storm": test_coalesce_storm();

@@ -172,6 +172,11 @@ module hs_walk_step
           done_g_paged = 1'b1;
           done_g_level = i_state.g_level;
           done_g_perm  = pte_perm;
+        end else if (!pte_perm.r) begin
+          // A VS-stage table read is a load at the G stage, and MXR never applies to it.
+          fault          = FAULT_GUEST_PAGE;
+          fault_implicit = 1'b1;
+          fault_gpa      = g_current;
         end else begin
           read         = 1'b1;
           next.phase   = PHASE_S1;

@@ -169,6 +169,11 @@ package tb_walk_model_pkg;
         out.fault = FAULT_GUEST_PAGE;
         return out;
       end
+      // a VS-stage table read is an implicit load, so it needs R whatever MXR says
+      if (!final_gpa && !pte[1]) begin
+        out.fault = FAULT_GUEST_PAGE;
+        return out;
+      end
       out.level = i;
       out.perm  = pte_perm(pte);
       out.pa    = {(pte_ppn(pte) >> (9 * i)) << (9 * i), 12'h000}

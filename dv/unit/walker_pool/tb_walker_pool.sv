@@ -166,14 +166,15 @@ module tb_walker_pool
     ctx_t   ctx = contexts[c];
     g_out_t g;
     if (!ctx.v || ctx.g_mode == MODE_BARE) return gpa;
+    // Backing only asks for a mapping, so read permission is not required here.
     model.seq = NOW;
-    g = model.g_translate(ctx, gpa, 1'b0);
+    g = model.g_translate(ctx, gpa, 1'b1);
     if (g.fault == FAULT_NONE) return g.pa;
     begin
       int level = $urandom_range(0, g_levels(ctx) - 1);
       map_page(c, 1'b1, gpa[55:12], level, make_leaf(random_frame(level, 56, 1'b1), 1'b1));
     end
-    g = model.g_translate(ctx, gpa, 1'b0);
+    g = model.g_translate(ctx, gpa, 1'b1);
     if (g.fault != FAULT_NONE) begin
       foreach (model.trace[n]) $display("load %0d level %0d pa %h pte %h", n, model.trace[n].level, model.trace[n].pa, model.trace[n].pte);
       $fatal(1, "could not map guest physical %h: %0d", gpa, g.fault);
@@ -465,8 +466,9 @@ module tb_walker_pool
                   add_context(1'b1, MODE_SV39, MODE_SV39, -1)};
     foreach (g_contexts[n]) begin
       for (int page = 0; page < 16; page++) begin
+        // tables are read as loads at the G stage, so their pool stays readable
         map_page(g_contexts[n], 1'b1, 44'h8_0000 + 44'(page), 0,
-                 make_leaf(random_frame(0, 56, 1'b1), 1'b1));
+                 make_leaf(random_frame(0, 56, 1'b1), 1'b1) | 64'h2);
       end
     end
 
@@ -1060,16 +1062,21 @@ module tb_walker_pool
     bit [63:0]    value[$];
     fence_t       fence = '0;
     target.ctx_index = c;
-    target.vpn = random_vpn(ctx);
-    make_target(c, target.vpn, target);
-    walk_one(target, old_result, reads);
+    // A random table page may be execute-only at the G stage, which faults
+    // the walk, so look for a target that translates.
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      target.vpn = random_vpn(ctx);
+      make_target(c, target.vpn, target);
+      walk_one(target, old_result, reads);
+      if (old_result.fault == FAULT_NONE) break;
+    end
+    if (old_result.fault != FAULT_NONE) begin
+      check(1'b0, "G-stage case found no target that translates");
+      return;
+    end
     hits = gtlb_hits;
     walk_one(target, old_result, reads);
     check(gtlb_hits > hits, "second walk missed the G-stage TLB");
-    if (old_result.fault != FAULT_NONE) begin
-      check(1'b0, "G-stage case target faults");
-      return;
-    end
 
     void'(model.walk(ctx, target.vpn, NOW));
     foreach (model.trace[n]) begin

@@ -91,11 +91,11 @@ package hs_walk_pkg;
   // Page-number bits below a page of the given size.
   function automatic logic [PPN_W-1:0] level_low_mask(level_e level);
     logic [PPN_W-1:0] mask;
-    unique case (level)
-      LEVEL_4K:   mask = '0;
+    case (level)
       LEVEL_2M:   mask = PPN_W'((1 << LEVEL_VPN_W) - 1);
       LEVEL_1G:   mask = PPN_W'((1 << (2 * LEVEL_VPN_W)) - 1);
       LEVEL_512G: mask = PPN_W'((1 << (3 * LEVEL_VPN_W)) - 1);
+      default:    mask = '0;
     endcase
     return mask;
   endfunction

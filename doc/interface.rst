@@ -178,8 +178,9 @@ in any order, at most one per cycle, matched by tag. ``i_lookup_valid`` must
 not wait for ``o_lookup_ready``, and ready may be low in any cycle.
 
 A lookup that hits in the L1, and a lookup that faults in the L1 without a
-walk (a non-canonical address, a Bare pass-through), is answered exactly two
-cycles after it is accepted. Ready is low while a fill is being installed or
+walk (a non-canonical address, a guest physical address out of range under a
+Bare VS stage, a Bare pass-through), is answered exactly two cycles after it
+is accepted. Ready is low while a fill is being installed or
 its answers are due, and while the L1 holds a lookup that needs an MSHR and
 none is free. Each L1 keeps eight waiting lookups, two per MSHR. A lookup that misses in the L1 and hits in the
 L2 is answered at most ten cycles after it is accepted when no other request
@@ -214,6 +215,11 @@ rules.
 * A superpage whose PPN has nonzero bits below its size (misaligned) faults in
   its own stage.
 * A G-stage leaf without U faults as a guest-page fault.
+* The read of a VS-stage PTE is an implicit load at the G stage. Its G-stage
+  leaf must have R set, and MXR does not apply to it, because one walk serves
+  lookups with different MXR settings. A G-stage leaf without R under a
+  VS-stage table therefore faults as a guest-page fault with ``implicit``
+  set.
 * A guest physical address with bits set above the G-stage width (41 bits for
   Sv39x4, 50 for Sv48x4), whether it came from a VS-stage PTE pointer, a
   VS-stage leaf or ``vsatp``, takes ``FAULT_GUEST_PAGE`` and reports the whole
@@ -255,16 +261,16 @@ access.
      - R, or X with ``mxr`` or (V=1) ``vs_mxr``
      - R, or X with ``mxr``
    * - HLVX load
-     - X
+     - X (privilege checked as for a load, with ``sum``)
      - X
    * - store, AMO
      - W (D set)
      - W (D set)
 
 A Bare stage grants everything. When the walk itself faults on the final
-G-stage translation (a guest-page fault with ``implicit`` clear, or an access
-fault on a read of that G-stage walk), the first-stage checks are still made
-first, and a first-stage denial is reported as ``FAULT_PAGE`` instead. Two
+G-stage translation (a guest-page fault with ``implicit`` clear, including a
+final guest physical address out of range, or an access fault on a read of
+that G-stage walk), the first-stage checks are still made first, and a first-stage denial is reported as ``FAULT_PAGE`` instead. Two
 lookups that share one walk can therefore see different faults.
 
 Fence bus
@@ -318,9 +324,12 @@ afterwards. An address fence covers leaf translations only. Global
 translations survive a fence that names an ASID. HFENCE.GVMA with an address
 removes every V=1 translation of its VMID (of every VMID if it names none),
 because the combined entries it covers cannot be located by guest physical
-address. A lookup accepted after ``o_fence_done`` never returns a
-translation that the fence covers and that the page tables in memory no
-longer give.
+address. A lookup accepted in a cycle after the one in which
+``o_fence_done`` pulses never returns a translation that the fence covers and
+that the page tables in memory no longer give. One accepted in that same
+cycle may still return the old mapping. A change to a non-leaf PTE is
+covered only by a fence without an address, and an ASID reused with other
+page tables needs a fence, as the privileged specification says.
 
 The engine takes one fence at a time, from the cores and the cross-cluster
 port in turn. A single-address fence completes within 40 cycles and an ASID-

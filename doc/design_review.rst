@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second reading of the plan against the
-requirements added cases S1 to S6. Each row gives the failing case, its
-severity, the fix or the reason for none, and the test or run that covers it.
-A row whose test does not exist yet says so.
+requirements added cases S1 to S6, and the protocol models added M1. Each row
+gives the failing case, its severity, the fix or the reason for none, and the
+test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -26,16 +26,17 @@ A row whose test does not exist yet says so.
        V=1 address fences at that size. 4 KiB L2 entries made from a larger
        guest leaf are marked splintered, and any V=1 address fence clears
        them all in one cycle. The walk snoop compares at the guest leaf size.
-     - L1 and bank unit tests for the compare and the splintered clear. The
-       top-level test with a fence in flight needs the shootdown engine and
-       does not exist yet.
+     - L1 and bank unit tests for the guest-size compare and the
+       splintered clear, and the top-level test ``fence_guest_superpage``.
    * - R2
      - The VS-stage walk cache filled all eight PTEs of a line as usable. A
        leaf or invalid PTE in the line, changed and fenced by address, was
        served after the fence.
      - high
      - A valid bit per slot, set only for a valid non-leaf PTE.
-     - The walk caches are not built yet. No test exists.
+     - The walker pool unit test (lines mixing pointers, a leaf and an
+       invalid PTE, changed under address fences) and the top-level test
+       ``fence_walk_cache_line``.
    * - R3
      - A store and a load from two cores missing on one clean page share one
        walk, and the walker applied the store's D-bit rule to both.
@@ -43,8 +44,8 @@ A row whose test does not exist yet says so.
      - Walk answers never depend on the access type. Entries keep both
        stages' permissions with W only where that stage's D is set, and each
        L1 checks its own access.
-     - Top-level test ``coalesce_access`` (store and load on a clean page,
-       fetch and load on an execute-only page, both orders).
+     - Top-level test ``coalesce`` (store and load on a clean page, fetch
+       and load on an execute-only page, both orders).
    * - R4
      - Two walk answers for one port in different banks were placed in one
        slot, and one was lost.
@@ -52,8 +53,8 @@ A row whose test does not exist yet says so.
      - The scheduler places at most one walk answer per slot and leaves its
        waiters out of that slot's matching. An assertion in the response
        network checks one fill per L1 per cycle in every test.
-     - Scheduler unit test and the response network assertion. The top-level
-       test during a sweep needs the shootdown engine and does not exist yet.
+     - Scheduler unit test, the response network assertion in every test,
+       and the top-level test ``fence_sweep_answers``.
    * - R5
      - With the tracker full, banks refused lookups, so L2 hits waited for
        walks and the grant bound depended on memory.
@@ -67,36 +68,40 @@ A row whose test does not exist yet says so.
      - high
      - Every HFENCE.GVMA overtakes every walk of its VMID, or every V=1 walk
        when it names none.
-     - Walker pool unit test. The Murphi message model. The top-level test
-       needs the shootdown engine and does not exist yet.
+     - Walker pool unit test, the Murphi message model (``epoch_gvma``) and
+       the top-level test ``fence_gvma_table``.
    * - R7
      - A late acknowledge for a cross-cluster request dropped by a reset
        retired the next request.
      - high
      - A toggle bit echoed by the acknowledge, and see S4.
-     - The Murphi message model. The top-level test needs the shootdown
-       engine and does not exist yet.
+     - Shootdown unit test, the Murphi message model (``epoch_xc``) and the
+       top-level test ``xc_reset``.
    * - R8
      - The matcher's four sequential bank steps over sixteen ports came to
        about 24 gate levels.
      - high
      - Three-stage matcher with a per-bank ranking of the best candidates and
        a short sequential resolution.
-     - Scheduler unit test. Synthesis and timing at 600 MHz are not run yet.
+     - Scheduler unit test, the top-level test ``measure_l2_latency`` and
+       the synthesis estimate of ``make synth``. Place and route has not
+       been run.
    * - R9
      - HFENCE.GVMA with an address flushes the VMID's combined entries, so it
        sweeps and cannot meet the 40-cycle single-address target.
      - medium
      - None. The requirements make GVMA by address VMID-wide. It is held to
        the wide figure of 400 cycles.
-     - Needs the shootdown engine. No test exists yet.
+     - The top-level test ``measure_sync`` reports GVMA by address against
+       400 cycles.
    * - R10
      - A single-address fence queued behind an ASID-wide sweep took about
        290 cycles.
      - medium
      - None. The engine serializes. The targets hold with no fence queued
        ahead, and the specification gives the added wait.
-     - Needs the shootdown engine. No test exists yet.
+     - The top-level tests ``measure_sync`` (no fence queued ahead) and
+       ``fence_all_cores`` (every core fencing at once, none lost).
    * - S1
      - A loop of single-address fences on unrelated pages kept replaying a
        cold walk from the root, so the walk never finished.
@@ -105,14 +110,17 @@ A row whose test does not exist yet says so.
        broadcast see new memory. A walk with a first-stage read outstanding
        marks the fence and replays only if that PTE is a leaf (or invalid)
        whose page contains the address.
-     - Walker pool unit test and the Murphi message model.
+     - Walker pool unit test (walks under unrelated address fences) and the
+       Murphi message model (``storm`` passes, ``storm_replay`` shows the old
+       rule starving).
    * - S2
      - Guest physical addresses were cut to 50 bits, so a guest PTE with a
        high PPN reached the wrong page instead of faulting.
      - high
      - Guest physical addresses are 56 bits everywhere. Bits above the
        G-stage width fault as guest-page faults with the whole address.
-     - Walker pool unit test and L1 unit test. Top-level test ``gpa_range``.
+     - Walker pool and L1 unit tests. No directed top-level test exists; the
+       random top-level tests check the rule through the reference model.
    * - S3
      - A final G-stage fault hid the first-stage permission fault that comes
        before it (a store to a read-only guest page whose frame the host has
@@ -120,21 +128,23 @@ A row whose test does not exist yet says so.
      - high
      - A fault of the final G-stage translation carries the first-stage leaf
        permissions, and each L1 checks them first for each waiter.
-     - L1 unit test, walker pool unit test and top-level test
-       ``s1_before_g_fault``.
+     - L1 and walker pool unit tests. No directed top-level test exists; the
+       random top-level tests check the rule through the reference model.
    * - S4
      - After a reset a stale cross-cluster acknowledge could carry the same
        toggle as the new request and retire it.
      - high
      - After reset the engine sends a resync request and sends no fence until
        its acknowledge returns. The far end answers in order.
-     - The Murphi message model. The engine is not built yet.
+     - Shootdown unit test, the Murphi message model and the top-level
+       tests ``xc_reset`` and ``reset_fences``. See M1.
    * - S5
      - The fence request could not tell a guest's SFENCE.VMA from the host's.
      - medium
      - The specification makes a core send a VS-mode SFENCE.VMA as
        HFENCE.VVMA with its current VMID, which is the instruction's meaning.
-     - Specification only. The engine is not built yet.
+     - Specification only. The engine treats FENCE_SFENCE_VMA as covering
+       V=0 translations.
    * - S6
      - Matching misses on a context that included privilege, SUM and MXR
        either lost a miss in the tracker or prevented coalescing.
@@ -142,5 +152,20 @@ A row whose test does not exist yet says so.
      - The translation context is V, both modes, ASID, VMID and both roots,
        normalized, for L1 MSHR and tracker matching. Privilege, SUM, MXR and
        HLVX stay with each waiting lookup.
-     - L1 unit test and tracker unit test. Top-level test
-       ``coalesce_access``.
+     - L1 and tracker unit tests, and the top-level tests ``coalesce`` and
+       ``context_alias``.
+   * - M1
+     - Found by the Murphi message model after S4 was adopted. A far end
+       reset while it holds a request it has already acknowledged takes the
+       request again and acknowledges it twice. A near reset that follows,
+       with the duplicate still in the link, lets the resync request take the
+       duplicate as its own acknowledge, and the next fence retires early.
+     - high
+     - The acknowledge path between two clusters must be shorter than a
+       reset pulse, so every acknowledge launched before a cluster's reset
+       reaches it while it is still in reset. The specification states the
+       rule. The resync request is still needed, since the toggle bit alone
+       fails even with that rule.
+     - The Murphi message model (``epoch_xc_resync_only`` shows the failure,
+       ``epoch_xc`` passes with the rule). No top-level test: the testbench's
+       far end is never reset.

@@ -1284,6 +1284,130 @@ module tb_l1_tlb
     fill_delay_max = 30;
   endtask
 
+  // A 4 KiB region with full permissions, made for a directed case, or -1 if no free address was found.
+  function automatic int add_directed_region(int owner, bit is_global);
+    region_c  region;
+    content_t content;
+    ctx_t     ctx;
+    bit       clash;
+    ctx = contexts[owner];
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      region             = new();
+      region.v           = ctx.v;
+      region.vmid        = ctx.v ? ctx.vmid : '0;
+      region.vs_bare     = 1'b0;
+      region.asid        = ctx.asid;
+      region.is_global   = is_global;
+      region.s1_mode     = ctx.s1_mode;
+      region.g_mode      = ctx.v ? ctx.g_mode : MODE_BARE;
+      region.level       = LEVEL_4K;
+      region.guest_level = LEVEL_4K;
+      region.vpn_base    = random_vpn(ctx, LEVEL_4K);
+      clash = 0;
+      foreach (regions[index]) begin
+        if (regions_overlap(regions[index], region)) clash = 1;
+      end
+      if (!clash) begin
+        content               = random_content(region);
+        content.fault         = FAULT_NONE;
+        content.implicit      = 1'b0;
+        content.s1_perm_valid = 1'b0;
+        content.s1_perm       = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b1};
+        content.g_perm        = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b1};
+        region.versions.push_back('{made: cycle, retired: NEVER, content: content});
+        regions.push_back(region);
+        return regions.size() - 1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A user-mode load of a directed region that the L1 cannot settle alone.
+  function automatic bit directed_load(int owner, int index, output lookup_req_t request);
+    lookup_rsp_t expected;
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      request          = random_lookup(owner, index);
+      request.access   = ACCESS_LOAD;
+      request.priv_s   = 1'b0;
+      request.hlvx     = 1'b0;
+      request.prefetch = 1'b0;
+      if (!local_answer(request, expected) && find_region(request.ctx, vpn_of(request.vaddr)) == index) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An ASID fence leaves global translations and those of other ASIDs cached,
+  // and removes the fenced ASID's own. Both virtualization modes are run, with
+  // the global entry tagged by the fenced ASID.
+  localparam int FENCED = 0;
+  localparam int GLOBAL = 1;
+  localparam int OTHER  = 2;
+
+  task automatic directed_asid_fence();
+    int          owner[3];
+    int          index[3];
+    lookup_req_t request[3];
+    string       label[3];
+    fence_t      fence;
+    int unsigned in_two;
+    int unsigned misses;
+    label = '{"fenced ASID", "global", "other ASID"};
+    for (int virtualized = 0; virtualized < 2; virtualized++) begin
+      if (virtualized) owner = '{4, 4, 5};
+      else owner = '{1, 1, 2};
+      index[FENCED] = add_directed_region(owner[FENCED], 1'b0);
+      index[GLOBAL] = add_directed_region(owner[GLOBAL], 1'b1);
+      index[OTHER]  = add_directed_region(owner[OTHER], 1'b0);
+      if (index[FENCED] < 0 || index[GLOBAL] < 0 || index[OTHER] < 0) begin
+        check(0, "no free pages for the ASID fence case");
+        return;
+      end
+      for (int entry = 0; entry < 3; entry++) begin
+        if (!directed_load(owner[entry], index[entry], request[entry])) begin
+          check(0, $sformatf("no %s load for the ASID fence case", label[entry]));
+          return;
+        end
+      end
+      check(contexts[owner[OTHER]].asid != contexts[owner[FENCED]].asid, "ASID fence case needs two ASIDs");
+
+      wait_idle(3000);
+      flush_all();
+      for (int entry = 0; entry < 3; entry++) begin
+        issue(request[entry], 1);
+        wait_idle(500);
+      end
+      for (int entry = 0; entry < 3; entry++) begin
+        in_two = answered_in_two;
+        issue(request[entry], 1);
+        wait_idle(500);
+        check(answered_in_two == in_two + 1, $sformatf("%s page not cached before the ASID fence", label[entry]));
+      end
+
+      fence          = '0;
+      fence.kind     = virtualized ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+      fence.has_asid = 1'b1;
+      fence.asid     = contexts[owner[FENCED]].asid;
+      fence.has_vmid = 1'(virtualized);
+      fence.vmid     = contexts[owner[FENCED]].vmid;
+      send_fence(fence);
+
+      for (int entry = GLOBAL; entry <= OTHER; entry++) begin
+        in_two = answered_in_two;
+        misses = misses_seen;
+        issue(request[entry], 1);
+        wait_idle(500);
+        check(answered_in_two == in_two + 1 && misses_seen == misses && last_answer_cycle == accept_of_last + 2,
+              $sformatf("%s page not answered in two cycles after an ASID fence (V=%0d)", label[entry],
+                        virtualized));
+      end
+      misses = misses_seen;
+      issue(request[FENCED], 1);
+      wait_idle(500);
+      check(misses_seen == misses + 1,
+            $sformatf("fenced ASID page still cached after its fence was acknowledged (V=%0d)", virtualized));
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -1361,6 +1485,9 @@ module tb_l1_tlb
     apply_reset(1);
     lookup_rate = 0;
     wait_idle(1000);
+
+    // after the random traffic, so that it draws nothing that the cases above use
+    directed_asid_fence();
 
     $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);

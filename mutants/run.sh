@@ -6,6 +6,8 @@ table=mutants/table.tsv
 enabled=mutants/enabled.txt
 waivers=mutants/waivers.txt
 timeout_s=${MUTANT_TIMEOUT:-600}
+proof_timeout_s=${MUTANT_PROOF_TIMEOUT:-1200}
+work=${MUTANT_BUILD:-build/mutants}
 
 rows() {
   [ -f "$table" ] || return 0
@@ -65,6 +67,14 @@ if [ "${1:-}" = --check ]; then
     done < "$waivers"
   fi
   [ "$waived" -le 2 ] || problems+=("$waived waived mutants, at most 2 are allowed")
+  while IFS=$'\t' read -r id test; do
+    case "$test" in
+      eqy:*) [ -f "${test#eqy:}" ] || problems+=("mutant $id names ${test#eqy:}, which does not exist") ;;
+      elab:full | elab:small | top:* | verilator:*) ;;
+      *:[0-9]*) [ -d "dv/unit/${test%%:*}" ] || problems+=("mutant $id names test $test, which has no testbench") ;;
+      *) problems+=("mutant $id names test $test of no known kind") ;;
+    esac
+  done < <(rows | cut -f1,9)
   if [ ${#problems[@]} -eq 0 ]; then
     record PASS mutants:table PASS "$(rows | wc -l) rows, $(bash "$0" --list | wc -l) enabled, $waived waived" "$out"
   else
@@ -79,7 +89,7 @@ if [ $# -lt 1 ]; then
   exit 2
 fi
 id=$1
-out=${2:-build/mutants/$id.result}
+out=${2:-$work/$id.result}
 name=mutant:$id
 file=$(field "$id" 3)
 line=$(field "$id" 4)
@@ -91,7 +101,7 @@ if [ -z "$file" ] || [ -z "$test" ]; then
   exit 0
 fi
 
-copy=build/mutants/$id
+copy=$work/$id
 rm -rf "$copy"
 mkdir -p "$copy"
 tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$copy"
@@ -109,22 +119,115 @@ REPLACEMENT="$replacement" awk -v number="$line" 'NR == number { print ENVIRON["
   "$copy/$file" > "$copy/$file.mutant"
 mv "$copy/$file.mutant" "$copy/$file"
 
+where="$file:$line by $test"
+log=$copy/run.log
+
+waiver_of() {
+  awk -v id="$1" '$1 == id { $1 = ""; sub(/^ +/, ""); print; exit }' "$waivers" 2>/dev/null || true
+}
+
+# EQUIVALENCE PROOF
+# The proof runs in a folder that holds the product as gold/ and the mutated
+# copy as gate/, so a configuration names both sides by those prefixes.
+if [[ "$test" == eqy:* ]]; then
+  config=${test#eqy:}
+  if [ ! -f "$config" ]; then
+    record FAIL "$name" MISSING "proof configuration $config not found, $where" "$out"
+    exit 0
+  fi
+  if ! awk '/^\[/ { section = $1 } section == "[gate]"' "$config" | grep -qF "gate/$file"; then
+    record FAIL "$name" MISSING "$config does not read gate/$file, so it cannot prove this mutant, $where" "$out"
+    exit 0
+  fi
+  stage=$copy/build/eqy
+  mkdir -p "$stage"
+  ln -sfn "$PWD" "$stage/gold"
+  ln -sfn "$(cd "$copy" && pwd)" "$stage/gate"
+  rc=0
+  (
+    cd "$stage"
+    timeout "$proof_timeout_s" eqy -f -j "${MUTANT_PROOF_JOBS:-2}" -d run "$OLDPWD/$config"
+  ) > "$log" 2>&1 || rc=$?
+  status=none
+  for word in PASS FAIL UNKNOWN ERROR TIMEOUT; do
+    if [ -e "$stage/run/$word" ]; then status=$word; fi
+  done
+  if [ $rc -eq 0 ] && [ "$status" = PASS ] && grep -q 'DONE (PASS, rc=0)' "$log"; then
+    record PASS "$name" EQUIVALENT "equivalent, $where" "$out"
+  elif [ $rc -eq 124 ]; then
+    record FAIL "$name" TIMEOUT "proof undecided after $proof_timeout_s s, $where" "$out" "$log"
+  else
+    record FAIL "$name" UNPROVED "proof ended with exit $rc and status $status, $where" "$out" "$log"
+  fi
+  exit 0
+fi
+
+# ELABORATION CHECK
+# A failure kills only when a finding names the mutated file and either its
+# line or the signal that the line assigns, and the same check passes on the
+# copy with the line restored.
+if [[ "$test" == elab:* ]]; then
+  size=${test#elab:}
+  (
+    unset MAKEFLAGS MFLAGS MAKELEVEL
+    make -C "$copy" "build/elab/$size.result" JOBS=1
+  ) > "$log" 2>&1 || true
+  raw=$(cut -f3 "$copy/build/elab/$size.result" 2>/dev/null || echo MISSING)
+  findings=$copy/build/elab/$size.log
+  signal=$(printf '%s\n' "$old" | sed -nE 's/^(assign[[:space:]]+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/p')
+  named=0
+  if [ -f "$findings" ]; then
+    if grep -qE "(^|[^0-9A-Za-z_/])${file//./\\.}:$line([^0-9]|$)" "$findings"; then
+      named=1
+    elif [ -n "$signal" ] && grep -F "$file:" "$findings" | grep -qw -- "$signal"; then
+      named=1
+    fi
+  fi
+
+  REPLACEMENT="$current" awk -v number="$line" 'NR == number { print ENVIRON["REPLACEMENT"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.restored"
+  mv "$copy/$file.restored" "$copy/$file"
+  (
+    unset MAKEFLAGS MFLAGS MAKELEVEL
+    make -C "$copy" BUILD=build/restored "build/restored/elab/$size.result" JOBS=1
+  ) >> "$log" 2>&1 || true
+  base=$(cut -f3 "$copy/build/restored/elab/$size.result" 2>/dev/null || echo MISSING)
+
+  if [ "$base" != PASS ]; then
+    record FAIL "$name" MISSING "check $test gives $base without the mutant, so it tells nothing, $where" "$out" "$log"
+  elif [ "$raw" = FAIL ] && [ $named -eq 1 ]; then
+    record PASS "$name" KILLED "killed by the elaboration check, $where" "$out"
+  elif [ "$raw" = FAIL ]; then
+    record FAIL "$name" UNNAMED "check $test failed, but no finding names $file:$line or ${signal:-its signal}, $where" \
+      "$out" "$findings"
+  elif [ "$raw" = PASS ]; then
+    reason=$(waiver_of "$id")
+    if [ -n "$reason" ]; then
+      record PASS "$name" SURVIVED "survived, waived: $reason" "$out"
+    else
+      record FAIL "$name" SURVIVED "survived, $where" "$out" "$log"
+    fi
+  else
+    record FAIL "$name" MISSING "check $test did not run ($raw), $where" "$out" "$log"
+  fi
+  exit 0
+fi
+
+# SIMULATION TEST
 case "$test" in
   top:* | verilator:*) result="$copy/build/test/${test/://}.result" ;;
   *) result="$copy/build/test/unit/${test/://}.result" ;;
 esac
-log=$copy/run.log
 (
   unset MAKEFLAGS MFLAGS MAKELEVEL
   make -C "$copy" test-one TEST="$test" TEST_TIMEOUT="$timeout_s" JOBS=1
 ) > "$log" 2>&1 || true
 raw=$(cut -f3 "$result" 2>/dev/null || echo MISSING)
 
-where="$file:$line by $test"
 case "$raw" in
   FAIL) record PASS "$name" KILLED "killed, $where" "$out" ;;
   PASS)
-    reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print; exit }' "$waivers" 2>/dev/null || true)
+    reason=$(waiver_of "$id")
     if [ -n "$reason" ]; then
       record PASS "$name" SURVIVED "survived, waived: $reason" "$out"
     else

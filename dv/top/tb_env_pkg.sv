@@ -513,6 +513,7 @@ package tb_env_pkg;
     longint unsigned      issue_cycle;
     int                   completed;
     longint unsigned      latencies[$];
+    longint unsigned      done_cycles[$];
 
     function new(int core);
       this.core = core;
@@ -531,23 +532,47 @@ package tb_env_pkg;
   endclass
 
   // CROSS-CLUSTER FAR END
-  // Takes each outgoing request when its valid rises and acknowledges it a
-  // fixed time later, in order. It is never reset with the block.
+  // Takes each outgoing request when its valid rises and acknowledges it
+  // ack_delay cycles later, in order. Acknowledges reach the block through a
+  // link of link_delay cycles. The far end has its own reset, which forgets
+  // the requests it holds but not the acknowledges already in the link, and
+  // it takes a request again when valid is high after its reset.
   typedef struct {
     xc_req_t         request;
     longint unsigned due_cycle;
+    longint unsigned take_cycle;
     int              generation;  // block resets before the request was taken
   } xc_taken_t;
 
+  typedef struct {
+    xc_taken_t       source;
+    longint unsigned arrive_cycle;
+  } xc_link_t;
+
+  typedef struct {
+    fence_t          fence;
+    longint unsigned take_cycle;
+  } xc_acked_t;
+
   class tb_xc_far_end;
-    localparam int ACK_DELAY = 16;
+    int                   ack_delay;
+    int                   link_delay;
+    bit                   hold;        // no acknowledge leaves while set
     xc_taken_t            taken[$];
+    xc_link_t             link[$];
     bit                   last_valid;
     bit                   ack_valid;
     xc_ack_t              ack;
+    xc_taken_t            ack_source;  // the request of the acknowledge driven
     int                   requests_seen;
     int                   resyncs_seen;
-    fence_t               acked[$];
+    int                   fences_seen;
+    bit                   last_toggle;
+    longint unsigned      resync_cycle;  // when the last resync was taken
+    int                   acks_launched;
+    int                   acks_in_reset;  // acknowledges that reached the block in its reset
+    int                   acks_in_run;
+    xc_acked_t            acked[$];
 
     // Incoming requests toward the block
     std::mailbox #(fence_t) to_send;
@@ -559,10 +584,19 @@ package tb_env_pkg;
 
     function new();
       to_send = new();
+      ack_delay = 16;
+      link_delay = 0;
     endfunction
 
     function void abandon_acked();
       acked.delete();
+    endfunction
+
+    // Own reset: requests taken are forgotten, the link keeps its contents
+    function void reset();
+      taken.delete();
+      last_valid = 1'b0;
+      hold = 1'b0;
     endfunction
   endclass
 
@@ -573,7 +607,14 @@ package tb_env_pkg;
     int                beats;
     int                sent;
     longint unsigned   ready_cycle;
+    longint unsigned   issue_cycle;
   } axi_read_t;
+
+  typedef struct {
+    bit [55:0]         addr;
+    longint unsigned   issue_cycle;
+    longint unsigned   done_cycle;  // cycle of the last beat
+  } axi_done_t;
 
   class tb_axi_slave;
     tb_memory          mem;
@@ -594,6 +635,8 @@ package tb_env_pkg;
     int                ar_count;
     int                beat_count;
     longint unsigned   delivered[bit [52:0]];  // cycle of the last beat of each word
+    longint unsigned   issued[bit [52:0]];     // cycle of the last AR at each start word
+    axi_done_t         finished[$];
     int                error_beats;
     int                line_reads;
 

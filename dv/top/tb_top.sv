@@ -90,6 +90,7 @@ module tb_top;
   tb_xc_far_end    far;
   tb_lookup_agent  agents[NUM_PORTS];
   tb_fence_agent   fencers[NUM_CORES];
+  bit              far_rst_n;  // reset of the far end alone
 
   longint unsigned cycle;
   longint unsigned last_reset_cycle;
@@ -111,6 +112,20 @@ module tb_top;
     cycle++;
     mem.now = cycle;
     if (cycle > watchdog_cycles) $fatal(1, "watchdog: test %s passed cycle %0d", test_name, cycle);
+    // The far end has acknowledged a request once the acknowledge reaches the block
+    if (xc_ack_valid_in) begin
+      if (!rst_n) begin
+        far.acks_in_reset++;
+      end else begin
+        far.acks_in_run++;
+        if (!far.ack_source.request.resync && far.ack_source.generation == reset_count) begin
+          xc_acked_t done;
+          done.fence = far.ack_source.request.fence;
+          done.take_cycle = far.ack_source.take_cycle;
+          far.acked.push_back(done);
+        end
+      end
+    end
 
     if (!rst_n) begin
       sb.check(lookup_ready == '0 && answer_valid == '0 && fence_done == '0 &&
@@ -124,7 +139,8 @@ module tb_top;
       axi.abandon();
       far.abandon_acked();
       expect_xc_resync = 1;
-      step_far_end_in_reset();
+      step_far_end_acks();
+      far.last_valid = 1'b0;
     end else begin
       step_checks();
       step_lookups();
@@ -189,12 +205,17 @@ module tb_top;
           void'(mem.retire(fencers[c].current, fencers[c].issue_cycle, cycle));
           sb.coverage.sample_fence(fencers[c].current, 0);
           fencers[c].latencies.push_back(cycle - fencers[c].issue_cycle);
+          fencers[c].done_cycles.push_back(cycle);
           fencers[c].completed++;
           fencers[c].active = 0;
           fencers[c].cooldown = 1;
           if (xc_enable) begin
             found = -1;
-            foreach (far.acked[i]) if (found < 0 && same_fence(far.acked[i], fencers[c].current)) found = i;
+            // Only a request taken after the fence was raised and since the last reset counts
+            foreach (far.acked[i])
+              if (found < 0 && same_fence(far.acked[i].fence, fencers[c].current) &&
+                  far.acked[i].take_cycle >= fencers[c].issue_cycle)
+                found = i;
             if (found < 0)
               sb.fail($sformatf("cycle %0d: core %0d fence done before the far end acknowledged it",
                                 cycle, c));
@@ -210,17 +231,28 @@ module tb_top;
     end
   endfunction
 
-  // The far end is not reset, so acknowledges it owes still go out
-  function automatic void step_far_end_in_reset();
-    far.ack_valid = 0;
-    if (far.taken.size() != 0 && far.taken[0].due_cycle <= cycle + 1) begin
-      xc_taken_t head;
-      head = far.taken.pop_front();
-      far.ack_valid = 1;
-      far.ack.toggle = head.request.toggle;
-      far.ack.resync = head.request.resync;
+  // Acknowledges leave in order and cross the link, whether or not the
+  // block is in reset
+  function automatic void step_far_end_acks();
+    if (!far_rst_n) begin
+      if (far.req_valid) $fatal(1, "far end reset with an incoming request held is not modelled");
+      far.reset();
+    end else if (!far.hold && far.taken.size() != 0 && far.taken[0].due_cycle <= cycle + 1) begin
+      xc_link_t item;
+      item.source = far.taken.pop_front();
+      item.arrive_cycle = cycle + 1 + longint'(far.link_delay);
+      far.link.push_back(item);
+      far.acks_launched++;
     end
-    far.last_valid = 1'b0;
+    far.ack_valid = 0;
+    if (far.link.size() != 0 && far.link[0].arrive_cycle <= cycle + 1) begin
+      xc_link_t head;
+      head = far.link.pop_front();
+      far.ack_valid = 1;
+      far.ack.toggle = head.source.request.toggle;
+      far.ack.resync = head.source.request.resync;
+      far.ack_source = head.source;
+    end
   endfunction
 
   // Operands a fence does not use may travel with any value
@@ -235,30 +267,29 @@ module tb_top;
 
   function automatic void step_far_end();
     // Outgoing requests
-    far.ack_valid = 0;
-    if (far.taken.size() != 0 && far.taken[0].due_cycle <= cycle + 1) begin
-      xc_taken_t head;
-      head = far.taken.pop_front();
-      far.ack_valid = 1;
-      far.ack.toggle = head.request.toggle;
-      far.ack.resync = head.request.resync;
-      if (!head.request.resync && head.generation == reset_count) far.acked.push_back(head.request.fence);
-    end
-    if (xc_req_valid_out && !far.last_valid) begin
+    step_far_end_acks();
+    if (far_rst_n && xc_req_valid_out && !far.last_valid) begin
       xc_taken_t item;
       if (!xc_enable) sb.fail($sformatf("cycle %0d: cross-cluster request with the port disabled", cycle));
       item.request = xc_req_out;
-      item.due_cycle = cycle + tb_xc_far_end::ACK_DELAY;
+      item.due_cycle = cycle + longint'(far.ack_delay);
+      item.take_cycle = cycle;
       item.generation = reset_count;
       far.taken.push_back(item);
       far.requests_seen++;
-      if (xc_req_out.resync) far.resyncs_seen++;
+      far.last_toggle = xc_req_out.toggle;
+      if (xc_req_out.resync) begin
+        far.resyncs_seen++;
+        far.resync_cycle = cycle;
+      end else begin
+        far.fences_seen++;
+      end
       if (expect_xc_resync)
         sb.check(xc_req_out.resync,
                  $sformatf("cycle %0d: first cross-cluster request after reset is not a resync", cycle));
       expect_xc_resync = 0;
     end
-    far.last_valid = xc_req_valid_out;
+    far.last_valid = far_rst_n && xc_req_valid_out;
 
     // Incoming requests
     far.req_rest = 0;
@@ -300,10 +331,12 @@ module tb_top;
       read.addr = axi_araddr;
       read.beats = int'(axi_arlen) + 1;
       read.sent = 0;
+      read.issue_cycle = cycle;
       read.ready_cycle = cycle + longint'(axi.latency) + longint'($urandom_range(axi.jitter));
       axi.reads.push_back(read);
       axi.id_busy[axi_arid] = 1;
       axi.ar_count++;
+      axi.issued[axi_araddr[55:3]] = cycle;
       if (axi_arlen != 0) axi.line_reads++;
       if (window_open) window_ar_count++;
     end
@@ -313,6 +346,11 @@ module tb_top;
       if (axi.r_resp != RESP_OKAY) axi.error_beats++;
       axi.reads[axi.r_index].sent++;
       if (axi.reads[axi.r_index].sent == axi.reads[axi.r_index].beats) begin
+        axi_done_t done;
+        done.addr = axi.reads[axi.r_index].addr;
+        done.issue_cycle = axi.reads[axi.r_index].issue_cycle;
+        done.done_cycle = cycle;
+        axi.finished.push_back(done);
         axi.id_busy[axi.reads[axi.r_index].id] = 0;
         axi.reads.delete(axi.r_index);
       end
@@ -354,7 +392,7 @@ module tb_top;
     end
     xc_ack_valid_in <= far.ack_valid;
     xc_ack_in <= far.ack;
-    xc_req_valid_in <= far.req_valid;
+    xc_req_valid_in <= far.req_valid && far_rst_n;
     xc_req_in <= far.req;
     if (rst_n) begin
       axi.ar_ready = $urandom_range(99) < axi.ar_ready_percent;

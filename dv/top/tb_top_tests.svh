@@ -1045,6 +1045,426 @@
     drain(20000);
   endtask
 
+  // PROTOCOL MODEL COUNTEREXAMPLES
+  // Wait at negedges until the cycle count reaches a value
+  task automatic wait_until_cycle(longint unsigned target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  localparam int FAR_RESYNCS = 0;
+  localparam int FAR_FENCES = 1;
+  localparam int FAR_LAUNCHED = 2;
+
+  function automatic int far_count(int kind);
+    case (kind)
+      FAR_RESYNCS: return far.resyncs_seen;
+      FAR_FENCES: return far.fences_seen;
+      default: return far.acks_launched;
+    endcase
+  endfunction
+
+  task automatic wait_far_count(int kind, int target, int limit, string what);
+    int waited;
+    waited = 0;
+    while (far_count(kind) < target && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    sb.check(far_count(kind) >= target,
+             $sformatf("cycle %0d: %s not seen within %0d cycles", cycle, what, limit));
+  endtask
+
+  // The far end alone in reset, from this negedge on
+  task automatic reset_far(int cycles);
+    far_rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    far_rst_n = 1'b1;
+  endtask
+
+  // A fence raised right after reset_block is first valid in the first cycle
+  // after the reset
+  function automatic void check_first_cycle_fence(int core);
+    sb.check(fencers[core].issue_cycle == last_reset_cycle + 2,
+             $sformatf("core %0d fence raised in cycle %0d, reset ended in cycle %0d", core,
+                       fencers[core].issue_cycle, last_reset_cycle));
+  endfunction
+
+  // Fences of both cores in one round of the acknowledge tests. A fence
+  // without address sweeps the banks for longer than the far end takes, which
+  // would hide an early acknowledge, so every other round fences one address.
+  function automatic fence_t xc_test_fence(int round, int core);
+    return make_fence(FENCE_HFENCE_VVMA, 1'(round % 2), 64'h0000_0000_0040_0000 + 64'(round) * 4096, 0, 0, 1,
+                      14'h100 + 14'(2 * round + core));
+  endfunction
+
+  // A held acknowledge with toggle 0 that arrives after a near reset
+  task automatic test_xc_stale_ack_toggle();
+    int release_after[8];
+    release_after = '{0, 1, 2, 3, 5, 8, 13, 24};
+    xc_enable = 1'b1;
+    reset_block(5);
+    wait_fences(1000);
+    for (int round = 0; round < 16; round++) begin
+      fence_t stale;
+      fence_t fresh;
+      int fences;
+      int done_before[2];
+      stale = xc_test_fence(round, 1);
+      fresh = xc_test_fence(round, 0);
+      done_before[0] = fencers[0].completed;
+      done_before[1] = fencers[1].completed;
+
+      // One more fence if needed, so that core 1's request carries toggle 0
+      if (far.last_toggle == 1'b0) begin
+        void'(fencers[2].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)));
+        wait_fences(1000);
+      end
+
+      // Core 1's request is taken and its acknowledge held
+      far.hold = 1'b1;
+      fences = far.fences_seen;
+      void'(fencers[1].items.try_put(stale));
+      wait_far_count(FAR_FENCES, fences + 1, 500, "core 1 request");
+      sb.check(far.taken.size() == 1 && !far.taken[0].request.resync && !far.taken[0].request.toggle,
+               $sformatf("round %0d: core 1 request not held with toggle 0", round));
+
+      // Near reset, core 0 fences in the first cycle after it, then the old acknowledge goes
+      wait_cycles(round % 3);
+      reset_block(2);
+      void'(fencers[0].items.try_put(fresh));
+      wait_until_cycle(last_reset_cycle + longint'(release_after[round / 2]));
+      far.hold = 1'b0;
+      wait_fences(2000);
+      check_first_cycle_fence(0);
+      sb.check(fencers[0].completed == done_before[0] + 1 && fencers[1].completed == done_before[1] + 1,
+               $sformatf("round %0d: cores 0 and 1 completed %0d and %0d fences", round,
+                         fencers[0].completed - done_before[0], fencers[1].completed - done_before[1]));
+      $display("xc_stale_ack_toggle round %0d: old acknowledge in cycle %0d after reset, resync taken in cycle %0d",
+               round, release_after[round / 2] + 2, far.resync_cycle - last_reset_cycle);
+    end
+  endtask
+
+  // Acknowledges duplicated by a far-end reset, then lost in a near reset
+  localparam int XC_LINK = 6;   // acknowledge link between the clusters
+  localparam int XC_PULSE = 8;  // near reset, longer than the link
+
+  task automatic test_xc_duplicate_ack();
+    int link;
+    int pulse;
+    int gaps[$];
+    int delays[$];
+    link = XC_LINK;
+    pulse = XC_PULSE;
+    // A link as long as the pulse breaks the specification's rule, for a probe of the check
+    void'($value$plusargs("xc_link=%d", link));
+    void'($value$plusargs("xc_pulse=%d", pulse));
+    xc_enable = 1'b1;
+    far.ack_delay = 1;
+    far.link_delay = link;
+
+    // Cycles between the two held acknowledges, and from the second to the near reset
+    for (int gap = 0; gap <= link - 2; gap++)
+      for (int delay = 0; gap + delay <= link - 2; delay++)
+        for (int kind = 0; kind < 2; kind++) begin
+          gaps.push_back(gap);
+          delays.push_back(delay);
+        end
+    foreach (gaps[round]) begin
+      fence_t first;
+      fence_t second;
+      int resyncs;
+      int fences;
+      int launched;
+      int lost;
+      int done_before[2];
+      first = xc_test_fence(round, 0);
+      second = xc_test_fence(round, 1);
+      done_before[0] = fencers[0].completed;
+      done_before[1] = fencers[1].completed;
+
+      // Block reset, with core 0 waiting behind the resync
+      void'(fencers[0].items.try_put(first));
+      resyncs = far.resyncs_seen;
+      launched = far.acks_launched;
+      reset_block(pulse);
+      wait_far_count(FAR_RESYNCS, resyncs + 1, 100, "resync request");
+      wait_far_count(FAR_LAUNCHED, launched + 1, 100, "resync acknowledge");
+
+      // Far-end reset while the resync is still held, so it is taken again
+      reset_far(1);
+      far.hold = 1'b1;
+      wait_far_count(FAR_RESYNCS, resyncs + 2, 4, "resync taken again after the far-end reset");
+
+      // The first acknowledge lets core 0's request out, and both acknowledges go together
+      fences = far.fences_seen;
+      wait_far_count(FAR_FENCES, fences + 1, 200, "core 0 request");
+      sb.check(far.last_toggle == 1'b1,
+               $sformatf("round %0d: first fence after the resync has toggle 0", round));
+      launched = far.acks_launched;
+      far.hold = 1'b0;
+      wait_far_count(FAR_LAUNCHED, launched + 1, 10, "duplicate acknowledge");
+      if (gaps[round] != 0) begin
+        far.hold = 1'b1;
+        wait_cycles(gaps[round]);
+        far.hold = 1'b0;
+      end
+      wait_far_count(FAR_LAUNCHED, launched + 2, 10, "fence acknowledge");
+
+      // Near reset with both in the link, and core 1 fences in the first cycle after it
+      wait_cycles(delays[round]);
+      sb.check(far.link.size() == 2,
+               $sformatf("round %0d: %0d acknowledges in the link at the near reset", round, far.link.size()));
+      lost = far.acks_in_reset;
+      reset_block(pulse);
+      void'(fencers[1].items.try_put(second));
+      wait_fences(2000);
+      check_first_cycle_fence(1);
+      sb.check(far.acks_in_reset - lost == 2,
+               $sformatf("round %0d: %0d of 2 old acknowledges arrived in the near reset", round,
+                         far.acks_in_reset - lost));
+      sb.check(fencers[0].completed == done_before[0] + 1 && fencers[1].completed == done_before[1] + 1,
+               $sformatf("round %0d: cores 0 and 1 completed %0d and %0d fences", round,
+                         fencers[0].completed - done_before[0], fencers[1].completed - done_before[1]));
+    end
+    $display("xc_duplicate_ack: link %0d cycles, reset pulse %0d cycles, %0d acknowledges lost in reset",
+             link, pulse, far.acks_in_reset);
+  endtask
+
+  // A cold walk under a loop of address fences on other pages of its 2 MiB
+  // region. Rounds of each kind:
+  //   0: core 1 raises a new fence as soon as the previous one is done
+  //   1: as 0, but no fence is raised after the walk's leaf has been read
+  //   2: cores 1 and 2 both keep fencing
+  localparam int WALK_FENCE_BOUND = 2000;  // cycles from acceptance to answer
+  localparam int WALK_FENCE_KINDS = 3;
+  localparam int WALK_FENCE_ROUNDS = 6;    // of each kind
+
+  task automatic test_walk_fence_loop();
+    tb_vm vm;
+    ctx_t guest;
+    bit [63:0] pages[WALK_FENCE_KINDS * WALK_FENCE_ROUNDS];
+    vm = world.new_vm(MODE_BARE, 14'h111);
+    guest = world.new_ctx(1, MODE_SV39, 16'h0111, vm);
+    // Each page under its own root line, so every walk reads three PTEs from memory
+    foreach (pages[r]) begin
+      pages[r] = (64'(8 * r + 1) << 30) | (64'($urandom_range(511)) << 21) |
+                 (64'($urandom_range(511)) << 12);
+      void'(world.map_leaf(guest, vm, pages[r], 0,
+                           make_pte(44'h00_0200_0000 + 44'(r * 4096) + 44'($urandom_range(4095)),
+                                    PTE_LEAF_ALL)));
+    end
+    axi.latency = 100;
+    axi.jitter = 0;
+    no_answer_cycles = 2 * WALK_FENCE_BOUND;
+    reset_block(5);
+    foreach (pages[r]) begin
+      int kind;
+      int reads_before;
+      int finished_before;
+      int fences_before;
+      int waited;
+      int index;
+      longint unsigned accepted;
+      kind = r / WALK_FENCE_ROUNDS;
+      reads_before = axi.ar_count;
+      finished_before = axi.finished.size();
+      fences_before = fencers[1].done_cycles.size();
+      index = int'(pages[r][20:12]);
+      send(0, make_req(guest, pages[r] + 64'($urandom_range(4095)), ACCESS_LOAD));
+      accepted = cycle + 2;
+
+      // Fence other pages until the walk is answered or the bound has passed
+      waited = 0;
+      while (!all_idle() && waited < WALK_FENCE_BOUND) begin
+        bit leaf_read;
+        leaf_read = axi.finished.size() - finished_before >= 3;
+        for (int core = 1; core <= (kind == 2 ? 2 : 1); core++) begin
+          if (fencers[core].idle() && !(kind == 1 && leaf_read)) begin
+            int other;
+            other = (index + 1 + int'($urandom_range(510))) % 512;
+            void'(fencers[core].items.try_put(make_fence(FENCE_HFENCE_VVMA, 1,
+                                                         (pages[r] & ~64'h1F_FFFF) | (64'(other) << 12),
+                                                         1'(r % 2), 16'h0111, 1, 14'h111)));
+          end
+        end
+        @(negedge clk);
+        waited++;
+      end
+      sb.check(all_idle(), $sformatf("round %0d: walk not answered within %0d cycles under the fence loop, %0d reads",
+                                     r, WALK_FENCE_BOUND, axi.ar_count - reads_before));
+      wait_fences(1000);
+      drain(WALK_FENCE_BOUND);
+      sb.check(axi.ar_count - reads_before == 3,
+               $sformatf("round %0d: walk made %0d reads, expected 3", r, axi.ar_count - reads_before));
+
+      // Fences that were raised and done inside each read
+      for (int i = finished_before; i < axi.finished.size() && i < finished_before + 3; i++) begin
+        int within_read;
+        within_read = 0;
+        for (int f = fences_before; f < fencers[1].done_cycles.size(); f++) begin
+          longint unsigned done;
+          longint unsigned raised;
+          done = fencers[1].done_cycles[f];
+          raised = done - fencers[1].latencies[f];
+          if (raised >= axi.finished[i].issue_cycle && done <= axi.finished[i].done_cycle) within_read++;
+        end
+        sb.check(within_read > 0, $sformatf("round %0d: no fence inside the read of %h", r, axi.finished[i].addr));
+      end
+      $display("walk_fence_loop round %0d (kind %0d): answered %0d cycles after acceptance, %0d reads, %0d fences from core 1",
+               r, kind, int'(last_accept[0] + last_latency[0]) - int'(accepted), axi.ar_count - reads_before,
+               fencers[1].done_cycles.size() - fences_before);
+    end
+  endtask
+
+  // A guest 2 MiB page over host 4 KiB pages, so every entry of it is splintered
+  localparam bit [63:0] SPLINTER_VA = 64'h0000_0000_0060_0000;
+  localparam bit [55:0] SPLINTER_GPA = 56'h0000_2000_0000;
+  tb_vm      splinter_vm;
+  ctx_t      splinter_ctx;
+  bit [55:0] splinter_leaf;
+  scope_t    splinter_scope;
+  bit [55:0] splinter_g_leaf[2][512];
+  int        splinter_half;
+
+  function automatic void splinter_world(bit [VMID_W-1:0] vmid, bit [ASID_W-1:0] asid);
+    splinter_vm = world.new_vm(MODE_SV39, vmid);
+    splinter_ctx = world.new_ctx(1, MODE_SV39, asid, splinter_vm);
+    splinter_leaf = world.map_leaf(splinter_ctx, splinter_vm, SPLINTER_VA, 1,
+                                   make_pte(44'(SPLINTER_GPA >> 12), PTE_LEAF_ALL));
+    splinter_scope = world.leaves[world.leaves.size() - 1].scope;
+    splinter_half = 0;
+    for (int half = 0; half < 2; half++)
+      for (int i = 0; i < 512; i++)
+        splinter_g_leaf[half][i] = world.map_g(splinter_vm, SPLINTER_GPA + 56'(half) * 56'h20_0000 + 56'(i) * 4096,
+                                               0, make_pte(44'h00_0500_0000 + 44'(half * 512 + i), PTE_LEAF_ALL));
+  endfunction
+
+  // Move the guest leaf to the other guest physical 2 MiB page
+  function automatic void splinter_move();
+    splinter_half = 1 - splinter_half;
+    mem.write(splinter_leaf, make_pte(44'((SPLINTER_GPA + 56'(splinter_half) * 56'h20_0000) >> 12), PTE_LEAF_ALL),
+              splinter_scope);
+  endfunction
+
+  function automatic fence_t splinter_fence();
+    return make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, splinter_ctx.vmid);
+  endfunction
+
+  localparam int FILL_FIRST_OFFSET = -8;
+  localparam int FILL_OFFSETS = 36;
+
+  task automatic test_fill_broadcast_cycle();
+    int outcome[2];
+    splinter_world(14'h121, 16'h0121);
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+    outcome = '{0, 0};
+    for (int round = 0; round < FILL_OFFSETS; round++) begin
+      int offset;
+      int piece;
+      int core;
+      int waited;
+      int rewalk;
+      bit [63:0] vaddr;
+      bit [52:0] g_word;
+      longint unsigned last_read;
+      longint unsigned answered;
+      offset = FILL_FIRST_OFFSET + round;
+      piece = (8 * round + 3) % 512;
+      core = round % NUM_CORES;
+      vaddr = SPLINTER_VA + 64'(piece) * 4096;
+      g_word = splinter_g_leaf[splinter_half][piece][55:3];
+      axi.issued.delete();
+      axi.delivered.delete();
+      send(0, make_req(splinter_ctx, vaddr + 64'h18, ACCESS_LOAD));
+
+      // The G-stage leaf of the data page is the walk's last read, after the guest leaf
+      waited = 0;
+      while (!axi.issued.exists(g_word) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!axi.issued.exists(g_word)) begin
+        sb.fail($sformatf("round %0d: the walk never read the G-stage leaf %h", round, {g_word, 3'b000}));
+        drain(5000);
+        continue;
+      end
+      splinter_move();
+
+      // The fence is first valid offset cycles after the last read answer
+      wait_until_cycle(axi.issued[g_word] + longint'(axi.latency) + longint'(offset) - 2);
+      void'(fencers[core].items.try_put(splinter_fence()));
+      wait_fences(1000);
+      drain(5000);
+      last_read = axi.delivered.exists(g_word) ? axi.delivered[g_word] : 0;
+      answered = last_accept[0] + last_latency[0];
+      rewalk = 0;
+      foreach (axi.finished[i])
+        if (axi.finished[i].issue_cycle > last_read && axi.finished[i].issue_cycle < answered) rewalk++;
+      outcome[rewalk != 0]++;
+      $display("fill_broadcast_cycle: fence %0d cycles after the last read answer, lookup answered %0d cycles after it, %0d reads after it",
+               int'(fencers[core].issue_cycle) - int'(last_read), int'(answered) - int'(last_read), rewalk);
+
+      // Every port after the fence
+      touch(splinter_ctx, vaddr);
+      drain(5000);
+    end
+    sb.check(outcome[0] != 0 && outcome[1] != 0,
+             $sformatf("offsets did not span the fill: %0d rounds with a walk again, %0d without",
+                       outcome[1], outcome[0]));
+  endtask
+
+  localparam int HIT_FIRST_OFFSET = -8;
+  localparam int HIT_OFFSETS = 28;
+
+  task automatic test_hit_broadcast_cycle();
+    int outcome[2];
+    splinter_world(14'h131, 16'h0131);
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+    outcome = '{0, 0};
+    for (int round = 0; round < HIT_OFFSETS; round++) begin
+      int offset;
+      int piece;
+      int core;
+      bit [63:0] vaddr;
+      longint unsigned latency;
+      offset = HIT_FIRST_OFFSET + round;
+      piece = (8 * round + 5) % 512;
+      core = round % NUM_CORES;
+      vaddr = SPLINTER_VA + 64'(piece) * 4096;
+
+      // Old mapping in the bank and in port 0's L1 only
+      single(0, make_req(splinter_ctx, vaddr + 64'h20, ACCESS_LOAD), latency);
+      splinter_move();
+
+      // Port 2 hits in the bank while the fence is broadcast
+      @(negedge clk);
+      if (offset < 0) begin
+        void'(fencers[core].items.try_put(splinter_fence()));
+        wait_cycles(-offset);
+        send(2, make_req(splinter_ctx, vaddr + 64'h28, ACCESS_LOAD));
+      end else begin
+        send(2, make_req(splinter_ctx, vaddr + 64'h28, ACCESS_LOAD));
+        wait_cycles(offset);
+        void'(fencers[core].items.try_put(splinter_fence()));
+      end
+      wait_fences(1000);
+      drain(5000);
+      outcome[last_latency[2] > longint'(L2_HIT_CYCLES)]++;
+      $display("hit_broadcast_cycle: fence %0d cycles after the lookup, answered after %0d cycles",
+               int'(fencers[core].issue_cycle) - int'(last_accept[2]), last_latency[2]);
+
+      // Every port after the fence, port 2 included
+      touch(splinter_ctx, vaddr);
+      drain(5000);
+    end
+    sb.check(outcome[0] != 0 && outcome[1] != 0,
+             $sformatf("offsets did not span the hit: %0d L2 hits, %0d later answers", outcome[0], outcome[1]));
+  endtask
+
   // MEASUREMENTS
   task automatic test_measure_l2_latency();
     ctx_t ctx;
@@ -1229,6 +1649,7 @@
     foreach (agents[p]) agents[p] = new(p);
     foreach (fencers[c]) fencers[c] = new(c);
     rst_n = 1'b0;
+    far_rst_n = 1'b1;
     xc_enable = 1'b0;
     lookup_valid = '0;
     lookup = '0;
@@ -1273,6 +1694,11 @@
       "fence_all_cores": test_fence_all_cores();
       "reset_fences": test_reset_fences();
       "fence_walk_race": test_fence_walk_race();
+      "xc_stale_ack_toggle": test_xc_stale_ack_toggle();
+      "xc_duplicate_ack": test_xc_duplicate_ack();
+      "walk_fence_loop": test_walk_fence_loop();
+      "fill_broadcast_cycle": test_fill_broadcast_cycle();
+      "hit_broadcast_cycle": test_hit_broadcast_cycle();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

@@ -17,7 +17,7 @@ UNIT_SEEDS := 1 2
 RANDOM_STATE_SEEDS := 2
 TEST_TIMEOUT ?= 900
 
-.PHONY: ci lint test elab model mutants test-one clean FORCE
+.PHONY: ci lint test elab model mutants synth synth-units test-one clean FORCE
 FORCE:
 
 # RESULT RECORDS
@@ -265,6 +265,16 @@ ci: $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
 
 model:
 	$(MAKE) -C model
+
+# SYNTHESIS
+# Outside CI. The rules are in tools/synth.mk.
+include tools/synth.mk
+
+synth: $(SYNTH_RESULTS)
+	@$(call summarize,$^)
+
+synth-units: $(SYNTH_UNIT_RESULTS)
+	@$(call summarize,$^)
 
 clean:
 	rm -rf $(BUILD)

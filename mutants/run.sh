@@ -101,6 +101,29 @@ if [ -z "$file" ] || [ -z "$test" ]; then
   exit 0
 fi
 
+# The drawn line moves when lines above it change, so it is followed through
+# every edit since the commit that added the row. A line inside an edit is gone.
+drawn=$line
+since=$(git log --reverse --format=%H -S"$id"$'\t'"$(field "$id" 2)"$'\t'"$file"$'\t'"$line"$'\t' -- "$table" \
+  2>/dev/null | head -n 1 || true)
+if [ -n "$since" ] && git cat-file -e "$since:$file" 2>/dev/null; then
+  line=$(git diff -U0 "$since" -- "$file" | awk -v target="$drawn" '
+    /^@@ / {
+      split($2, before, ",")
+      split($3, after, ",")
+      start = -before[1]
+      count = (2 in before) ? before[2] : 1
+      added = (2 in after) ? after[2] : 1
+      if (count > 0 && target >= start && target < start + count) gone = 1
+      else if (start + count - 1 < target || (count == 0 && start < target)) shift += added - count
+    }
+    END { print gone ? 0 : target + shift }')
+fi
+if [ "$line" = 0 ]; then
+  record FAIL "$name" GONE "line $file:$drawn was edited since the row was drawn, so the row leaves the table" "$out"
+  exit 0
+fi
+
 copy=$work/$id
 rm -rf "$copy"
 mkdir -p "$copy"
@@ -120,6 +143,7 @@ REPLACEMENT="$replacement" awk -v number="$line" 'NR == number { print ENVIRON["
 mv "$copy/$file.mutant" "$copy/$file"
 
 where="$file:$line by $test"
+if [ "$line" != "$drawn" ]; then where="$file:$line (drawn at line $drawn) by $test"; fi
 log=$copy/run.log
 
 waiver_of() {

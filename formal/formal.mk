@@ -1,0 +1,53 @@
+# FORMAL PROOFS
+# Each proof is one task of a SymbiYosys file in formal/, named FILE-TASK.
+# It passes only when SymbiYosys ends in PASS. A failed property, an
+# undecided induction, an error and the time limit all fail it.
+FORMAL_PROOFS := \
+  axi_rd-prove axi_rd-cover \
+  resp_net-prove resp_net-cover \
+  sched-slots sched-credits sched-bound sched-cover \
+  shootdown-prove shootdown-bound shootdown-cover \
+  miss_tracker-prove miss_tracker-bound miss_tracker-cover
+FORMAL_TIMEOUT ?= 600
+FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
+
+.PHONY: formal
+
+$(BUILD)/formal/%.result: FORCE
+	@$(RECORD)
+	file=formal/$(word 1,$(subst -, ,$*)).sby
+	task=$(word 2,$(subst -, ,$*))
+	dir=$(BUILD)/formal/$*
+	log=$$dir.log
+	mkdir -p $(BUILD)/formal
+	if [ ! -f $$file ]; then
+	  record FAIL formal:$* MISSING "$$file not found" $@
+	  exit 0
+	fi
+	if ! command -v sby > /dev/null; then
+	  record FAIL formal:$* MISSING "sby is not installed" $@
+	  exit 0
+	fi
+	rc=0
+	timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file $$task > $$log 2>&1 || rc=$$?
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $$log | tail -n 1)
+	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1)
+	if grep -q 'successful proof by k-induction' $$log; then
+	  kind="full proof, k-induction"
+	elif grep -q 'engine_0 (abc pdr) returned PASS' $$log; then
+	  kind="full proof, pdr"
+	elif grep -q 'reached cover statement' $$log; then
+	  kind="cover points reached: $$(grep -c 'summary: *reached cover statement' $$log)"
+	else
+	  kind="bounded, steps 0 to $$(sed -n 's/.*Checking assertions in step \([0-9]*\).*/\1/p' $$log | tail -n 1)"
+	fi
+	if [ $$rc -eq 124 ]; then
+	  record FAIL formal:$* TIMEOUT "no result within $(FORMAL_TIMEOUT) s, see $$log" $@ $$log
+	elif [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then
+	  record PASS formal:$* PASS "$$kind, $${seconds:-?} s" $@
+	else
+	  record FAIL formal:$* FAIL "$${status:-no status} (exit $$rc), see $$log" $@ $$log
+	fi
+
+formal: $(FORMAL_RESULTS)
+	@$(call summarize,$^)

@@ -1,0 +1,341 @@
+// Formal harness of the miss tracker at two banks, two entries and two pending slots.
+module hs_miss_tracker_formal
+  import hs_pkg::bank_req_t, hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t;
+  import hs_pkg::fill_report_t, hs_pkg::PORT_W, hs_pkg::MSHR_W, hs_pkg::TRACKER_W;
+#(
+    parameter  int unsigned NUM_BANKS     = 2,
+    parameter  int unsigned ENTRIES       = 2,
+    parameter  int unsigned PENDING_DEPTH = 2,
+    parameter  int unsigned NUM_PORTS     = 4,
+    parameter  int unsigned NUM_MSHRS     = 2,
+    parameter  bit          BOUNDED       = 1'b0,  // walks, answers and reports come in time, none dropped
+    parameter  int unsigned WALK_WAIT     = 2,
+    parameter  int unsigned TAKE_WAIT     = 2,
+    parameter  int unsigned BOUND         = 40,
+    localparam int unsigned BANK_W        = $clog2(NUM_BANKS),
+    localparam int unsigned PAGE_W        = BANK_W + 1,  // two pages per bank
+    localparam int unsigned PORT_SEL_W    = $clog2(NUM_PORTS),
+    localparam int unsigned MSHR_SEL_W    = $clog2(NUM_MSHRS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free inputs
+    input logic [NUM_BANKS-1:0]                 i_miss_valid,
+    input logic [NUM_BANKS-1:0][PORT_SEL_W-1:0] i_miss_port,
+    input logic [NUM_BANKS-1:0][MSHR_SEL_W-1:0] i_miss_mshr,
+    input logic [NUM_BANKS-1:0]                 i_miss_page,  // page bit above the bank bits
+    input logic                                 i_walk_req_ready,
+    input logic                                 i_walk_done_valid,
+    input logic [TRACKER_W-1:0]                 i_walk_done_entry,
+    input logic                                 i_walk_ans_ready,
+    input logic                                 i_report_dropped
+);
+
+  localparam int unsigned SLOTS = NUM_PORTS * NUM_MSHRS;  // one per L1 MSHR
+  localparam int unsigned CAPACITY = ENTRIES + PENDING_DEPTH;
+  localparam int unsigned REPORT_DELAY = 3;  // take, fill at the bank, report two cycles later
+  localparam int unsigned AGE_W = $clog2(BOUND + 2);
+
+  bank_req_t    [NUM_BANKS-1:0] miss;
+  logic         [NUM_BANKS-1:0] miss_ready;
+  logic                         walk_req_valid;
+  walk_req_t                    walk_req;
+  walk_done_t                   walk_done;
+  logic                         walk_ans_valid;
+  walk_ans_t                    walk_ans;
+  logic         [NUM_BANKS-1:0] report_valid;
+  fill_report_t [NUM_BANKS-1:0] report;
+
+  hs_miss_tracker #(
+      .NUM_BANKS    (NUM_BANKS),
+      .ENTRIES      (ENTRIES),
+      .PENDING_DEPTH(PENDING_DEPTH)
+  ) u_dut (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_miss_valid       (i_miss_valid),
+      .o_miss_ready       (miss_ready),
+      .i_miss             (miss),
+      .o_walk_req_valid   (walk_req_valid),
+      .i_walk_req_ready   (i_walk_req_ready),
+      .o_walk_req         (walk_req),
+      .i_walk_done_valid  (i_walk_done_valid),
+      .i_walk_done        (walk_done),
+      .o_walk_ans_valid   (walk_ans_valid),
+      .i_walk_ans_ready   (i_walk_ans_ready),
+      .o_walk_ans         (walk_ans),
+      .i_fill_report_valid(report_valid),
+      .i_fill_report      (report)
+  );
+
+  // RESET AT THE START
+  // Reset may come back at any later cycle, in the middle of traffic.
+  logic start_r = 1'b1;
+  logic past_rst_n_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    start_r      <= 1'b0;
+    past_rst_n_r <= i_rst_n;
+  end
+
+  always_comb begin
+    if (start_r) assume (!i_rst_n);
+  end
+
+  // BANK MISSES
+  // One context and four pages, the low page bits naming the bank. Other
+  // fields are tied to zero.
+  logic [NUM_BANKS-1:0][PAGE_W-1:0] miss_page;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      miss_page[bank]                         = {i_miss_page[bank], BANK_W'(bank)};
+      miss[bank]                              = '0;
+      miss[bank].port                         = PORT_W'(i_miss_port[bank]);
+      miss[bank].miss.mshr                    = MSHR_W'(i_miss_mshr[bank]);
+      miss[bank].miss.vpn[PAGE_W-1:0]         = miss_page[bank];
+    end
+  end
+
+  // L1 MSHRS
+  // A slot per port and MSHR: free, waiting for its answer, or named in an
+  // answer that the scheduler took and whose fill report is due.
+  typedef enum logic [1:0] {
+    SLOT_FREE     = 2'd0,
+    SLOT_QUEUED   = 2'd1,  // offered by its bank, not yet taken
+    SLOT_WAITING  = 2'd2,
+    SLOT_ANSWERED = 2'd3
+  } slot_e;
+
+  slot_e [SLOTS-1:0]                slot_r;
+  logic  [SLOTS-1:0][PAGE_W-1:0]    slot_page_r;
+  logic  [SLOTS-1:0][TRACKER_W-1:0] slot_entry_r;
+  logic  [SLOTS-1:0][AGE_W-1:0]     slot_age_r;
+
+  function automatic int unsigned slot_of(logic [PORT_SEL_W-1:0] port, logic [MSHR_SEL_W-1:0] mshr);
+    return int'(port) * NUM_MSHRS + int'(mshr);
+  endfunction
+
+  // A bank holds its miss until ready and offers a miss only for a free MSHR,
+  // never for a page its port already waits on, and never beyond the
+  // tracker's capacity, which covers every MSHR at full size.
+  logic [NUM_BANKS-1:0] miss_hold_q;
+  bank_req_t [NUM_BANKS-1:0] miss_q;
+  logic [NUM_BANKS-1:0] offer_new;
+  int unsigned          busy_slots;
+
+  always @(posedge i_clk) begin
+    miss_hold_q <= i_miss_valid & ~miss_ready;
+    miss_q      <= miss;
+  end
+
+  always_comb begin
+    busy_slots = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      busy_slots = busy_slots + 32'(slot_r[slot] != SLOT_FREE);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      offer_new[bank] = i_miss_valid[bank] && !(past_rst_n_r && miss_hold_q[bank]);
+      if (i_rst_n && past_rst_n_r && miss_hold_q[bank]) assume (i_miss_valid[bank] && miss[bank] == miss_q[bank]);
+      if (offer_new[bank]) begin
+        assume (slot_r[slot_of(i_miss_port[bank], i_miss_mshr[bank])] == SLOT_FREE);
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot / NUM_MSHRS == int'(i_miss_port[bank]) && slot_r[slot] != SLOT_FREE) begin
+            assume (slot_page_r[slot] != miss_page[bank]);
+          end
+        end
+      end
+    end
+    if (offer_new[0] && offer_new[1]) begin
+      assume (i_miss_port[0] != i_miss_port[1]);
+      assume (busy_slots + 2 <= CAPACITY);
+    end else if (|offer_new) begin
+      assume (busy_slots + 1 <= CAPACITY);
+    end
+  end
+
+  // WALKER POOL
+  // A walk is answered once, for an entry that was sent to walk.
+  logic [ENTRIES-1:0]      walking_r;
+  logic [ENTRIES-1:0][2:0] walk_age_r;
+  logic                    walk_fire;
+
+  assign walk_fire = walk_req_valid && i_walk_req_ready;
+
+  always_comb begin
+    walk_done        = '0;
+    walk_done.entry  = i_walk_done_entry;
+    if (i_walk_done_valid) assume (32'(i_walk_done_entry) < ENTRIES && walking_r[i_walk_done_entry] && i_rst_n);
+    if (BOUNDED) begin
+      if (walk_req_valid) assume (i_walk_req_ready);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (walking_r[entry] && walk_age_r[entry] >= 3'(WALK_WAIT)) assume (i_walk_done_valid);
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!i_rst_n) begin
+        walking_r[entry] <= 1'b0;
+      end else if (walk_fire && walk_req.entry == TRACKER_W'(entry)) begin
+        walking_r[entry] <= 1'b1;
+      end else if (i_walk_done_valid && i_walk_done_entry == TRACKER_W'(entry)) begin
+        walking_r[entry] <= 1'b0;
+      end
+      if (!walking_r[entry]) walk_age_r[entry] <= '0;
+      else if (walk_age_r[entry] != '1) walk_age_r[entry] <= walk_age_r[entry] + 1'b1;
+    end
+  end
+
+  // SCHEDULER AND BANKS
+  // The scheduler takes an answer when it likes, and the answer's bank
+  // reports the fill a fixed time later, dropped or written.
+  logic                                  take;
+  logic [2:0]                            offer_age_r;
+  logic [REPORT_DELAY-1:0]               report_pipe_r;
+  logic [REPORT_DELAY-1:0][TRACKER_W-1:0] report_entry_r;
+  logic [REPORT_DELAY-1:0][BANK_W-1:0]   report_bank_r;
+
+  assign take = walk_ans_valid && i_walk_ans_ready;
+
+  always_comb begin
+    if (BOUNDED) begin
+      if (walk_ans_valid && offer_age_r >= 3'(TAKE_WAIT)) assume (i_walk_ans_ready);
+      assume (!i_report_dropped);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!walk_ans_valid || take) offer_age_r <= '0;
+    else if (offer_age_r != '1) offer_age_r <= offer_age_r + 1'b1;
+    if (!i_rst_n) begin
+      report_pipe_r <= '0;
+    end else begin
+      report_pipe_r <= {report_pipe_r[REPORT_DELAY-2:0], take};
+    end
+    report_entry_r <= {report_entry_r[REPORT_DELAY-2:0], walk_ans.entry};
+    report_bank_r  <= {report_bank_r[REPORT_DELAY-2:0], walk_ans.tag.vpn[BANK_W-1:0]};
+  end
+
+  logic                 report_now;
+  logic [TRACKER_W-1:0] report_entry;
+
+  assign report_now   = report_pipe_r[REPORT_DELAY-1] && i_rst_n;
+  assign report_entry = report_entry_r[REPORT_DELAY-1];
+
+  always_comb begin
+    report       = '0;
+    report_valid = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      report[bank].entry   = report_entry;
+      report[bank].dropped = i_report_dropped;
+      report_valid[bank]   = report_now && report_bank_r[REPORT_DELAY-1] == BANK_W'(bank);
+    end
+  end
+
+  // MSHR SLOT UPDATE
+  logic [NUM_BANKS-1:0] miss_fire;
+
+  assign miss_fire = i_miss_valid & miss_ready;
+
+  always @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!i_rst_n) begin
+        slot_r[slot] <= SLOT_FREE;
+      end else begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (offer_new[bank] && slot_of(i_miss_port[bank], i_miss_mshr[bank]) == slot) begin
+            slot_r[slot]      <= SLOT_QUEUED;
+            slot_page_r[slot] <= miss_page[bank];
+          end
+          if (miss_fire[bank] && slot_of(i_miss_port[bank], i_miss_mshr[bank]) == slot) begin
+            slot_r[slot] <= SLOT_WAITING;
+          end
+        end
+        if (take && walk_ans.waiters.valid[slot/NUM_MSHRS]
+            && walk_ans.waiters.mshr[slot/NUM_MSHRS] == MSHR_W'(slot % NUM_MSHRS)
+            && slot_r[slot] == SLOT_WAITING) begin
+          slot_r[slot]       <= SLOT_ANSWERED;
+          slot_entry_r[slot] <= walk_ans.entry;
+        end
+        if (report_now && slot_r[slot] == SLOT_ANSWERED && slot_entry_r[slot] == report_entry) begin
+          slot_r[slot] <= i_report_dropped ? SLOT_WAITING : SLOT_FREE;
+        end
+      end
+      if (slot_r[slot] == SLOT_FREE || !i_rst_n) slot_age_r[slot] <= '0;
+      else if (slot_age_r[slot] != '1) slot_age_r[slot] <= slot_age_r[slot] + 1'b1;
+    end
+  end
+
+  // PROPERTIES
+  logic [NUM_PORTS-1:0] answer_ok;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      answer_ok[port] = 1'b1;
+      if (walk_ans.waiters.valid[port]) begin
+        answer_ok[port] = 32'(walk_ans.waiters.mshr[port]) < NUM_MSHRS
+            && slot_r[port*NUM_MSHRS+int'(walk_ans.waiters.mshr[port])] == SLOT_WAITING
+            && slot_page_r[port*NUM_MSHRS+int'(walk_ans.waiters.mshr[port])] == walk_ans.tag.vpn[PAGE_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) a_reset_quiet : assert (miss_ready == '0 && !walk_req_valid && !walk_ans_valid);
+
+    if (i_rst_n) begin
+      // an answer names only misses waiting for it, on its own page, and
+      // never a miss already in another answer
+      if (take) begin
+        a_answer_waiters : assert (&answer_ok);
+        a_answer_ports : assert (walk_ans.waiters.valid[hs_pkg::MAX_PORTS-1:NUM_PORTS] == '0);
+        a_answer_not_empty : assert (walk_ans.waiters.valid != '0);
+        a_answer_page : assert (walk_ans.tag.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && 32'(walk_ans.entry) < ENTRIES);
+      end
+      if (walk_req_valid) a_walk_entry : assert (32'(walk_req.entry) < ENTRIES && !walking_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
+
+      // the pending FIFO never overflows
+      a_pending_room : assert (!(u_dut.u_pending.i_push && 32'(u_dut.u_pending.count_r) == PENDING_DEPTH));
+
+      // every miss is answered within the bound when the rest answers in time
+      if (BOUNDED) begin
+        for (int slot = 0; slot < SLOTS; slot++) assert (slot_age_r[slot] <= AGE_W'(BOUND));
+      end
+    end
+  end
+
+  // STATE INVARIANTS
+  // Busy entries, the registered miss and the offered answer hold only the
+  // harness's pages and context. These make the properties above inductive.
+  always @(posedge i_clk) begin
+    if (i_rst_n && past_rst_n_r) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.state_r[entry] != 3'd0) begin
+          assert (u_dut.key_r[entry].vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && u_dut.key_r[entry].ctx == '0);
+          assert (u_dut.waiters_r[entry].valid[hs_pkg::MAX_PORTS-1:NUM_PORTS] == '0);
+        end
+        assert (u_dut.state_r[entry] <= 3'd6);
+        assert ((u_dut.state_r[entry] == 3'd3) == walking_r[entry]);
+      end
+      if (u_dut.new_valid_r) assert (u_dut.new_miss_r.key.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && u_dut.new_miss_r.key.ctx == '0
+                                     && 32'(u_dut.new_miss_r.port) < NUM_PORTS);
+      if (u_dut.retry_valid) assert (u_dut.retry_miss.key.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && u_dut.retry_miss.key.ctx == '0
+                                     && 32'(u_dut.retry_miss.port) < NUM_PORTS);
+      if (u_dut.answer_valid_r) assert (u_dut.answer_tag_r.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0
+                                        && u_dut.answer_tag_r == hs_pkg::ctx_tag('0, u_dut.key_r[u_dut.answer_entry_r].vpn));
+    end
+  end
+
+  // COVER
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      c_two_waiters : cover (take && (walk_ans.waiters.valid & (walk_ans.waiters.valid - 1'b1)) != '0);
+      c_pending_used : cover (u_dut.u_pending.i_push);
+      c_dropped_again : cover (report_now && i_report_dropped);
+    end
+  end
+
+endmodule

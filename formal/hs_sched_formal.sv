@@ -1,0 +1,404 @@
+// Formal harness of the request scheduler at four ports and two banks.
+module hs_sched_formal
+  import hs_pkg::miss_req_t, hs_pkg::bank_req_t, hs_pkg::walk_ans_t, hs_pkg::PORT_W;
+#(
+    parameter int unsigned NUM_PORTS   = 4,
+    parameter int unsigned NUM_BANKS   = 2,
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned BOUND       = QUEUE_DEPTH * NUM_PORTS,
+    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound
+    localparam int unsigned BANK_W     = $clog2(NUM_BANKS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free inputs
+    input logic [NUM_PORTS-1:0]             i_miss_valid,
+    input logic [NUM_PORTS-1:0][BANK_W-1:0] i_miss_bank,
+    input logic [NUM_PORTS-1:0]             i_miss_prefetch,
+    input logic [NUM_PORTS-1:0]             i_miss_mark,
+    input logic [NUM_BANKS-1:0]             i_slot_open,
+    input logic                             i_walk_ans_valid,
+    input logic [BANK_W-1:0]                i_walk_ans_bank,
+    input logic [NUM_PORTS-1:0]             i_walk_ans_waiters,
+    input logic                             i_watch  // picks the request that is followed
+);
+
+  localparam bit OPEN_BANKS = (CHECK == 2);  // every slot open and no walk answer
+  localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned AGE_W = $clog2(BOUND + 2);
+  localparam int unsigned MARK = BANK_W;  // VPN bit that marks the followed request
+
+  miss_req_t [NUM_PORTS-1:0] miss;
+  walk_ans_t                 walk_ans;
+  logic      [NUM_PORTS-1:0] miss_credit;
+  logic      [NUM_BANKS-1:0] lookup_valid;
+  bank_req_t [NUM_BANKS-1:0] lookup;
+  logic                      walk_ans_ready;
+  logic      [NUM_BANKS-1:0] fill_valid;
+  walk_ans_t                 fill;
+
+  hs_sched #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_BANKS  (NUM_BANKS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_miss_valid    (i_miss_valid),
+      .i_miss          (miss),
+      .o_miss_credit   (miss_credit),
+      .i_slot_open     (i_slot_open),
+      .o_lookup_valid  (lookup_valid),
+      .o_lookup        (lookup),
+      .i_walk_ans_valid(i_walk_ans_valid),
+      .o_walk_ans_ready(walk_ans_ready),
+      .i_walk_ans      (walk_ans),
+      .o_fill_valid    (fill_valid),
+      .o_fill          (fill)
+  );
+
+  // RESET AT THE START
+  // Reset may come back at any later cycle, in the middle of traffic.
+  logic start_r = 1'b1;
+
+  always @(posedge i_clk) start_r <= 1'b0;
+
+  always_comb begin
+    if (start_r) assume (!i_rst_n);
+  end
+
+  // L1 CREDITS
+  // Each L1 starts with a full queue's worth of credits and spends one per miss.
+  logic [NUM_PORTS-1:0][CREDIT_W-1:0] credits_r;
+
+  always @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!i_rst_n) credits_r[port] <= CREDIT_W'(QUEUE_DEPTH);
+      else credits_r[port] <= credits_r[port] - CREDIT_W'(i_miss_valid[port]) + CREDIT_W'(miss_credit[port]);
+    end
+  end
+
+  // MISS TRAFFIC
+  // Fields that no property reads are tied to zero, which keeps the solver's
+  // state small. The bank bit and the prefetch hint stay free.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      miss[port]                      = '0;
+      miss[port].vpn[BANK_W-1:0]      = i_miss_bank[port];
+      miss[port].vpn[MARK]            = i_miss_mark[port];
+      miss[port].prefetch             = i_miss_prefetch[port];
+      if (i_miss_valid[port]) assume (credits_r[port] != '0);
+    end
+  end
+
+  // FOLLOWED REQUEST
+  // Exactly one request after each reset may carry the mark, chosen freely.
+  logic                  watch_taken_r;  // the marked request has been sent
+  logic                  watch_granted_r;
+  logic [    PORT_W-1:0] watch_port_r;
+  logic [  BANK_W-1:0]   watch_bank_r;
+  logic                  watch_prefetch_r;
+  logic [   AGE_W-1:0]   watch_age_r;
+  logic [NUM_PORTS-1:0]  marked;
+  logic [NUM_BANKS-1:0]  marked_lookup;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      marked[port] = i_miss_valid[port] && i_miss_mark[port];
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      marked_lookup[bank] = lookup_valid[bank] && lookup[bank].miss.vpn[MARK];
+    end
+    assume ((marked & (marked - 1'b1)) == '0);
+    if (|marked) assume (i_watch && !watch_taken_r && i_rst_n);
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_taken_r   <= 1'b0;
+      watch_granted_r <= 1'b0;
+      watch_age_r     <= '0;
+    end else begin
+      if (|marked) begin
+        watch_taken_r <= 1'b1;
+        watch_age_r   <= AGE_W'(1);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (marked[port]) begin
+            watch_port_r     <= PORT_W'(port);
+            watch_bank_r     <= i_miss_bank[port];
+            watch_prefetch_r <= i_miss_prefetch[port];
+          end
+        end
+      end else if (watch_taken_r && !watch_granted_r && watch_age_r != '1) begin
+        watch_age_r <= watch_age_r + 1'b1;
+      end
+      if (|marked_lookup) watch_granted_r <= 1'b1;
+    end
+  end
+
+  // WALK ANSWERS
+  // The tracker holds an answer until taken, and only its waiters may grow.
+  logic                 walk_hold_q;
+  logic [BANK_W-1:0]    walk_bank_q;
+  logic [NUM_PORTS-1:0] walk_waiters_q;
+
+  always_comb begin
+    walk_ans                                    = '0;
+    walk_ans.tag.vpn[BANK_W-1:0]                = i_walk_ans_bank;
+    walk_ans.waiters.valid[NUM_PORTS-1:0]       = i_walk_ans_waiters;
+  end
+
+  always @(posedge i_clk) begin
+    walk_hold_q    <= i_rst_n && i_walk_ans_valid && !walk_ans_ready;
+    walk_bank_q    <= i_walk_ans_bank;
+    walk_waiters_q <= i_walk_ans_waiters;
+  end
+
+  always_comb begin
+    if (i_rst_n && walk_hold_q) begin
+      assume (i_walk_ans_valid && i_walk_ans_bank == walk_bank_q);
+      assume ((i_walk_ans_waiters & walk_waiters_q) == walk_waiters_q);
+    end
+  end
+
+  // BANKS ALWAYS OPEN
+  always_comb begin
+    if (OPEN_BANKS) assume (i_slot_open == '1 && !i_walk_ans_valid);
+  end
+
+  // PAST VALUES
+  logic                 past_rst_n_r = 1'b0;
+  logic [NUM_BANKS-1:0] slot_open_q;
+
+  always @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+    slot_open_q  <= i_slot_open;
+  end
+
+  // PROPERTIES
+  logic [NUM_PORTS-1:0][BANK_W:0] port_lookups;
+  logic [NUM_PORTS-1:0]           port_looked_up;
+  logic [BANK_W:0]                fills;
+  logic [BANK_W:0]                credits_returned;
+  logic [BANK_W:0]                lookups;
+
+  always_comb begin
+    fills            = '0;
+    lookups          = '0;
+    credits_returned = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_lookups[port] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (lookup_valid[bank] && lookup[bank].port == PORT_W'(port)) begin
+          port_lookups[port] = port_lookups[port] + 1'b1;
+        end
+      end
+      port_looked_up[port] = port_lookups[port] != '0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      fills   = fills + (BANK_W + 1)'(fill_valid[bank]);
+      lookups = lookups + (BANK_W + 1)'(lookup_valid[bank]);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 0) begin
+      // registered slots clear one edge into reset
+      if (!i_rst_n) a_reset_ready : assert (!walk_ans_ready);
+      if (!i_rst_n && !start_r && !past_rst_n_r) a_reset_quiet : assert (lookup_valid == '0 && fill_valid == '0);
+    end
+
+    if (CHECK == 0 && i_rst_n) begin
+      // one grant per port, and a credit with every grant
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        assert (port_lookups[port] <= 1);
+        assert (miss_credit[port] == port_looked_up[port]);
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (lookup_valid[bank]) begin
+          assert (32'(lookup[bank].port) < NUM_PORTS);
+          assert (lookup[bank].miss.vpn[BANK_W-1:0] == BANK_W'(bank));
+        end
+      end
+
+      // slots used only where they were opened
+      if (past_rst_n_r) a_open_slots : assert (((lookup_valid | fill_valid) & ~slot_open_q) == '0);
+
+      // one fill per cycle, alone on its bank, and its waiters get no lookup
+      a_one_fill : assert (fills <= 1);
+      a_fill_alone : assert ((fill_valid & lookup_valid) == '0);
+      if (|fill_valid) begin
+        a_fill_bank : assert (fill_valid[fill.tag.vpn[BANK_W-1:0]]);
+        a_waiter_no_lookup : assert ((port_looked_up & fill.waiters.valid[NUM_PORTS-1:0]) == '0);
+      end
+    end
+
+    if (CHECK == 1 && i_rst_n) begin
+      // credits returned never exceed requests taken
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        assert (credits_r[port] <= CREDIT_W'(QUEUE_DEPTH));
+      end
+
+      // the followed request is granted once, from its own port with its own fields
+      if (|marked_lookup) begin
+        a_watch_once : assert (watch_taken_r && !watch_granted_r);
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (marked_lookup[bank]) begin
+            assert (lookup[bank].port == watch_port_r && BANK_W'(bank) == watch_bank_r
+                    && lookup[bank].miss.prefetch == watch_prefetch_r);
+          end
+        end
+      end
+    end
+
+    // the followed request reaches its bank within the bound
+    if (CHECK == 2 && i_rst_n && watch_taken_r && !watch_granted_r) begin
+      a_grant_bound : assert (watch_age_r <= AGE_W'(BOUND));
+    end
+  end
+
+  // QUEUE INVARIANTS
+  // Every credit the L1 lacks is a queued request or a grant on its way to
+  // the bank, and the followed request sits in exactly one of those places.
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_valid;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_marked;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0] marked_bank;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] marked_prefetch;
+  logic [NUM_PORTS-1:0]                  grant_valid;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue_view
+    assign queue_valid[port] = u_dut.g_queue[port].u_queue.valid_r;
+    assign grant_valid[port] = u_dut.u_resolve.o_grant_valid[port];
+    for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+      assign queue_marked[port][slot] = queue_valid[port][slot] && u_dut.g_queue[port].u_queue.entry_r[slot].vpn[MARK];
+      assign marked_bank[port][slot] = u_dut.g_queue[port].u_queue.entry_r[slot].vpn[BANK_W-1:0];
+      assign marked_prefetch[port][slot] = u_dut.g_queue[port].u_queue.entry_r[slot].prefetch;
+    end
+  end
+
+  logic [NUM_PORTS-1:0][CREDIT_W:0] held;
+  logic [CREDIT_W+2:0]              marked_count;
+
+  always_comb begin
+    marked_count = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      held[port] = (CREDIT_W + 1)'(grant_valid[port]);
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        held[port] = held[port] + (CREDIT_W + 1)'(queue_valid[port][slot]);
+        marked_count = marked_count + (CREDIT_W + 3)'(queue_marked[port][slot]);
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      marked_count = marked_count + (CREDIT_W + 3)'(marked_lookup[bank]);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK != 0 && i_rst_n && !start_r && past_rst_n_r) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        assert ((CREDIT_W + 1)'(credits_r[port]) + held[port] == (CREDIT_W + 1)'(QUEUE_DEPTH));
+      end
+      assert (!watch_granted_r || watch_taken_r);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          if (queue_marked[port][slot]) begin
+            assert (PORT_W'(port) == watch_port_r && marked_bank[port][slot] == watch_bank_r
+                    && marked_prefetch[port][slot] == watch_prefetch_r);
+          end
+        end
+      end
+      a_watch_place : assert (marked_count == (CREDIT_W + 3)'(watch_taken_r && !watch_granted_r));
+    end
+  end
+
+  // PIPELINE INVARIANTS
+  // A request named by a nomination register or a short list is still in its
+  // slot with the same bank, or is the grant registered at the last edge.
+  // These make the properties above provable by induction.
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0]  queue_bank;
+  logic [NUM_PORTS-1:0][1:0]                          nominee_valid;
+  logic [NUM_PORTS-1:0][1:0][$clog2(QUEUE_DEPTH)-1:0] nominee_slot;
+  logic [NUM_PORTS-1:0][1:0][BANK_W-1:0]              nominee_bank;
+  logic [NUM_PORTS-1:0][$clog2(QUEUE_DEPTH)-1:0]      grant_slot;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_older;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pipe_view
+    assign nominee_valid[port] = u_dut.g_queue[port].u_queue.o_nominee_valid;
+    assign nominee_slot[port]  = u_dut.g_queue[port].u_queue.o_nominee_slot;
+    assign nominee_bank[port]  = u_dut.g_queue[port].u_queue.o_nominee_bank;
+    assign grant_slot[port]    = u_dut.u_resolve.o_grant_slot[port];
+    assign queue_older[port]   = u_dut.g_queue[port].u_queue.older_r;
+    for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+      assign queue_bank[port][slot] = u_dut.g_queue[port].u_queue.entry_r[slot].vpn[BANK_W-1:0];
+    end
+  end
+
+  logic [NUM_BANKS-1:0][BANK_W-1:0]                              position_bank;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                           list_valid;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0]            list_port;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][$clog2(QUEUE_DEPTH)-1:0]  list_slot;
+
+  assign position_bank = u_dut.u_rank.o_position_bank;
+  assign list_valid    = u_dut.u_rank.o_list_valid;
+  assign list_port     = u_dut.u_rank.o_list_port;
+  assign list_slot     = u_dut.u_rank.o_list_slot;
+
+  function automatic logic in_place(logic [QUEUE_DEPTH-1:0] valid, logic [QUEUE_DEPTH-1:0][BANK_W-1:0] bank,
+                                    logic granted, logic [$clog2(QUEUE_DEPTH)-1:0] granted_slot,
+                                    logic [$clog2(QUEUE_DEPTH)-1:0] slot, logic [BANK_W-1:0] want_bank);
+    if (granted && granted_slot == slot) return !valid[slot];
+    return valid[slot] && bank[slot] == want_bank;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r && past_rst_n_r) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int n = 0; n < 2; n++) begin
+          if (nominee_valid[port][n]) begin
+            assert (in_place(queue_valid[port], queue_bank[port], grant_valid[port], grant_slot[port],
+                             nominee_slot[port][n], nominee_bank[port][n]));
+          end
+        end
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          if (queue_valid[port][i]) assert (!queue_older[port][i][i]);
+          for (int j = 0; j < QUEUE_DEPTH; j++) begin
+            if (i != j && queue_valid[port][i] && queue_valid[port][j]) begin
+              assert (queue_older[port][i][j] != queue_older[port][j][i]);
+              for (int k = 0; k < QUEUE_DEPTH; k++) begin
+                if (k != i && k != j && queue_valid[port][k] && queue_older[port][i][j] && queue_older[port][j][k]) begin
+                  assert (queue_older[port][i][k]);
+                end
+              end
+            end
+          end
+        end
+        if (nominee_valid[port][1]) assert (nominee_valid[port][0] && nominee_slot[port][1] != nominee_slot[port][0]);
+      end
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        for (int r = 0; r < NUM_BANKS; r++) begin
+          assert ((list_port[k][r] & (list_port[k][r] - 1'b1)) == '0);
+          assert (list_valid[k][r] == (list_port[k][r] != '0));
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            if (list_port[k][r][port]) begin
+              assert (in_place(queue_valid[port], queue_bank[port], grant_valid[port], grant_slot[port],
+                               list_slot[k][r], position_bank[k]));
+            end
+          end
+        end
+      end
+      assert (position_bank[0] != position_bank[1]);
+    end
+  end
+
+  // COVER
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      c_two_lookups : cover (lookups == 2);
+      c_fill_and_lookup : cover (|fill_valid && |lookup_valid);
+      c_watch_granted : cover (|marked_lookup && watch_age_r >= AGE_W'(6));
+      c_full_queue : cover (credits_r[0] == '0 && credits_r[1] == '0);
+    end
+  end
+
+endmodule

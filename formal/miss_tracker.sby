@@ -1,0 +1,32 @@
+[tasks]
+prove
+bound
+cover
+
+[options]
+prove: mode bmc
+prove: depth 11
+bound: mode prove
+bound: depth 10
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+prove: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal
+bound: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G BOUNDED=1
+cover: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal
+prep -top hs_miss_tracker_formal
+
+[files]
+rtl/hs_pkg.sv
+rtl/hs_ram_2p.sv
+rtl/hs_tracker_rr.sv
+rtl/hs_tracker_age.sv
+rtl/hs_tracker_pending.sv
+rtl/hs_miss_tracker.sv
+formal/hs_miss_tracker_formal.sv

@@ -1,0 +1,36 @@
+[tasks]
+slots
+credits
+bound
+cover
+
+[options]
+slots: mode prove
+slots: depth 7
+credits: mode prove
+credits: depth 7
+bound: mode prove
+bound: depth 7
+cover: mode cover
+cover: depth 16
+
+[engines]
+slots: smtbmc bitwuzla
+credits: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+slots: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=0
+credits: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
+bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2
+cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
+prep -top hs_sched_formal
+
+[files]
+rtl/hs_pkg.sv
+rtl/hs_sched_queue.sv
+rtl/hs_sched_rank.sv
+rtl/hs_sched_resolve.sv
+rtl/hs_sched.sv
+formal/hs_sched_formal.sv

@@ -75,6 +75,10 @@ endef
 # SIMULATOR AND SYNTHESIS TOOL COMMANDS
 include tools/flow.mk
 
+# FORMAL PROOFS AND COVERAGE
+include formal/formal.mk
+include cov/coverage.mk
+
 # $(call run_sim_test,NAME,FILE_LIST,TOP,SEED,ARGS,LOG,RESULT)
 define run_sim_test
 mkdir -p "$$(dirname $(6))"
@@ -260,7 +264,7 @@ mutants: $(MUTANT_RESULTS)
 	@$(call summarize,$^)
 
 # CONTINUOUS INTEGRATION
-ci: $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
+ci: $(TEST_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS) $(FORMAL_RESULTS)
 	@$(call summarize,$^)
 
 model:

@@ -42,11 +42,11 @@ $(BUILD)/formal/%.result: FORCE
 	  kind="bounded, steps 0 to $$(sed -n 's/.*Checking assertions in step \([0-9]*\).*/\1/p' $$log | tail -n 1)"
 	fi
 	if [ $$rc -eq 124 ]; then
-	  record FAIL formal:$* TIMEOUT "no result within $(FORMAL_TIMEOUT) s, see $$log" $@ $$log
+	  record_test formal:$* TIMEOUT "no result within $(FORMAL_TIMEOUT) s, see $$log" $@ $$log
 	elif [ $$rc -eq 0 ] && [ "$$status" = PASS ]; then
-	  record PASS formal:$* PASS "$$kind, $${seconds:-?} s" $@
+	  record_test formal:$* PASS "$$kind, $${seconds:-?} s" $@
 	else
-	  record FAIL formal:$* FAIL "$${status:-no status} (exit $$rc), see $$log" $@ $$log
+	  record_test formal:$* FAIL "$${status:-no status} (exit $$rc), see $$log" $@ $$log
 	fi
 
 formal: $(FORMAL_RESULTS)

@@ -115,7 +115,7 @@ if [ -n "$since" ] && git cat-file -e "$since:$file" 2>/dev/null; then
       count = (2 in before) ? before[2] : 1
       added = (2 in after) ? after[2] : 1
       if (count > 0 && target >= start && target < start + count) gone = 1
-      else if (start + count - 1 < target || (count == 0 && start < target)) shift += added - count
+      else if ((count > 0 && start + count - 1 < target) || (count == 0 && start < target)) shift += added - count
     }
     END { print gone ? 0 : target + shift }')
 fi

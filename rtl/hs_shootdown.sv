@@ -118,9 +118,11 @@ module hs_shootdown
   // SERIALIZER
   // The next broadcast is registered on the edge that samples the last
   // acknowledge of the one before, so the agents see no idle cycle between them.
+  // A fence competes only from the cycle after it was taken, which keeps the
+  // fence bus valid off the arbitration path into the broadcast register.
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      want[core] = (live_r[core] || take[core]) && !local_done_r[core] && !serve_r[core];
+      want[core] = live_r[core] && !local_done_r[core] && !serve_r[core];
     end
     want[REMOTE] = rx_queued_r;
   end

@@ -64,16 +64,14 @@ module hs_miss_tracker
   localparam int unsigned RESULT_BITS = $bits(stored_result_t);
 
   // HELPERS
+  // The lowest set bit, through a prefix OR in log depth.
   function automatic logic [ENTRIES-1:0] first_entry(logic [ENTRIES-1:0] bits);
-    logic [ENTRIES-1:0] result;
-    logic               found;
-    result = '0;
-    found  = 1'b0;
-    for (int index = 0; index < ENTRIES; index++) begin
-      result[index] = bits[index] && !found;
-      found         = found || bits[index];
+    logic [ENTRIES-1:0] seen;
+    seen = bits << 1;
+    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      seen = seen | (seen << shift);
     end
-    return result;
+    return bits & ~seen;
   endfunction
 
   function automatic logic [TRACKER_W-1:0] entry_index(logic [ENTRIES-1:0] onehot);
@@ -113,6 +111,7 @@ module hs_miss_tracker
   logic           [    ENTRIES-1:0] free;
   logic           [    ENTRIES-1:0] queued;
   logic           [    ENTRIES-1:0] done;
+  logic           [    ENTRIES-1:0] done_next;  // done entries that stay done
   logic           [    ENTRIES-1:0] requesting;
   logic           [    ENTRIES-1:0] filling;
   logic           [    ENTRIES-1:0] open;
@@ -121,6 +120,8 @@ module hs_miss_tracker
   logic           [  NUM_BANKS-1:0] bank_grant;
   logic                             intake_open;
   tracked_miss_t                    intake_miss;
+  logic                             compare_valid_r;
+  tracked_miss_t                    compare_miss_r;
   logic                             new_valid_r;
   tracked_miss_t                    new_miss_r;
   logic           [    COUNT_W-1:0] pending_count;
@@ -130,8 +131,21 @@ module hs_miss_tracker
   tracked_miss_t                    retry_miss;
   logic           [  MISS_BITS-1:0] retry_bits;
   logic                             retry_pop;
+  logic                             next_valid;
+  tracked_miss_t                    next_miss;
+  logic           [  MISS_BITS-1:0] next_bits;
+  logic                             retry_load;
 
   // COMPARE AND DECIDE
+  logic           [    ENTRIES-1:0] compare_hit;
+  logic           [    ENTRIES-1:0] next_hit;
+  logic                             compare_same;
+  logic                             next_same;
+  logic                             retry_same;
+  logic           [    ENTRIES-1:0] new_match_r;
+  logic           [    ENTRIES-1:0] new_match_nxt;
+  logic           [    ENTRIES-1:0] retry_match_r;
+  logic           [    ENTRIES-1:0] retry_match_nxt;
   logic           [    ENTRIES-1:0] new_match;
   logic           [    ENTRIES-1:0] retry_match;
   logic           [    ENTRIES-1:0] new_join;
@@ -191,17 +205,19 @@ module hs_miss_tracker
 
   // BANK INTAKE
   // A miss is taken only when the pending FIFO has room for it and for the
-  // miss already registered, because either may still need a pending slot.
-  assign intake_open = i_rst_n && ((pending_count + COUNT_W'(new_valid_r)) < COUNT_W'(PENDING_DEPTH));
+  // two misses already registered, because each may still need a pending slot.
+  assign intake_open = i_rst_n && ((pending_count + COUNT_W'(compare_valid_r) + COUNT_W'(new_valid_r)) <
+                                   COUNT_W'(PENDING_DEPTH));
 
   hs_tracker_rr #(
       .WIDTH(NUM_BANKS)
   ) u_bank_rr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(i_miss_valid & {NUM_BANKS{intake_open}}),
-      .i_advance(1'b1),
-      .o_grant  (bank_grant)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (i_miss_valid & {NUM_BANKS{intake_open}}),
+      .i_fallback('0),
+      .i_advance (1'b1),
+      .o_grant   (bank_grant)
   );
 
   assign o_miss_ready = bank_grant;
@@ -229,18 +245,24 @@ module hs_miss_tracker
     end
   end
 
-  // The incoming miss is registered before the wide key compare.
+  // The incoming miss is registered before the wide key compare, and the
+  // compare result is registered before the decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      new_valid_r <= 1'b0;
+      compare_valid_r <= 1'b0;
+      new_valid_r     <= 1'b0;
     end else begin
-      new_valid_r <= |bank_grant;
+      compare_valid_r <= |bank_grant;
+      new_valid_r     <= compare_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (|bank_grant) begin
-      new_miss_r <= intake_miss;
+      compare_miss_r <= intake_miss;
+    end
+    if (compare_valid_r) begin
+      new_miss_r <= compare_miss_r;
     end
   end
 
@@ -255,19 +277,48 @@ module hs_miss_tracker
       .i_push_data (new_miss_r),
       .o_head_valid(retry_valid),
       .o_head      (retry_bits),
+      .o_next_valid(next_valid),
+      .o_next      (next_bits),
+      .o_head_load (retry_load),
       .i_pop       (retry_pop),
       .o_count     (pending_count)
   );
 
   assign retry_miss = tracked_miss_t'(retry_bits);
+  assign next_miss  = tracked_miss_t'(next_bits);
+
+  // Only the key of the next word is looked at before it becomes the head.
+  logic unused_next_fields;
+  assign unused_next_fields = ^{next_miss.port, next_miss.mshr};
 
   // KEY COMPARE
+  // The miss behind the registered one and the word behind the pending head
+  // are compared a cycle before their decision. An entry allocated on the same
+  // edge gets its new key, so its bit is taken from a compare with the
+  // allocated miss instead.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      new_match[entry]   = open[entry] && (key_r[entry] == new_miss_r.key);
-      retry_match[entry] = open[entry] && (key_r[entry] == retry_miss.key);
+      compare_hit[entry] = (key_r[entry] == compare_miss_r.key);
+      next_hit[entry]    = (key_r[entry] == next_miss.key);
     end
   end
+
+  assign compare_same = retry_alloc ? (compare_miss_r.key == retry_miss.key) :
+                                      (compare_miss_r.key == new_miss_r.key);
+  assign next_same    = retry_alloc ? (next_miss.key == retry_miss.key) : (next_miss.key == new_miss_r.key);
+  assign retry_same = retry_alloc || (retry_miss.key == new_miss_r.key);
+
+  assign new_match_nxt = (compare_hit & ~alloc) | (alloc & {ENTRIES{compare_same}});
+  assign retry_match_nxt = retry_load ? ((next_hit & ~alloc) | (alloc & {ENTRIES{next_same}})) :
+                                        ((retry_match_r & ~alloc) | (alloc & {ENTRIES{retry_same}}));
+
+  always_ff @(posedge i_clk) begin
+    new_match_r   <= new_match_nxt;
+    retry_match_r <= retry_match_nxt;
+  end
+
+  assign new_match = new_match_r & open;
+  assign retry_match = retry_match_r & open;
 
   // JOIN, ALLOCATE OR WAIT
   // The pending head is older than the registered miss, so it has the first
@@ -278,8 +329,8 @@ module hs_miss_tracker
   assign retry_join = retry_valid ? first_entry(retry_match) : '0;
   assign retry_alloc = retry_valid && !(|retry_match) && (|free);
   assign retry_pop = retry_valid && ((|retry_match) || (|free));
-  assign new_alloc   = new_valid_r && !(|new_match) && !retry_valid && (pending_count == '0) &&
-                       (|free);
+  assign new_alloc   = new_valid_r && !(|new_match) && !retry_valid && !next_valid &&
+                       (pending_count == '0) && (|free);
   assign new_push = new_valid_r && !(|new_match) && !new_alloc;
   assign alloc = (retry_alloc || new_alloc) ? free_first : '0;
   assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
@@ -380,18 +431,26 @@ module hs_miss_tracker
   assign result_read = stored_result_t'(result_read_bits);
 
   // ANSWER
+  // The pick is chosen a cycle ahead from the entries that will be done, which
+  // keeps the arbiter off the paths into the answer and the result read. A walk
+  // that ends now is picked only when no other entry is done, which keeps the
+  // walk done port off the arbitration.
+  assign done_next   = done & ~(answer_load ? answer_pick : '0);
+
   hs_tracker_rr #(
-      .WIDTH(ENTRIES)
+      .WIDTH     (ENTRIES),
+      .REGISTERED(1'b1)
   ) u_answer_rr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(done),
-      .i_advance(answer_load),
-      .o_grant  (answer_pick)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (done_next),
+      .i_fallback(walk_done_onehot),
+      .i_advance (answer_load),
+      .o_grant   (answer_pick)
   );
 
   assign answer_take       = o_walk_ans_valid && i_walk_ans_ready;
-  assign answer_load       = (!answer_valid_r || answer_take) && (|done) && i_rst_n;
+  assign answer_load       = (!answer_valid_r || answer_take) && (|answer_pick) && i_rst_n;
   assign answer_pick_index = entry_index(answer_pick);
   assign answer_onehot     = entry_onehot(answer_entry_r);
 
@@ -631,6 +690,8 @@ module hs_miss_tracker
   a_answer_has_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> (|answer_waiters_now));
+  a_answer_pick_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((answer_pick & ~done) == '0) && ((|done) == (|answer_pick)));
   a_answer_waiters_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);

@@ -1,66 +1,94 @@
-// Round-robin arbiter with a one-hot grant.
+// Round-robin arbiter with a one-hot grant, combinational or registered a cycle ahead.
 module hs_tracker_rr #(
-    parameter int unsigned WIDTH = 4
+    parameter int unsigned WIDTH = 4,
+    parameter bit REGISTERED = 1'b0  // grant from a register, for the requests of the cycle before
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
-    input  logic [WIDTH-1:0] i_request,
-    input  logic             i_advance,  // the grant was used, move past it
+    input  logic [WIDTH-1:0] i_request,   // with REGISTERED, the requests of the next cycle
+    input  logic [WIDTH-1:0] i_fallback,  // one-hot, granted only when no request is raised
+    input  logic             i_advance,   // the grant was used, move past it
     output logic [WIDTH-1:0] o_grant
 );
 
   logic [WIDTH-1:0] above_mask_r;  // requesters after the last grant
+  logic [WIDTH-1:0] above_mask;
   logic [WIDTH-1:0] masked;
   logic [WIDTH-1:0] masked_first;
   logic [WIDTH-1:0] plain_first;
+  logic [WIDTH-1:0] grant;
 
-  function automatic logic [WIDTH-1:0] first_one(logic [WIDTH-1:0] bits);
-    logic [WIDTH-1:0] result;
-    logic             found;
-    result = '0;
-    found  = 1'b0;
-    for (int index = 0; index < WIDTH; index++) begin
-      result[index] = bits[index] && !found;
-      found         = found || bits[index];
+  // Prefix OR of the bits below each position, in log depth.
+  function automatic logic [WIDTH-1:0] bits_above(logic [WIDTH-1:0] bits);
+    logic [WIDTH-1:0] seen;
+    seen = bits << 1;
+    for (int shift = 1; shift < WIDTH; shift = shift * 2) begin
+      seen = seen | (seen << shift);
     end
-    return result;
+    return seen;
   endfunction
 
-  function automatic logic [WIDTH-1:0] bits_above(logic [WIDTH-1:0] onehot);
-    logic [WIDTH-1:0] result;
-    logic             seen;
-    result = '0;
-    seen   = 1'b0;
-    for (int index = 0; index < WIDTH; index++) begin
-      result[index] = seen;
-      seen          = seen || onehot[index];
-    end
-    return result;
+  function automatic logic [WIDTH-1:0] first_one(logic [WIDTH-1:0] bits);
+    return bits & ~bits_above(bits);
   endfunction
 
   // GRANT
-  assign masked       = i_request & above_mask_r;
+  assign masked       = i_request & above_mask;
   assign masked_first = first_one(masked);
   assign plain_first  = first_one(i_request);
-  assign o_grant      = (|masked) ? masked_first : plain_first;
+  assign grant        = (|masked) ? masked_first : ((|i_request) ? plain_first : i_fallback);
 
-  // POINTER
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      above_mask_r <= '0;
-    end else if (i_advance && (|o_grant)) begin
-      above_mask_r <= bits_above(o_grant);
+  if (REGISTERED) begin : g_registered
+    // The grant of this cycle moves the pointer before the next one is chosen,
+    // so the order is that of the combinational arbiter.
+    logic [WIDTH-1:0] grant_r;
+
+    assign above_mask = (i_advance && (|grant_r)) ? bits_above(grant_r) : above_mask_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        above_mask_r <= '0;
+        grant_r      <= '0;
+      end else begin
+        above_mask_r <= above_mask;
+        grant_r      <= grant;
+      end
     end
+
+    assign o_grant = grant_r;
+  end else begin : g_direct
+    assign above_mask = above_mask_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        above_mask_r <= '0;
+      end else if (i_advance && (|grant)) begin
+        above_mask_r <= bits_above(grant);
+      end
+    end
+
+    assign o_grant = grant;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [WIDTH-1:0] check_request;
+  if (REGISTERED) begin : g_check_registered
+    logic [WIDTH-1:0] request_q;
+    always_ff @(posedge i_clk) request_q <= i_rst_n ? (i_request | i_fallback) : '0;
+    assign check_request = request_q;
+  end else begin : g_check_direct
+    assign check_request = i_request | i_fallback;
+  end
+
+  a_fallback_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_fallback));
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_request) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~check_request) == '0);
   a_grant_when_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_request) == (|o_grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|check_request) == (|o_grant));
 `endif
 
 endmodule

@@ -9,7 +9,8 @@ module hs_l2_bank
   parameter int unsigned SETS       = hs_pkg::L2_SETS,
   parameter int unsigned WAYS       = hs_pkg::L2_WAYS,
   parameter int unsigned SUPERPAGES = hs_pkg::L2_SUPERPAGES,
-  parameter int unsigned MISS_DEPTH = hs_pkg::BANK_MISS_DEPTH
+  parameter int unsigned MISS_DEPTH = hs_pkg::BANK_MISS_DEPTH,
+  parameter int unsigned HISTORY    = 4
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -79,11 +80,7 @@ module hs_l2_bank
   // INPUTS
   logic                       lookup_in;
   logic                       fill_in;
-  logic                       fill_keep;
-  logic                       fill_cache;
   logic                       fill_write_next;
-  logic                       fill_superpage;
-  logic                       fill_in_covered;
   entry_tag_t                 lookup_key;
   entry_tag_t                 input_key;
   logic         [  SET_W-1:0] input_set;
@@ -106,8 +103,12 @@ module hs_l2_bank
   logic                       s1_lookup_r;
   bank_req_t                  s1_req_r;
   logic                       s1_fill_r;  // a fill, kept or dropped
-  logic                       s1_fill_keep_r;
-  logic                       s1_fill_write_r;  // this slot is the fill's RAM write
+  logic                       s1_fill_write_r;  // this slot is the fill's own write
+  logic                       s1_history_keep;
+  logic                       s1_fill_keep;
+  logic                       s1_fill_cache;
+  logic                       write_block;
+  logic                       sp_write;
   walk_ans_t                  s1_ans_r;
   logic         [  SET_W-1:0] s1_set_r;
   entry_tag_t                 s1_key;
@@ -159,38 +160,20 @@ module hs_l2_bank
   fill_report_t               report_r;
 
   // INPUT DECODE
-  // A fill is checked against the epoch that includes a broadcast in the same
-  // cycle, because the walk behind it may be covered by that broadcast.
+  // Every fill that can be cached takes two slots: the compare in the first,
+  // the epoch check and the write in the second.
   assign lookup_in = i_rst_n && i_lookup_valid;
   assign fill_in = i_rst_n && i_fill_valid;
-  assign fill_keep = fill_in && (i_fill.epoch == epoch_now);
-  assign fill_cache = fill_keep && (i_fill.result.fault == FAULT_NONE);
-  assign fill_write_next = fill_cache && (i_fill.result.xlate.level == LEVEL_4K);
+  assign fill_write_next = fill_in && (i_fill.result.fault == FAULT_NONE);
   assign lookup_key = ctx_tag(i_lookup.miss.ctx, i_lookup.miss.vpn);
   assign input_key = lookup_in ? lookup_key : i_fill.tag;
   assign input_set = lookup_in ? i_lookup.miss.vpn[BANK_W+:SET_W] : i_fill.tag.vpn[BANK_W+:SET_W];
 
-  hs_l2_fence_match u_fill_in_fence (
-    .i_fence      (inv_fence),
-    .i_vpn        (i_fill.tag.vpn),
-    .i_v          (i_fill.tag.v),
-    .i_asid       (i_fill.tag.asid),
-    .i_vmid       (i_fill.tag.vmid),
-    .i_level      (i_fill.result.xlate.level),
-    .i_guest_level(i_fill.result.xlate.guest_level),
-    .i_global     (i_fill.result.xlate.is_global),
-    .o_covered    (fill_in_covered)
-  );
-
-  // A fill covered by the invalidation still being cleaned up is answered but
-  // not cached, so that the result never depends on how far a sweep has got.
-  assign fill_superpage = fill_cache && (i_fill.result.xlate.level != LEVEL_4K)
-      && !i_inv_valid && !(inv_active && fill_in_covered);
-
   // INVALIDATION CONTROL
   hs_l2_inv_ctrl #(
     .NUM_BANKS(NUM_BANKS),
-    .SETS     (SETS)
+    .SETS     (SETS),
+    .HISTORY  (HISTORY)
   ) u_inv_ctrl (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -209,13 +192,24 @@ module hs_l2_bank
     .o_read            (inv_read),
     .o_read_set        (inv_read_set),
     .o_compare         (inv_compare),
-    .o_compare_set     (inv_compare_set)
+    .o_compare_set     (inv_compare_set),
+    .i_fill_epoch      (s1_ans_r.epoch),
+    .i_fill_vpn        (s1_ans_r.tag.vpn),
+    .i_fill_v          (s1_ans_r.tag.v),
+    .i_fill_asid       (s1_ans_r.tag.asid),
+    .i_fill_vmid       (s1_ans_r.tag.vmid),
+    .i_fill_level      (s1_ans_r.result.xlate.level),
+    .i_fill_guest_level(s1_ans_r.result.xlate.guest_level),
+    .i_fill_global     (s1_ans_r.result.xlate.is_global),
+    .i_fill_fault      (s1_ans_r.result.fault != FAULT_NONE),
+    .o_fill_keep       (s1_history_keep)
   );
 
   // SLOT
-  // Close the next slot for a 4 KiB fill, whose same-tag check reads the set
-  // in this slot and writes the chosen way in the next one. Close it also for
-  // a set read, and while the lookups in flight could fill the miss queue.
+  // Close the next slot for a fill that can be cached, whose same-tag check
+  // reads the set in this slot and writes the chosen entry in the next one.
+  // Close it also for a set read, and while the lookups in flight could fill
+  // the miss queue.
   always_comb begin
     int unsigned in_flight;
     in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + 1;
@@ -229,12 +223,10 @@ module hs_l2_bank
     if (!i_rst_n) begin
       s1_lookup_r     <= 1'b0;
       s1_fill_r       <= 1'b0;
-      s1_fill_keep_r  <= 1'b0;
       s1_fill_write_r <= 1'b0;
     end else begin
       s1_lookup_r     <= lookup_in;
       s1_fill_r       <= fill_in;
-      s1_fill_keep_r  <= fill_keep;
       s1_fill_write_r <= fill_write_next;
     end
   end
@@ -356,22 +348,35 @@ module hs_l2_bank
   // Same tag first, then the lowest empty way, then the pseudo-LRU victim.
   assign write_way = hit_4k ? hit_way : ((|(~way_live)) ? first_way(~way_live) : lru_victim);
 
+  // FILL CHECK
+  // A fill of an older epoch is kept when no broadcast since covers it. It is
+  // then answered with the current epoch, so the L1s take it.
+  assign s1_fill_keep = s1_fill_r && s1_history_keep;
+  assign s1_fill_cache = s1_fill_write_r && s1_history_keep;
+
   hs_l2_fence_match u_fill_fence (
     .i_fence      (inv_fence),
     .i_vpn        (s1_ans_r.tag.vpn),
     .i_v          (s1_ans_r.tag.v),
     .i_asid       (s1_ans_r.tag.asid),
     .i_vmid       (s1_ans_r.tag.vmid),
-    .i_level      (LEVEL_4K),
+    .i_level      (s1_ans_r.result.xlate.level),
     .i_guest_level(s1_ans_r.result.xlate.guest_level),
     .i_global     (s1_ans_r.result.xlate.is_global),
     .o_covered    (s1_fill_covered)
   );
 
-  // A broadcast in the write cycle cancels the write, since the one-cycle
-  // clears of that broadcast come later.
-  assign write_now = s1_fill_write_r && !i_inv_valid && !(inv_active && (s1_fill_covered
-      || (clear_splintered && (s1_ans_r.result.xlate.guest_level != LEVEL_4K))));
+  // A kept fill covered by the invalidation still being cleaned up is answered
+  // but not cached, so that the result never depends on how far a sweep has
+  // got. A broadcast in the write cycle cancels the write, since the
+  // one-cycle clears of that broadcast come later.
+  assign write_block = i_inv_valid || (inv_active && s1_fill_covered);
+
+  // Splintered 4 KiB entries all go with a V=1 address fence, so none is
+  // written during its cleanup.
+  assign write_now = s1_fill_cache && (s1_ans_r.result.xlate.level == LEVEL_4K) && !write_block
+      && !(clear_splintered && (s1_ans_r.result.xlate.guest_level != LEVEL_4K));
+  assign sp_write = s1_fill_cache && (s1_ans_r.result.xlate.level != LEVEL_4K) && !write_block;
 
   hs_l2_plru #(
     .SETS(SETS),
@@ -433,11 +438,12 @@ module hs_l2_bank
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_key       (input_key),
-    .i_lookup    (lookup_in),
+    .i_compare   (read_input),
     .o_hit       (sp_hit),
     .o_hit_xlate (sp_hit_xlate),
-    .i_fill      (fill_superpage),
-    .i_fill_xlate(i_fill.result.xlate),
+    .i_fill      (sp_write),
+    .i_fill_key  (s1_ans_r.tag),
+    .i_fill_xlate(s1_ans_r.result.xlate),
     .i_inv_active(inv_active),
     .i_inv_fence (inv_fence)
   );
@@ -450,11 +456,11 @@ module hs_l2_bank
   assign hit_xlate  = hit_4k ? way_xlate[hit_way] : sp_hit_xlate;
 
   always_comb begin
-    rsp_valid_nxt = answer_hit || s1_fill_keep_r;
+    rsp_valid_nxt = answer_hit || s1_fill_keep;
     rsp_nxt       = '0;
-    if (s1_fill_keep_r) begin
+    if (s1_fill_keep) begin
       rsp_nxt.waiters   = s1_ans_r.waiters;
-      rsp_nxt.epoch     = s1_ans_r.epoch;
+      rsp_nxt.epoch     = epoch_now;
       rsp_nxt.from_walk = 1'b1;
       rsp_nxt.result    = s1_ans_r.result;
     end else begin
@@ -482,7 +488,7 @@ module hs_l2_bank
     end
     if (s1_fill_r) begin
       report_r.entry   <= s1_ans_r.entry;
-      report_r.dropped <= !s1_fill_keep_r;
+      report_r.dropped <= !s1_fill_keep;
     end
   end
 
@@ -539,14 +545,21 @@ module hs_l2_bank
 
   a_fill_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_keep |-> ##2 o_rsp_valid && o_rsp.from_walk)
-  else $error("hs_l2_bank: kept fill not answered");
+    s1_fill_keep |-> ##1 o_rsp_valid && o_rsp.from_walk && (o_rsp.epoch == epoch))
+  else $error("hs_l2_bank: kept fill not answered with the current epoch");
 
   a_answer_has_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> $past(
-      lookup_in || fill_keep, 2
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> ($past(
+      lookup_in, 2
+  ) || $past(
+      s1_fill_keep
+  )))
   else $error("hs_l2_bank: answer without a lookup or fill");
+
+  a_fill_slot_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_write_r |-> !lookup_in && !fill_in && !inv_read)
+  else $error("hs_l2_bank: the slot of a fill write was given away");
 
   a_fill_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_in |-> ##2 o_fill_report_valid)

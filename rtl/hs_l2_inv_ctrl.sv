@@ -1,10 +1,12 @@
-// Invalidation control of one L2 bank: epoch, coverage mode, set reads and acknowledge.
+// Invalidation control of one L2 bank: epoch, cleanup, set reads, acknowledge and fill history.
 module hs_l2_inv_ctrl
   import hs_pkg::EPOCH_W, hs_pkg::PAGE_OFFSET_W, hs_pkg::inv_t, hs_pkg::fence_t;
+  import hs_pkg::VPN_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::level_e;
   import hs_pkg::FENCE_SFENCE_VMA, hs_pkg::FENCE_HFENCE_VVMA, hs_pkg::FENCE_HFENCE_GVMA;
 #(
   parameter  int unsigned NUM_BANKS = hs_pkg::NUM_BANKS,
   parameter  int unsigned SETS      = hs_pkg::L2_SETS,
+  parameter  int unsigned HISTORY   = 4,
   localparam int unsigned BANK_W    = $clog2(NUM_BANKS),
   localparam int unsigned SET_W     = $clog2(SETS)
 ) (
@@ -33,7 +35,19 @@ module hs_l2_inv_ctrl
   output logic             o_read,        // a set read owns this slot
   output logic [SET_W-1:0] o_read_set,
   output logic             o_compare,     // tags of the last set read are compared
-  output logic [SET_W-1:0] o_compare_set
+  output logic [SET_W-1:0] o_compare_set,
+
+  // FILL CHECK
+  input  logic   [EPOCH_W-1:0] i_fill_epoch,
+  input  logic   [  VPN_W-1:0] i_fill_vpn,
+  input  logic                 i_fill_v,
+  input  logic   [ ASID_W-1:0] i_fill_asid,
+  input  logic   [ VMID_W-1:0] i_fill_vmid,
+  input  level_e               i_fill_level,
+  input  level_e               i_fill_guest_level,
+  input  logic                 i_fill_global,
+  input  logic                 i_fill_fault,
+  output logic                 o_fill_keep          // no broadcast since the fill's epoch covers it
 );
 
   typedef enum logic [1:0] {
@@ -71,6 +85,14 @@ module hs_l2_inv_ctrl
   logic                   read_last;
   logic                   finish;
   logic     [  SET_W-1:0] address_set;
+  logic     [HISTORY-1:0] history_valid_r;
+  fence_t                 history_fence_r  [1:HISTORY-1];
+  fence_t                 history_fence    [  HISTORY+1];  // address ignored for a fault
+  logic     [  HISTORY:0] history_covered;
+  logic     [HISTORY-1:0] history_needed;
+  logic                   history_complete;
+  logic                   fill_global;
+  logic     [EPOCH_W-1:0] fill_age;
 
   // DECODE
   assign start       = i_rst_n && i_inv_valid;
@@ -168,6 +190,80 @@ module hs_l2_inv_ctrl
     fence_r <= fence_nxt;
   end
 
+  // FILL HISTORY
+  // The last HISTORY broadcasts, newest first. Broadcasts step the epoch by
+  // one, so slot k holds the broadcast of epoch o_epoch - k. Slot 0 is the
+  // fence register of the cleanup. A walk answer reaches its bank four to
+  // seven cycles after the walk finishes, and broadcasts are at least three
+  // cycles apart, so at most three fall in between. Four slots, with the
+  // broadcast of the check cycle itself, cover an answer that waits up to
+  // about twelve cycles under back-to-back fences.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_valid_r <= '0;
+    end else if (start) begin
+      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      history_fence_r[1] <= fence_r;
+      for (int slot = 2; slot < HISTORY; slot++) begin
+        history_fence_r[slot] <= history_fence_r[slot-1];
+      end
+    end
+  end
+
+  // FILL CHECK
+  // A fault has no size, so every fence of its context covers it.
+  assign fill_global = i_fill_global && !i_fill_fault;
+  assign fill_age    = epoch_r - i_fill_epoch;
+
+  for (genvar slot = 0; slot <= HISTORY; slot++) begin : g_history_match
+    fence_t check_fence;
+
+    if (slot == HISTORY) begin : g_incoming
+      assign check_fence = i_inv.fence;
+    end else if (slot == 0) begin : g_newest
+      assign check_fence = fence_r;
+    end else begin : g_stored
+      assign check_fence = history_fence_r[slot];
+    end
+
+    always_comb begin
+      history_fence[slot]          = check_fence;
+      history_fence[slot].has_addr = check_fence.has_addr && !i_fill_fault;
+    end
+
+    hs_l2_fence_match u_fence_match (
+      .i_fence      (history_fence[slot]),
+      .i_vpn        (i_fill_vpn),
+      .i_v          (i_fill_v),
+      .i_asid       (i_fill_asid),
+      .i_vmid       (i_fill_vmid),
+      .i_level      (i_fill_level),
+      .i_guest_level(i_fill_guest_level),
+      .i_global     (fill_global),
+      .o_covered    (history_covered[slot])
+    );
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      history_needed[slot] = EPOCH_W'(slot) < fill_age;
+    end
+  end
+
+  // A fill of the current epoch needs no history. An older one needs every
+  // broadcast after its epoch, and a broadcast in this cycle is newer than
+  // every fill.
+  assign history_complete = (int'(fill_age) <= HISTORY)
+      && ((history_needed & ~history_valid_r) == '0);
+  assign o_fill_keep = ((fill_age == '0) || (history_complete
+      && ((history_needed & history_covered[HISTORY-1:0]) == '0)))
+      && !(start && history_covered[HISTORY]);
+
   // OUTPUTS
   assign o_inv_ack          = i_rst_n && ack_r;
   assign o_epoch            = epoch_r;
@@ -184,6 +280,16 @@ module hs_l2_inv_ctrl
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert ((HISTORY >= 2) && (HISTORY < (1 << EPOCH_W) - 1))
+    else $fatal(1, "hs_l2_inv_ctrl: HISTORY must lie between 2 and the epoch range");
+  end
+
+  a_epoch_steps_by_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inv_valid |-> (i_inv.epoch == epoch_r + 1'b1))
+  else $error("hs_l2_inv_ctrl: broadcast epoch is not the next one");
+
   a_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> !active_r)
   else $error("hs_l2_inv_ctrl: broadcast before the previous one was acknowledged");

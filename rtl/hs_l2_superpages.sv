@@ -8,18 +8,17 @@ module hs_l2_superpages
   input logic i_clk,
   input logic i_rst_n,
 
-  // COMPARE KEY
-  // A lookup key, or in a fill cycle the fill's own tag.
-  input entry_tag_t i_key,
-
-  // LOOKUP STAGE
-  input  logic   i_lookup,    // a lookup compares in this cycle
-  output logic   o_hit,       // the lookup of the previous cycle
-  output xlate_t o_hit_xlate,
+  // COMPARE STAGE
+  // A lookup key, or the tag of a fill that writes in the next cycle.
+  input  entry_tag_t i_key,
+  input  logic       i_compare,
+  output logic       o_hit,       // the lookup of the previous cycle
+  output xlate_t     o_hit_xlate,
 
   // FILL
-  input logic   i_fill,       // write this cycle
-  input xlate_t i_fill_xlate,
+  input logic       i_fill,       // write this cycle, compared in the previous one
+  input entry_tag_t i_fill_key,
+  input xlate_t     i_fill_xlate,
 
   // INVALIDATION
   input logic   i_inv_active,
@@ -36,7 +35,7 @@ module hs_l2_superpages
   logic       [SUPERPAGES-1:0] same_tag;
   logic       [SUPERPAGES-1:0] same_level;
   logic       [SUPERPAGES-1:0] free;
-  logic       [SUPERPAGES-1:0] hit_r;
+  logic       [SUPERPAGES-1:0] match_r;
   logic       [SUPERPAGES-1:0] hit_live;
   logic       [SUPERPAGES-1:0] write_sel;
   logic       [   INDEX_W-1:0] victim_r;
@@ -74,7 +73,7 @@ module hs_l2_superpages
   // hits and for replacement alike.
   assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered);
   assign free     = ~live;
-  assign same_tag = match & live & same_level;
+  assign same_tag = match_r & live & same_level;
 
   always_comb begin
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
@@ -93,18 +92,20 @@ module hs_l2_superpages
     return index;
   endfunction
 
-  // LOOKUP STAGE
-  // The hit vector is taken in the lookup cycle and qualified again in the
-  // next one, so that an entry cleared in between never answers.
+  // COMPARE STAGE
+  // The match vector is taken in the compare cycle and qualified again in the
+  // next one, so that an entry cleared in between never answers or is
+  // replaced as the same tag. Only the write of the compared fill can change
+  // an entry in between, because a fill takes two slots.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hit_r <= '0;
+      match_r <= '0;
     end else begin
-      hit_r <= i_lookup ? (match & live) : '0;
+      match_r <= i_compare ? (match & live) : '0;
     end
   end
 
-  assign hit_live    = hit_r & live;
+  assign hit_live    = match_r & live;
   assign hit_index   = first_index(hit_live);
   assign o_hit       = |hit_live;
   assign o_hit_xlate = xlates_r[hit_index];
@@ -152,7 +153,7 @@ module hs_l2_superpages
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
       if (write_sel[entry]) begin
-        tags_r[entry]   <= i_key;
+        tags_r[entry]   <= i_fill_key;
         xlates_r[entry] <= i_fill_xlate;
       end
     end
@@ -165,9 +166,17 @@ module hs_l2_superpages
     i_fill |-> (i_fill_xlate.level != LEVEL_4K))
   else $error("hs_l2_superpages: 4 KiB fill");
 
-  a_lookup_not_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lookup && i_fill))
-  else $error("hs_l2_superpages: lookup and fill in one cycle");
+  a_compare_not_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_compare && i_fill))
+  else $error("hs_l2_superpages: compare and fill in one cycle");
+
+  a_fill_compared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> $past(
+      i_compare
+  ) && ($past(
+      i_key
+  ) == i_fill_key))
+  else $error("hs_l2_superpages: fill without its compare");
 `endif
 
 endmodule

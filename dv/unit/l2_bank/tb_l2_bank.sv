@@ -28,6 +28,7 @@ module tb_l2_bank;
     .SETS      (8),
     .SUPERPAGES(4),
     .MISS_DEPTH(3),
+    .HISTORY   (3),
     .CYCLES    (30000)
   ) u_small (
     .i_clk   (clk),

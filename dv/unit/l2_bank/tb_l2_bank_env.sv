@@ -6,6 +6,7 @@ module tb_l2_bank_env
   parameter int unsigned SETS       = 8,
   parameter int unsigned SUPERPAGES = 4,
   parameter int unsigned MISS_DEPTH = 3,
+  parameter int unsigned HISTORY    = 4,
   parameter int unsigned CYCLES     = 20000
 ) (
   input  logic i_clk,
@@ -45,7 +46,8 @@ module tb_l2_bank_env
     .SETS      (SETS),
     .WAYS      (WAYS),
     .SUPERPAGES(SUPERPAGES),
-    .MISS_DEPTH(MISS_DEPTH)
+    .MISS_DEPTH(MISS_DEPTH),
+    .HISTORY   (HISTORY)
   ) u_dut (
     .i_clk              (i_clk),
     .i_rst_n            (rst_n),
@@ -72,7 +74,11 @@ module tb_l2_bank_env
   // else the lowest empty one, else the tree pseudo-LRU way or the rotating
   // superpage victim. Entries an invalidation covers are gone from the cycle
   // after its broadcast, and fills it covers are not cached until its
-  // acknowledge.
+  // acknowledge. A fill is checked in the cycle after it is taken. One of
+  // the current epoch is kept. An older one is kept only when every broadcast
+  // after its epoch is among the last HISTORY before this cycle, or is this
+  // cycle's own, and none of them covers it. A fault is covered by every
+  // fence of its context, whatever the address.
   typedef struct {
     bit         valid;
     entry_tag_t tag;
@@ -89,6 +95,7 @@ module tb_l2_bank_env
   fence_t             fence_now;
   int                 fence_fills;
   int                 miss_count;
+  fence_t             model_history[$];  // broadcasts since reset, newest last
 
   typedef struct {
     int        cycle;
@@ -116,7 +123,6 @@ module tb_l2_bank_env
   bit                 prev_lookup_valid;
   bank_req_t          prev_lookup;
   bit                 prev_fill_valid;
-  bit                 prev_fill_keep;
   walk_ans_t          prev_fill;
   int                 reset_end_cycle;
   bit                 room_previous;
@@ -130,6 +136,15 @@ module tb_l2_bank_env
   int                 sweep_lookups;
   int                 resets;
   int                 first_accesses;
+  int                 old_kept        [1:5];  // by age, 5 for older
+  int                 old_dropped     [1:5];
+  int                 covered_by_kind [3];    // older fills dropped, by fence kind
+  int                 spared_by_kind  [3];    // older fills kept past a fence, by fence kind
+  int                 overflowed;
+  int                 short_history;
+  int                 broadcast_fills [2];    // dropped, kept
+  int                 old_faults_kept;
+  int                 old_superpages_kept;
 
   // CHECKS
   function automatic void check(bit condition, string what);
@@ -214,6 +229,7 @@ module tb_l2_bank_env
     end
     model_sp_next = 0;
     model_epoch   = '0;
+    model_history.delete();
     fence_out     = 1'b0;
     miss_count    = 0;
     expected_rsps.delete();
@@ -221,6 +237,76 @@ module tb_l2_bank_env
     expected_misses.delete();
     prev_lookup_valid = 1'b0;
     prev_fill_valid   = 1'b0;
+  endfunction
+
+  function automatic bit model_fill_covered(fence_t fence, walk_ans_t ans);
+    fence_t fault_fence;
+    xlate_t fault_xlate;
+    if (ans.result.fault == FAULT_NONE) begin
+      return model_covers(fence, ans.tag, ans.result.xlate, 1'b0);
+    end
+    fault_fence           = fence;
+    fault_fence.has_addr  = 1'b0;
+    fault_xlate           = ans.result.xlate;
+    fault_xlate.is_global = 1'b0;
+    return model_covers(fault_fence, ans.tag, fault_xlate, 1'b0);
+  endfunction
+
+  function automatic int fence_kind_index(fence_t fence);
+    return (fence.kind == FENCE_SFENCE_VMA) ? 0 : (fence.kind == FENCE_HFENCE_VVMA) ? 1 : 2;
+  endfunction
+
+  // Whether the fill taken in the previous cycle is kept, with an incoming
+  // broadcast of this cycle.
+  function automatic bit model_fill_keep(walk_ans_t ans, bit broadcast_now, fence_t incoming);
+    logic [EPOCH_W-1:0] age;
+    int                 bucket;
+    bit                 keep;
+    age    = model_epoch - ans.epoch;
+    bucket = (int'(age) > 4) ? 5 : int'(age);
+    keep   = 1'b1;
+    if (age != 0) begin
+      if (int'(age) > HISTORY) begin
+        keep = 1'b0;
+        overflowed++;
+      end else if (model_history.size() < int'(age)) begin
+        keep = 1'b0;
+        short_history++;
+      end else begin
+        for (int back = 0; back < int'(age); back++) begin
+          fence_t fence;
+          fence = model_history[model_history.size()-1-back];
+          if (model_fill_covered(fence, ans)) begin
+            if (keep) begin
+              covered_by_kind[fence_kind_index(fence)]++;
+            end
+            keep = 1'b0;
+          end
+        end
+        if (keep) begin
+          for (int back = 0; back < int'(age); back++) begin
+            spared_by_kind[fence_kind_index(model_history[model_history.size()-1-back])]++;
+          end
+        end
+      end
+    end
+    if (broadcast_now && model_fill_covered(incoming, ans)) begin
+      keep = 1'b0;
+    end
+    if (broadcast_now) begin
+      broadcast_fills[keep]++;
+    end
+    if (age != 0) begin
+      if (keep) begin
+        old_kept[bucket]++;
+        old_faults_kept += int'(ans.result.fault != FAULT_NONE);
+        old_superpages_kept += int'((ans.result.fault == FAULT_NONE)
+            && (ans.result.xlate.level != LEVEL_4K));
+      end else begin
+        old_dropped[bucket]++;
+      end
+    end
+    return keep;
   endfunction
 
   function automatic bit fence_active();
@@ -292,7 +378,7 @@ module tb_l2_bank_env
   endfunction
 
   // Stage of the lookup or fill taken in the previous cycle.
-  function automatic void model_compare_stage(bit broadcast_now);
+  function automatic void model_compare_stage(bit broadcast_now, fence_t incoming);
     if (prev_lookup_valid) begin
       entry_tag_t    key;
       int            set;
@@ -338,15 +424,17 @@ module tb_l2_bank_env
 
     if (prev_fill_valid) begin
       expected_report_t report_expected;
+      bit               keep;
+      keep                           = model_fill_keep(prev_fill, broadcast_now, incoming);
       report_expected.cycle          = cycle + 1;
       report_expected.report.entry   = prev_fill.entry;
-      report_expected.report.dropped = !prev_fill_keep;
+      report_expected.report.dropped = !keep;
       expected_reports.push_back(report_expected);
-      if (prev_fill_keep) begin
+      if (keep) begin
         expected_rsp_t expected;
         expected.cycle             = cycle + 1;
         expected.rsp.waiters       = prev_fill.waiters;
-        expected.rsp.epoch         = prev_fill.epoch;
+        expected.rsp.epoch         = broadcast_now ? model_epoch + 1'b1 : model_epoch;
         expected.rsp.from_walk     = 1'b1;
         expected.rsp.result        = prev_fill.result;
         expected_rsps.push_back(expected);
@@ -354,6 +442,11 @@ module tb_l2_bank_env
             && !broadcast_now && !(fence_active()
             && model_covers(fence_now, prev_fill.tag, prev_fill.result.xlate, 1'b1))) begin
           model_fill_ways(prev_fill);
+        end
+        if ((prev_fill.result.fault == FAULT_NONE) && (prev_fill.result.xlate.level != LEVEL_4K)
+            && !broadcast_now && !(fence_active()
+            && model_covers(fence_now, prev_fill.tag, prev_fill.result.xlate, 1'b0))) begin
+          model_fill_superpage(prev_fill);
         end
       end
     end
@@ -417,7 +510,10 @@ module tb_l2_bank_env
     ans.result.implicit        = $urandom_range(1);
     ans.result.s1_perm_valid   = $urandom_range(1);
     ans.result.fault           = ($urandom_range(9) == 0) ? fault_e'($urandom_range(3, 1)) : FAULT_NONE;
-    ans.epoch                  = ($urandom_range(7) == 0) ? EPOCH_W'($urandom()) : model_epoch;
+    // Mostly current, then one to five epochs old, then anything.
+    pick = $urandom_range(15);
+    ans.epoch = (pick < 8) ? model_epoch : (pick < 15) ? model_epoch - EPOCH_W'(pick % 5 + 1)
+              : EPOCH_W'($urandom());
     return ans;
   endfunction
 
@@ -528,6 +624,19 @@ module tb_l2_bank_env
     sweep_lookups = 0;
     resets       = 0;
     first_accesses = 0;
+    for (int age = 1; age <= 5; age++) begin
+      old_kept[age]    = 0;
+      old_dropped[age] = 0;
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      covered_by_kind[kind] = 0;
+      spared_by_kind[kind]  = 0;
+    end
+    overflowed          = 0;
+    short_history       = 0;
+    broadcast_fills     = '{0, 0};
+    old_faults_kept     = 0;
+    old_superpages_kept = 0;
     reset_left   = 3;
     reset_end_cycle = 0;
     room_previous = 1'b0;
@@ -559,8 +668,7 @@ module tb_l2_bank_env
       bit        take_lookup;
       bit        take_fill;
       bit        broadcast;
-      bit        fill_keep_now;
-      bit        fill_ways_now;
+      bit        fill_two_slots;
       bit        must_open;
       bit        room;
       fence_t    new_fence;
@@ -641,7 +749,7 @@ module tb_l2_bank_env
         end
       end
 
-      broadcast = !fence_out && ($urandom_range((phase == 3) ? 40 : 400) == 0);
+      broadcast = !fence_out && ($urandom_range((phase == 3) ? 8 : 400) == 0);
       new_fence = random_fence();
 
       lookup_now    = random_lookup();
@@ -656,12 +764,10 @@ module tb_l2_bank_env
       miss_ready    = (phase == 1) ? ($urandom_range(9) == 0) : ($urandom_range(3) != 0);
       #1;
 
-      fill_keep_now = take_fill && (fill_now.epoch == (broadcast ? inv.epoch : model_epoch));
-      fill_ways_now = fill_keep_now && (fill_now.result.fault == FAULT_NONE)
-          && (fill_now.result.xlate.level == LEVEL_4K);
+      fill_two_slots = take_fill && (fill_now.result.fault == FAULT_NONE);
 
       // SLOT RULES
-      must_open = !fence_out && !broadcast && !fill_ways_now
+      must_open = !fence_out && !broadcast && !fill_two_slots
           && (miss_count + int'(prev_lookup_valid) + int'(take_lookup) + 1 <= MISS_DEPTH);
       if (must_open) begin
         check(slot_open, "slot closed in an idle bank with room for misses");
@@ -692,13 +798,8 @@ module tb_l2_bank_env
       begin
         int pushed;
         pushed = expected_misses.size();
-        model_compare_stage(broadcast);
+        model_compare_stage(broadcast, new_fence);
         miss_count += expected_misses.size() - pushed;
-      end
-      if (fill_keep_now && (fill_now.result.fault == FAULT_NONE)
-          && (fill_now.result.xlate.level != LEVEL_4K) && !broadcast
-          && !(fence_active() && model_covers(fence_now, fill_now.tag, fill_now.result.xlate, 1'b0))) begin
-        model_fill_superpage(fill_now);
       end
       if (broadcast) begin
         fence_out   = 1'b1;
@@ -706,6 +807,10 @@ module tb_l2_bank_env
         fence_now   = new_fence;
         fence_fills = int'(take_fill);
         model_epoch = inv.epoch;
+        model_history.push_back(new_fence);
+        if (model_history.size() > 16) begin
+          void'(model_history.pop_front());
+        end
         fences++;
         if (fence_sweeps(new_fence)) begin
           sweeps++;
@@ -715,7 +820,6 @@ module tb_l2_bank_env
       prev_lookup_valid   = take_lookup;
       prev_lookup         = lookup_now;
       prev_fill_valid     = take_fill;
-      prev_fill_keep      = fill_keep_now;
       prev_fill           = fill_now;
       lookups            += int'(take_lookup);
       fills              += int'(take_fill);
@@ -730,8 +834,28 @@ module tb_l2_bank_env
     inv_valid    = 1'b0;
     check(lookups > CYCLES / 10 && hits > CYCLES / 50 && fills > CYCLES / 20 && sweeps > 2
           && resets > 2 && first_accesses > 2, "stimulus too thin");
+
+    // Older fills: every age kept and dropped, each fence kind covering and
+    // sparing, the history outrun, and fills checked against a broadcast
+    for (int age = 1; age <= HISTORY; age++) begin
+      check(old_kept[age] > 0 && old_dropped[age] > 0,
+            $sformatf("no fill %0d epochs old both kept and dropped", age));
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      check(covered_by_kind[kind] > 0 && spared_by_kind[kind] > 0,
+            $sformatf("fence kind %0d never both covered and spared an older fill", kind));
+    end
+    check(overflowed > 0 && short_history > 0 && old_kept[5] == 0,
+          "history never outrun, or a fill older than the history kept");
+    check(broadcast_fills[0] > 0 && broadcast_fills[1] > 0,
+          "no fill both kept and dropped against a broadcast in its check cycle");
+    check(old_faults_kept > 0 && old_superpages_kept > 0, "no older fault or superpage fill kept");
+
     $display("%s: %0d lookups, %0d hits, %0d fills, %0d fences, %0d sweeps, %0d lookups during cleanup, %0d resets",
              NAME, lookups, hits, fills, fences, sweeps, sweep_lookups, resets);
+    $display("%s: older fills kept %p, dropped %p by age; covered %p, spared %p by kind; %0d past the history, %0d before it filled; against a broadcast %0d dropped, %0d kept",
+             NAME, old_kept, old_dropped, covered_by_kind, spared_by_kind, overflowed, short_history,
+             broadcast_fills[0], broadcast_fills[1]);
     o_passed = passed;
     o_failed = failed;
     o_done   = 1'b1;

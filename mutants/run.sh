@@ -151,8 +151,10 @@ waiver_of() {
 }
 
 # EQUIVALENCE PROOF
-# The proof runs in a folder that holds the product as gold/ and the mutated
-# copy as gate/, so a configuration names both sides by those prefixes.
+# The proof runs in a folder that holds the copy with the line restored as
+# gold/ and the mutated copy as gate/, so a configuration names both sides by
+# those prefixes. Gold is not read from the working tree, which may change
+# while the proof runs.
 if [[ "$test" == eqy:* ]]; then
   config=${test#eqy:}
   if [ ! -f "$config" ]; then
@@ -164,8 +166,10 @@ if [[ "$test" == eqy:* ]]; then
     exit 0
   fi
   stage=$copy/build/eqy
-  mkdir -p "$stage"
-  ln -sfn "$PWD" "$stage/gold"
+  mkdir -p "$stage/gold"
+  tar -C "$copy" -cf - --exclude=./build . | tar -xf - -C "$stage/gold"
+  REPLACEMENT="$current" awk -v number="$line" 'NR == number { print ENVIRON["REPLACEMENT"]; next } { print }' \
+    "$copy/$file" > "$stage/gold/$file"
   ln -sfn "$(cd "$copy" && pwd)" "$stage/gate"
   rc=0
   (

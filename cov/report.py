@@ -128,6 +128,10 @@ def main():
     stale = [rule["where"] for rule in rules if not rule["points"]]
     if stale:
         fail(f"exclusions that match no coverage point: {', '.join(stale)}")
+    # A rule names one source line, so new code with the same text is not excluded unseen.
+    loose = [rule["where"] for rule in rules if len({point[:2] for point in rule["points"]}) > 1]
+    if loose:
+        fail(f"exclusions that match more than one source line: {', '.join(loose)}")
 
     table = defaultdict(lambda: [0, 0, 0, 0])
     for (name, _), count in line_hits.items():
@@ -156,7 +160,7 @@ def main():
             print(f"{name:32} {'no point':>15} {'no point':>15}")
     print(f"{len(excluded)} points excluded by {len(rules)} rules in {args.exclusions}:")
     for rule in rules:
-        print(f"  {rule['file']} {rule['arm']} '{rule['text']}': {len(rule['points'])} points, {rule['reason']}")
+        print(f"  {rule['file']} {rule['arm']} '{rule['text']}': {len(rule['points'])} point{'' if len(rule['points']) == 1 else 's'}, {rule['reason']}")
 
     # Missed lines and branches, by file and line
     with open(args.uncovered, "w") as handle:

@@ -166,3 +166,81 @@ most of it in ``shootdown-bound`` and ``miss_tracker-prove``.
 Every harness also has cover points (the ``-cover`` tasks), so that a proof
 cannot pass because its assumptions rule out all traffic. Every one of them
 is reached.
+
+Coverage
+--------
+
+Line and branch coverage comes from Verilator, because the simulator that
+runs the test suite counts neither. ``make coverage`` builds each testbench
+once with ``--coverage-line --coverage-user`` and runs all of its tests: the
+top-level tests with their listed seeds, and each unit testbench with seeds
+1 and 2 and the runs listed in its own ``tests.txt``. Every run starts from
+random register values. The data of all runs is merged with
+``verilator_coverage``, and ``cov/report.py`` reports the files in ``rtl/``,
+one row per file and a total. Testbench code is not counted.
+
+Verilator places a point on every procedural block and on every arm of an
+``if``, ``case`` or conditional operator, the implied ``else`` of an ``if``
+included. We count:
+
+* a line for each statement line of a block or arm, covered when one of
+  them ran,
+* a branch for each arm, covered when it ran.
+
+The points of all instances and parameter sets of a module are added up, so
+an arm is covered when it ran in any of them. A continuous assignment without
+a conditional operator has no point, and toggle and expression coverage are
+not collected. Note that a combinational block counts as run whenever it is
+evaluated, so the figure shows which code was reached and not how well its
+results were checked. The mutants measure the checks.
+
+The target fails when lines or branches are under 90 %, when a build fails,
+or when a run fails without being listed as a known failure. A failed run
+writes no coverage data, so the result line says how many runs the figure
+comes from. The covergroups of the top-level testbench are read from the
+merged data and printed bin by bin, with the empty bins named. They do not
+decide the result. Per-file figures are written to ``build/cov/report.txt``,
+the missed lines and arms to ``build/cov/uncovered.txt``, and annotated
+sources to ``build/cov/annotate/``.
+
+Exclusions
+~~~~~~~~~~
+
+``cov/exclusions`` holds one rule per line: the file, the arm (``*`` for
+every arm), the text of the source line on which the point starts, and the
+reason, separated by ``|``. Code is excluded only where it cannot be reached
+by design. A rule must match points on exactly one source line, or the
+target fails, so a rule cannot outlive its code or spread to new code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded point
+     - Reason
+   * - Implied ``else`` of the ``$isunknown`` guard of the assertions in
+       ``hs_walk_pte_check``, ``hs_walk_snoop`` and ``hs_walk_step``
+     - The guards are simulation-only code under ```ifndef SYNTHESIS``.
+       Verilator simulates two states, so ``$isunknown`` is never true.
+   * - ``default`` arm of the fence kind ``case`` in ``hs_pwc``
+     - ``fence_kind_e`` names three of the four codes of its field and the
+       other arms take all three. The fourth code is not a fence kind that
+       any port may carry.
+
+Results
+~~~~~~~
+
+``make coverage`` measured 100.0 % of lines (1,924) and 100.0 % of branches
+(718) in ``rtl/``, and 100 % in every file, from 45 of 47 runs. The two runs
+without data are the known failures ``top:walk_fence_loop`` and
+``sched:stress``. Four files have no point: the two packages,
+``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
+and instances.
+
+The top-level covergroups hit 146 of their 149 bins. The empty ones are:
+
+* an AMO answered with an access fault on an implicit page-table read
+  (``cg_answer.cp_access_fault``, ``kind[2]_x_access_implicit``),
+* an HLVX lookup answered with an access fault on the final G-stage read
+  (``kind[4]_x_access_final``),
+* HFENCE.GVMA with an address and without a VMID
+  (``cg_fence.cp_kind_operands``, ``kind[2]_x_operands[2]``).

@@ -152,7 +152,9 @@ $(COV_DIR)/coverage.result: $(COV_RUNS) FORCE
 	  record FAIL coverage:rtl FAIL "$${figure:-no figure}, from $$runs of $(words $(COV_RUNS)) runs, see $(COV_DIR)/report.txt" $@
 	fi
 
-coverage: $(COV_BUILDS) $(COV_RUNS) $(COV_DIR)/coverage.result
+COV_RESULTS := $(COV_BUILDS) $(COV_RUNS) $(COV_DIR)/coverage.result
+
+coverage: $(COV_RESULTS)
 	@$(call summarize,$^)
 
 .PHONY: coverage

@@ -464,6 +464,16 @@ module tb_walker_pool
                      add_context(1'b1, MODE_SV39, MODE_BARE, -1)};
     g_contexts = {add_context(1'b1, MODE_SV48, MODE_SV48, -1),
                   add_context(1'b1, MODE_SV39, MODE_SV39, -1)};
+    // the line cases must reach their lines, so a guest line context's table
+    // pool is readable at the G stage too
+    foreach (line_contexts[n]) begin
+      if (contexts[line_contexts[n]].v && contexts[line_contexts[n]].g_mode != MODE_BARE) begin
+        for (int page = 0; page < 16; page++) begin
+          map_page(line_contexts[n], 1'b1, 44'h8_0000 + 44'(page), 0,
+                   make_leaf(random_frame(0, 56, 1'b1), 1'b1) | 64'h2);
+        end
+      end
+    end
     foreach (g_contexts[n]) begin
       for (int page = 0; page < 16; page++) begin
         // tables are read as loads at the G stage, so their pool stays readable

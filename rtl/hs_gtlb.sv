@@ -10,7 +10,7 @@ module hs_gtlb
     input logic i_rst_n,
 
     // LOOKUP
-    input  gtlb_key_t            i_lookup_key,
+    input  gtlb_key_t            i_lookup_key,  // compared one cycle before the hit
     output logic                 o_hit,
     output level_e               o_hit_level,
     input  logic                 i_read,        // take the hit
@@ -34,40 +34,61 @@ module hs_gtlb
   localparam int unsigned LEVELS = 4;
 
   // ENTRIES
-  logic      [ENTRIES-1:0]              valid_r;
-  logic      [ENTRIES-1:0]              leaf_r;
-  level_e    [ENTRIES-1:0]              level_r;
-  gtlb_key_t [ENTRIES-1:0]              key_r;
+  logic      [ENTRIES-1:0] valid_r;
+  logic      [ENTRIES-1:0] leaf_r;
+  level_e    [ENTRIES-1:0] level_r;
+  gtlb_key_t [ENTRIES-1:0] key_r;
 
-  // LOOKUP
-  // A leaf wins, else the deepest pointer, so a walk resumes one level
-  // above the leaf.
-  logic      [ENTRIES-1:0]              match;
-  logic      [ENTRIES-1:0]              leaf_match;
-  logic      [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
+  // PRIORITY ENCODER
+  // A tree of two-way selects, so the depth grows with the log of the width.
+  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
+    logic [ENTRIES-1:0]              any;
+    logic [ENTRIES-1:0][INDEX_W-1:0] index;
+    any   = request;
+    index = '0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
+        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !any[2*node];
+        any[node]          = any[2*node] || any[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // COMPARE
+  // The tags are compared in the cycle before the hit is used, and the
+  // result is registered. An entry filled or invalidated in the compare
+  // cycle drops out.
+  logic [ENTRIES-1:0] fill_here;
+  logic [ENTRIES-1:0] inv_clear;
+  logic [ENTRIES-1:0] match;
+  logic [ENTRIES-1:0] match_r;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_match
     assign match[entry] = valid_r[entry] && (key_r[entry].vmid == i_lookup_key.vmid)
                        && ~|((key_r[entry].gpn ^ i_lookup_key.gpn) & level_vpn_mask(
         level_r[entry]
     ));
-    assign leaf_match[entry] = match[entry] && leaf_r[entry];
+  end
+
+  always_ff @(posedge i_clk) begin
+    match_r <= match & ~fill_here & ~inv_clear;
+  end
+
+  // HIT
+  // A leaf wins, else the deepest pointer, so a walk resumes one level
+  // above the leaf.
+  logic [ENTRIES-1:0]              leaf_match;
+  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
+    assign leaf_match[entry] = match_r[entry] && leaf_r[entry];
     for (genvar level = 1; level < LEVELS; level++) begin : g_level
-      assign pointer_match[level][entry] = match[entry] && !leaf_r[entry]
+      assign pointer_match[level][entry] = match_r[entry] && !leaf_r[entry]
                                         && (level_r[entry] == level_e'(level));
     end
   end
-
-  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (request[entry]) begin
-        index = INDEX_W'(entry);
-      end
-    end
-    return index;
-  endfunction
 
   logic [INDEX_W-1:0]              leaf_index;
   logic [ LEVELS-1:1][INDEX_W-1:0] pointer_index;
@@ -101,8 +122,7 @@ module hs_gtlb
   // INVALIDATION
   // HFENCE.GVMA removes the entries of its VMID that cover its address, or
   // every entry of the VMID without one. Other fences leave the G stage alone.
-  logic [ENTRIES-1:0] inv_clear;
-  logic [  VPN_W-1:0] inv_gpn;
+  logic [VPN_W-1:0] inv_gpn;
 
   assign inv_gpn = i_fence.addr[PAGE_OFFSET_W+:VPN_W];
 
@@ -121,51 +141,72 @@ module hs_gtlb
   // FILL
   // The tag is valid from the cycle after the fill and the RAM word is written
   // in that cycle, so the earliest read of it, one cycle later, finds it.
-  // A free entry goes first, else the pseudo-LRU victim.
-  logic [ENTRIES-1:0] fill_here;
-  logic [INDEX_W-1:0] free_index;
-  logic [INDEX_W-1:0] lru_index;
-  logic [INDEX_W-1:0] victim;
-
-  assign free_index = first_index(~valid_r);
-  assign victim     = (&valid_r) ? lru_index : free_index;
+  // A free entry goes first, else the pseudo-LRU victim. The victim is chosen
+  // from the next state and registered, which gives the same entry as a
+  // choice from the current state and keeps the encoder off the fill path.
+  logic [ENTRIES-1:0] valid_kept;  // next valid entries without a fill
+  logic [ENTRIES-1:0] valid_taken;  // and with one
+  logic [INDEX_W-1:0] lru_kept;
+  logic [INDEX_W-1:0] lru_taken;
+  logic [INDEX_W-1:0] victim_kept;
+  logic [INDEX_W-1:0] victim_taken;
+  logic [INDEX_W-1:0] victim_r;
+  logic [INDEX_W-1:0] victim_nxt;
 
   always_comb begin
     fill_here = '0;
-    fill_here[victim] = i_fill;
+    fill_here[victim_r] = i_fill;
   end
+
+  // The next victim is found for both outcomes of the fill, which then only
+  // selects one.
+  always_comb begin
+    valid_kept = valid_r & ~inv_clear;
+    valid_taken = valid_kept;
+    valid_taken[victim_r] = 1'b1;
+  end
+
+  assign victim_kept  = (&valid_kept) ? lru_kept : first_index(~valid_kept);
+  assign victim_taken = (&valid_taken) ? lru_taken : first_index(~valid_taken);
+  assign victim_nxt   = i_fill ? victim_taken : victim_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r  <= '0;
+      victim_r <= '0;
     end else begin
-      valid_r <= (valid_r & ~inv_clear) | fill_here;
+      valid_r  <= i_fill ? valid_taken : valid_kept;
+      victim_r <= victim_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_fill) begin
-      key_r[victim]   <= i_fill_key;
-      level_r[victim] <= i_fill_level;
-      leaf_r[victim]  <= i_fill_leaf;
+      key_r[victim_r]   <= i_fill_key;
+      level_r[victim_r] <= i_fill_level;
+      leaf_r[victim_r]  <= i_fill_leaf;
     end
   end
+
+  // The hit is touched in the cycle after it is taken, from the RAM address
+  // register.
+  logic               read_valid_r;
+  logic [INDEX_W-1:0] read_index_r;
 
   hs_pwc_plru #(
       .ENTRIES(ENTRIES)
   ) u_plru (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_victim      (lru_index),
-      .i_first_touch (i_fill),
-      .i_first_index (victim),
-      .i_second_touch(i_read),
-      .i_second_index(hit_index)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_victim_touched(lru_taken),
+      .o_victim_idle   (lru_kept),
+      .i_first_touch   (i_fill),
+      .i_first_index   (victim_r),
+      .i_second_touch  (read_valid_r),
+      .i_second_index  (read_index_r)
   );
 
   // DATA
-  logic               read_valid_r;
-  logic [INDEX_W-1:0] read_index_r;
   logic               write_valid_r;
   logic [INDEX_W-1:0] write_index_r;
   logic [   XLEN-1:0] write_pte_r;
@@ -185,7 +226,7 @@ module hs_gtlb
       read_index_r <= hit_index;
     end
     if (i_fill) begin
-      write_index_r <= victim;
+      write_index_r <= victim_r;
       write_pte_r   <= i_fill_pte;
     end
   end

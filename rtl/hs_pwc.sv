@@ -10,12 +10,14 @@ module hs_pwc
     input logic i_rst_n,
 
     // LOOKUP
+    // The key and slot are compared one cycle before the hits are used.
     input  pwc_key_t              i_lookup_key,
     input  logic     [SLOT_W-1:0] i_lookup_slot,
     output logic                  o_line_hit,
     output logic                  o_line_busy,    // the line is being filled
     output logic                  o_slot_hit,     // the slot holds a usable pointer
     input  logic                  i_read,         // take the slot hit
+    input  logic     [SLOT_W-1:0] i_read_slot,
     output logic     [  XLEN-1:0] o_read_pte,     // two cycles after i_read
 
     // FILL
@@ -49,43 +51,80 @@ module hs_pwc
   pwc_key_t [ENTRIES-1:0]            key_r;
   logic     [ENTRIES-1:0][SLOTS-1:0] slot_valid_r;
 
-  // ALLOCATION
-  // A free line goes first, else the pseudo-LRU victim. A victim that is
-  // still being filled refuses the new line, which is then not cached.
-  logic     [ENTRIES-1:0]            free;
-  logic     [INDEX_W-1:0]            free_line;
-  logic     [INDEX_W-1:0]            lru_line;
-  logic     [INDEX_W-1:0]            victim;
-  logic     [ENTRIES-1:0]            alloc_here;
-
-  assign free = ~valid_r & ~filling_r;
-
-  always_comb begin
-    free_line = '0;
-    for (int line = ENTRIES - 1; line >= 0; line--) begin
-      if (free[line]) begin
-        free_line = INDEX_W'(line);
+  // PRIORITY ENCODER
+  // A tree of two-way selects, so the depth grows with the log of the width.
+  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
+    logic [ENTRIES-1:0]              any;
+    logic [ENTRIES-1:0][INDEX_W-1:0] index;
+    any   = request;
+    index = '0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
+        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !any[2*node];
+        any[node]          = any[2*node] || any[2*node+1];
       end
     end
-  end
+    return index[0];
+  endfunction
 
-  assign victim       = (|free) ? free_line : lru_line;
-  assign o_alloc_ok   = !filling_r[victim];
-  assign o_alloc_line = victim;
+  // ALLOCATION
+  // A free line goes first, else the pseudo-LRU victim. A victim that is
+  // still being filled refuses the new line, which is then not cached. The
+  // victim is chosen from the next state and registered, which gives the
+  // same line as a choice from the current state and keeps the encoder off
+  // the allocation path.
+  logic [ENTRIES-1:0] valid_nxt;
+  logic [ENTRIES-1:0] filling_nxt;
+  logic [ENTRIES-1:0] free_kept;  // next free lines without an allocation
+  logic [ENTRIES-1:0] free_taken;  // and with one
+  logic [INDEX_W-1:0] lru_kept;
+  logic [INDEX_W-1:0] lru_taken;
+  logic [INDEX_W-1:0] victim_kept;
+  logic [INDEX_W-1:0] victim_taken;
+  logic [INDEX_W-1:0] victim_r;
+  logic [INDEX_W-1:0] victim_nxt;
+  logic               alloc_take;
+  logic [ENTRIES-1:0] alloc_here;
+  logic [ENTRIES-1:0] commit_here;
+  logic [ENTRIES-1:0] done_here;
+  logic [ENTRIES-1:0] inv_clear;
+
+  assign o_alloc_ok   = !filling_r[victim_r];
+  assign o_alloc_line = victim_r;
+  assign alloc_take   = i_alloc && o_alloc_ok;
 
   always_comb begin
     alloc_here = '0;
-    alloc_here[victim] = i_alloc && o_alloc_ok;
+    alloc_here[victim_r] = alloc_take;
   end
+
+  // The next victim is found for both outcomes of the allocation, which
+  // then only selects one. An allocated line is filling, so it is not free.
+  always_comb begin
+    free_kept = ~((valid_r & ~inv_clear) | commit_here) & ~(filling_r & ~done_here);
+    free_taken = free_kept;
+    free_taken[victim_r] = 1'b0;
+  end
+
+  assign victim_kept  = (|free_kept) ? first_index(free_kept) : lru_kept;
+  assign victim_taken = (|free_taken) ? first_index(free_taken) : lru_taken;
+  assign victim_nxt   = alloc_take ? victim_taken : victim_kept;
 
   // LOOKUP
   // A line is allocated when its read is issued, about a memory latency
   // before its first beat is written, so a read of its old contents after
   // an earlier hit is long done. Walks that find the line being filled read
-  // single PTEs instead of a second copy of the line.
+  // single PTEs instead of a second copy of the line. The compare result is
+  // registered. A line allocated or invalidated in the compare cycle drops
+  // out, and a line allocated then for the same key counts as being filled.
   logic [ENTRIES-1:0] key_match;
   logic [ENTRIES-1:0] line_match;
   logic [ENTRIES-1:0] slot_match;
+  logic               line_busy;
+  logic [ENTRIES-1:0] line_match_r;
+  logic [ENTRIES-1:0] slot_match_r;
+  logic               line_busy_r;
   logic [INDEX_W-1:0] hit_line;
 
   for (genvar line = 0; line < ENTRIES; line++) begin : g_match
@@ -94,21 +133,20 @@ module hs_pwc
     assign slot_match[line] = line_match[line] && slot_valid_r[line][i_lookup_slot];
   end
 
-  always_comb begin
-    hit_line = '0;
-    for (int line = ENTRIES - 1; line >= 0; line--) begin
-      if (slot_match[line]) begin
-        hit_line = INDEX_W'(line);
-      end
-    end
+  assign line_busy = (|(filling_r & key_match)) || (alloc_take && (i_alloc_key == i_lookup_key));
+
+  always_ff @(posedge i_clk) begin
+    line_match_r <= line_match & ~alloc_here & ~inv_clear;
+    slot_match_r <= slot_match & ~alloc_here & ~inv_clear;
+    line_busy_r  <= line_busy;
   end
 
-  assign o_line_hit  = |line_match;
-  assign o_line_busy = |(filling_r & key_match);
-  assign o_slot_hit  = |slot_match;
+  assign hit_line    = first_index(slot_match_r);
+  assign o_line_hit  = |line_match_r;
+  assign o_line_busy = line_busy_r;
+  assign o_slot_hit  = |slot_match_r;
 
   // INVALIDATION
-  logic [ENTRIES-1:0] inv_clear;
 
   for (genvar line = 0; line < ENTRIES; line++) begin : g_inv
     logic asid_match;
@@ -137,18 +175,6 @@ module hs_pwc
       end
     end
   end
-
-  hs_pwc_plru #(
-      .ENTRIES(ENTRIES)
-  ) u_plru (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_victim      (lru_line),
-      .i_first_touch (i_alloc && o_alloc_ok),
-      .i_first_index (victim),
-      .i_second_touch(i_read),
-      .i_second_index(hit_line)
-  );
 
   // WRITE STAGE
   logic               write_valid_r;
@@ -195,8 +221,6 @@ module hs_pwc
       .o_global (write_global)
   );
 
-  logic [ENTRIES-1:0] commit_here;
-  logic [ENTRIES-1:0] done_here;
 
   always_comb begin
     commit_here = '0;
@@ -206,20 +230,25 @@ module hs_pwc
   end
 
   // LINE STATE
+  assign valid_nxt   = (valid_r & ~inv_clear & ~alloc_here) | commit_here;
+  assign filling_nxt = (filling_r & ~done_here) | alloc_here;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
       filling_r <= '0;
+      victim_r  <= '0;
     end else begin
-      valid_r   <= (valid_r & ~inv_clear & ~alloc_here) | commit_here;
-      filling_r <= (filling_r & ~done_here) | alloc_here;
+      valid_r   <= valid_nxt;
+      filling_r <= filling_nxt;
+      victim_r  <= victim_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc && o_alloc_ok) begin
-      key_r[victim]        <= i_alloc_key;
-      slot_valid_r[victim] <= '0;
+    if (alloc_take) begin
+      key_r[victim_r]        <= i_alloc_key;
+      slot_valid_r[victim_r] <= '0;
     end
     if (write_valid_r) begin
       slot_valid_r[write_line_r][write_slot_r] <= write_pointer;
@@ -228,6 +257,8 @@ module hs_pwc
 
   // DATA
   // One RAM per slot, so a beat is written while another slot is read.
+  // The hit is touched in the cycle after it is taken, from the RAM address
+  // register.
   logic                           read_valid_r;
   logic [INDEX_W-1:0]             read_line_r;
   logic [ SLOT_W-1:0]             read_slot_r;
@@ -245,12 +276,25 @@ module hs_pwc
   always_ff @(posedge i_clk) begin
     if (i_read) begin
       read_line_r <= hit_line;
-      read_slot_r <= i_lookup_slot;
+      read_slot_r <= i_read_slot;
     end
     if (read_valid_r) begin
       out_slot_r <= read_slot_r;
     end
   end
+
+  hs_pwc_plru #(
+      .ENTRIES(ENTRIES)
+  ) u_plru (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_victim_touched(lru_taken),
+      .o_victim_idle   (lru_kept),
+      .i_first_touch   (alloc_take),
+      .i_first_index   (victim_r),
+      .i_second_touch  (read_valid_r),
+      .i_second_index  (read_line_r)
+  );
 
   // Reset gates the enables, since the registers behind them are unknown
   // until the first reset edge.

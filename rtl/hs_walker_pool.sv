@@ -87,11 +87,9 @@ module hs_walker_pool
 
   // STEP PIPELINE
   // Pick: a ready context is chosen and its state registered. Check: the PTE
-  // is checked and the next read or the result computed. Write back: the
-  // context is updated, unless a fence overtook it. The walk caches will
-  // compare their tags against the address computed in the check stage and
-  // read their RAM in the following pick, so that a cached PTE re-enters the
-  // check stage in place of a beat.
+  // is checked and the next read or the result computed. Look: the walk
+  // caches compare their tags with the next read. Write back: the context is
+  // updated, unless a fence overtook it, and a walk cache hit is taken.
   logic               pick_valid;
   logic [INDEX_W-1:0] pick_index;
 
@@ -151,24 +149,33 @@ module hs_walker_pool
       .o_step (check_step)
   );
 
+  logic                    look_valid_r;
+  logic      [INDEX_W-1:0] look_index_r;
+  step_out_t               look_step_r;
+  logic                    look_from_cache_r;
   logic                    wb_valid_r;
   logic      [INDEX_W-1:0] wb_index_r;
   step_out_t               wb_step_r;
-  logic                    wb_from_cache_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wb_valid_r <= 1'b0;
+      look_valid_r <= 1'b0;
+      wb_valid_r   <= 1'b0;
     end else begin
-      wb_valid_r <= check_valid_r;
+      look_valid_r <= check_valid_r;
+      wb_valid_r   <= look_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (check_valid_r) begin
-      wb_index_r      <= check_index_r;
-      wb_step_r       <= check_step;
-      wb_from_cache_r <= check_from_cache_r;
+      look_index_r      <= check_index_r;
+      look_step_r       <= check_step;
+      look_from_cache_r <= check_from_cache_r;
+    end
+    if (look_valid_r) begin
+      wb_index_r <= look_index_r;
+      wb_step_r  <= look_step_r;
     end
   end
 
@@ -204,7 +211,6 @@ module hs_walker_pool
   logic        wb_pend_any;
   logic        wb_pend_asid;
   logic        wb_overtaken;
-  logic        wb_restart;
   logic        wb_finish;
   walk_state_t restart_state;
 
@@ -213,7 +219,6 @@ module hs_walker_pool
   assign wb_overtaken = overtaken_r[wb_index_r] || snoop_overtake[wb_index_r]
                      || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
                       && (wb_pend_any || (wb_pend_asid && !wb_step_r.s1_global_leaf)));
-  assign wb_restart = wb_valid_r && wb_overtaken;
   assign wb_finish = wb_valid_r && !wb_overtaken && wb_step_r.finish;
 
   always_comb begin
@@ -222,15 +227,42 @@ module hs_walker_pool
     restart_state.s1_leaf = 1'b0;
   end
 
+  // The walk cache decisions are prepared in the look cycle from the fences
+  // seen so far. A broadcast in the look or write-back cycle cancels them, so
+  // the step reads memory and fills no G-stage entry. This keeps the snoop
+  // off the walk cache paths.
+  logic look_held;
+  logic wb_quiet_r;
+  logic wb_fill_r;
+
+  assign look_held = overtaken_r[look_index_r]
+                  || (look_step_r.s1_checked && !look_step_r.s1_pointer
+                   && (pend_any_r[look_index_r]
+                    || (pend_asid_r[look_index_r] && !look_step_r.s1_global_leaf)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_quiet_r <= 1'b0;
+      wb_fill_r  <= 1'b0;
+    end else begin
+      wb_quiet_r <= look_valid_r && !look_held && !i_inv_valid && look_step_r.read;
+      wb_fill_r  <= look_valid_r && !look_held && !i_inv_valid && look_step_r.g_entry
+                 && !look_from_cache_r && fill_ok_r[look_index_r];
+    end
+  end
+
   // WALK CACHE LOOKUP
-  // The next read of a step is looked up in the write-back cycle. A VS-stage
-  // PTE is looked up by its guest physical address before its G-stage
-  // translation, so a hit skips both. The G-stage TLB is looked up when a
-  // G-stage translation starts, and a hit resumes the G-stage walk at the
-  // entry's level. The RAM is read in the next cycle, and the PTE reaches the
-  // context one cycle later, as a beat would.
+  // The next read of a step is compared in the look cycle and looked up in
+  // the write-back cycle. A VS-stage PTE is looked up by its guest physical
+  // address before its G-stage translation, so a hit skips both. The G-stage
+  // TLB is looked up when a G-stage translation starts, and a hit resumes
+  // the G-stage walk at the entry's level. The RAM is read in the next
+  // cycle, and the PTE reaches the context one cycle later, as a beat would.
+  pwc_key_t                 look_pwc_key;
+  logic        [SLOT_W-1:0] look_pwc_slot;
+  gtlb_key_t                look_gtlb_key;
   walk_state_t              wb_next;
-  logic                     wb_read;
+  logic                     wb_quiet_read;
   logic                     g_start;
   pwc_key_t                 pwc_key;
   logic        [SLOT_W-1:0] pwc_slot;
@@ -238,7 +270,6 @@ module hs_walker_pool
   logic                     pwc_line_busy;
   logic                     pwc_slot_hit;
   logic        [  XLEN-1:0] pwc_pte;
-  gtlb_key_t                gtlb_key;
   logic                     gtlb_hit;
   level_e                   gtlb_hit_level;
   logic        [  XLEN-1:0] gtlb_pte;
@@ -248,8 +279,20 @@ module hs_walker_pool
   logic                     wb_line;
   walk_state_t              cached_state;
 
+  always_comb begin
+    look_pwc_key.v = look_step_r.state.ctx.v;
+    look_pwc_key.vmid = look_step_r.state.ctx.vmid;
+    look_pwc_key.asid = look_step_r.state.ctx.asid;
+    look_pwc_key.level = look_step_r.state.s1_level;
+    look_pwc_key.line = look_step_r.state.s1_addr[GPA_W-1:LINE_OFFSET_W];
+    look_pwc_slot = look_step_r.state.s1_addr[LINE_OFFSET_W-1:PTE_OFFSET_W];
+    look_gtlb_key.vmid = look_step_r.state.ctx.vmid;
+    look_gtlb_key.gpn = look_step_r.state.g_final ? look_step_r.state.gpn[VPN_W-1:0]
+                      : look_step_r.state.s1_addr[PAGE_OFFSET_W+:VPN_W];
+  end
+
   assign wb_next = wb_step_r.state;
-  assign wb_read = wb_valid_r && !wb_overtaken && wb_step_r.read;
+  assign wb_quiet_read = wb_quiet_r && !i_inv_valid;
   assign g_start = (wb_next.phase == PHASE_G) && (wb_next.g_level == mode_top_level(
       wb_next.ctx.g_mode
   ));
@@ -261,23 +304,23 @@ module hs_walker_pool
     pwc_key.level = wb_next.s1_level;
     pwc_key.line = wb_next.s1_addr[GPA_W-1:LINE_OFFSET_W];
     pwc_slot = wb_next.s1_addr[LINE_OFFSET_W-1:PTE_OFFSET_W];
-    gtlb_key.vmid = wb_next.ctx.vmid;
-    gtlb_key.gpn = wb_next.g_final ? wb_next.gpn[VPN_W-1:0] : wb_next.s1_addr[PAGE_OFFSET_W+:VPN_W];
   end
 
-  assign pwc_take   = wb_read && pwc_slot_hit
+  assign pwc_take   = wb_quiet_read && pwc_slot_hit
                    && ((wb_next.phase == PHASE_S1) || (g_start && !wb_next.g_final));
-  assign gtlb_take = wb_read && g_start && gtlb_hit && !pwc_take;
+  assign gtlb_take = wb_quiet_read && g_start && gtlb_hit && !pwc_take;
   assign cache_take = pwc_take || gtlb_take;
 
   // A VS-stage read above the last level fetches the whole line when the
   // line is neither cached nor being filled, and allocates it at once. A
   // cached line whose slot is a leaf or invalid is read one PTE at a time.
+  // A walk cache hit in this phase implies a line hit, so a taken step
+  // never allocates.
   logic                    pwc_alloc;
   logic                    pwc_alloc_ok;
   logic [LINE_INDEX_W-1:0] pwc_alloc_line;
 
-  assign pwc_alloc = wb_read && !cache_take && (wb_next.phase == PHASE_S1)
+  assign pwc_alloc = wb_quiet_read && (wb_next.phase == PHASE_S1)
                   && (wb_next.s1_level != LEVEL_4K) && !pwc_line_hit && !pwc_line_busy;
   assign wb_line = pwc_alloc && pwc_alloc_ok;
 
@@ -323,15 +366,14 @@ module hs_walker_pool
   // and only when no broadcast came after its read was issued.
   logic gtlb_fill;
 
-  assign gtlb_fill = wb_valid_r && !wb_overtaken && wb_step_r.g_entry && !wb_from_cache_r
-                  && fill_ok_r[wb_index_r] && !i_inv_valid;
+  assign gtlb_fill = wb_fill_r && !i_inv_valid;
 
   hs_gtlb #(
       .ENTRIES(GTLB_ENTRIES)
   ) u_gtlb (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_lookup_key(gtlb_key),
+      .i_lookup_key(look_gtlb_key),
       .o_hit       (gtlb_hit),
       .o_hit_level (gtlb_hit_level),
       .i_read      (gtlb_take),
@@ -401,12 +443,13 @@ module hs_walker_pool
   ) u_pwc (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_lookup_key  (pwc_key),
-      .i_lookup_slot (pwc_slot),
+      .i_lookup_key  (look_pwc_key),
+      .i_lookup_slot (look_pwc_slot),
       .o_line_hit    (pwc_line_hit),
       .o_line_busy   (pwc_line_busy),
       .o_slot_hit    (pwc_slot_hit),
       .i_read        (pwc_take),
+      .i_read_slot   (pwc_slot),
       .o_read_pte    (pwc_pte),
       .i_alloc       (pwc_alloc),
       .i_alloc_key   (pwc_key),
@@ -482,6 +525,7 @@ module hs_walker_pool
     logic beat_here;
     logic cache_here;
     logic slot_beat;
+    logic overtaken_here;  // wb_overtaken from this context's own snoop
 
     assign dispatch_here = dispatch && (dispatch_index == INDEX_W'(k));
     assign pick_here = pick_valid && (pick_index == INDEX_W'(k));
@@ -492,6 +536,14 @@ module hs_walker_pool
     assign beat_match[k] = beat_here;
     assign slot_beat     = !rd_line_r[k]
                         || (beat_count_r[k] == state_r[k].rd_addr[LINE_OFFSET_W-1:PTE_OFFSET_W]);
+
+    // The write-back context's own snoop decides its restart, which keeps the
+    // context select off the path from the broadcast.
+    assign overtaken_here = overtaken_r[k] || snoop_overtake[k]
+                         || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
+                          && (pend_any_r[k] || snoop_pend_any[k]
+                           || ((pend_asid_r[k] || snoop_pend_asid[k])
+                            && !wb_step_r.s1_global_leaf)));
 
     always_comb begin
       status_nxt[k] = status_r[k];
@@ -508,7 +560,7 @@ module hs_walker_pool
         end
         STATUS_PIPE: begin
           if (wb_here) begin
-            if (wb_restart) begin
+            if (overtaken_here) begin
               status_nxt[k] = STATUS_READY;
             end else if (wb_step_r.finish) begin
               status_nxt[k] = STATUS_IDLE;
@@ -575,7 +627,7 @@ module hs_walker_pool
       if (dispatch_here) begin
         state_r[k] <= dispatch_state;
       end else if (wb_here) begin
-        if (wb_restart) begin
+        if (overtaken_here) begin
           state_r[k] <= restart_state;
         end else if (cache_take) begin
           state_r[k] <= cached_state;
@@ -623,8 +675,10 @@ module hs_walker_pool
     end
   end
 
+  // The answer is loaded by every finishing step and marked valid only when
+  // no fence overtook it, which keeps the snoop off the load enable.
   always_ff @(posedge i_clk) begin
-    if (wb_finish) begin
+    if (wb_valid_r && wb_step_r.finish) begin
       done_r.entry  <= wb_step_r.state.entry;
       done_r.epoch  <= epoch_nxt;
       done_r.result <= wb_step_r.result;
@@ -679,6 +733,10 @@ module hs_walker_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wb_finish && (wb_index_r == INDEX_W'(k))) |-> owed_r[k])
     else $error("context %0d answered a walk it does not hold", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_context[k].wb_here |-> (g_context[k].overtaken_here == wb_overtaken))
+    else $error("context %0d judged its own overtake differently", k);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -712,6 +770,13 @@ module hs_walker_pool
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pwc_take && gtlb_take))
   else $error("both walk caches taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cache_take || wb_line || gtlb_fill) |-> (wb_valid_r && !wb_overtaken))
+  else $error("walk cache used by an overtaken step");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gtlb_fill |-> wb_step_r.g_entry)
+  else $error("G-stage TLB fill from a step without a checked G-stage PTE");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wb_valid_r |-> (status_r[wb_index_r] == STATUS_PIPE))

@@ -18,9 +18,9 @@ module hs_l1_array
     input xlate_t     i_install_xlate,
 
     // INVALIDATION
-    input  logic                 i_inv_valid,
-    input  fence_t               i_inv_fence,
-    output logic   [ENTRIES-1:0] o_clear,      // entries dropped at the end of this cycle
+    input logic i_inv_valid,
+    input fence_t i_inv_fence,
+    output logic   [ENTRIES-1:0] o_covered,    // entries the invalidation drops at the end of this cycle
 
     // READ PORT
     input  logic   [ENTRIES-1:0] i_read_match,
@@ -108,10 +108,10 @@ module hs_l1_array
     end
   end
 
-  assign o_clear = covered | replaced;
+  assign o_covered = covered;
 
   always_comb begin
-    valid_nxt = valid_r & ~o_clear;
+    valid_nxt = valid_r & ~(covered | replaced);
     if (i_install_valid) begin
       valid_nxt[victim] = 1'b1;
     end

@@ -193,56 +193,147 @@ module hs_l1_miss
   assign fill_ok    = i_fill_valid && (i_fill.epoch == i_epoch);
   assign fill_stale = i_fill_valid && (i_fill.epoch != i_epoch);
 
+  // WAITER REFETCH
+  // Every waiter checks the G-stage permission of both the arriving fill and
+  // its held fill beside the pick, to keep the pick and the fill's MSHR number
+  // off the path to the refetch decision.
+  logic [WAITERS-1:0] waiter_fill;  // its MSHR takes the fill in this cycle
+  logic [WAITERS-1:0] refetch_fill;
+  logic [WAITERS-1:0] refetch_held;
+  logic [WAITERS-1:0] waiter_refetch;
+
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
+    logic [MSHR_W-1:0] mshr;
+    logic              fill_s1_deny;
+    logic              fill_g_deny;
+    logic              held_s1_deny;
+    logic              held_g_deny;
+
+    assign mshr = waiter_mshr_r[waiter];
+
+    hs_l1_perm u_fill_perm (
+        .i_access  (waiter_access_r[waiter]),
+        .i_priv_s  (waiter_priv_s_r[waiter]),
+        .i_sum     (waiter_sum_r[waiter]),
+        .i_mxr     (waiter_mxr_r[waiter]),
+        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
+        .i_hlvx    (waiter_hlvx_r[waiter]),
+        .i_v       (ctx_r[mshr].v),
+        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
+        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
+        .i_s1_perm (i_fill.result.xlate.s1_perm),
+        .i_g_perm  (i_fill.result.xlate.g_perm),
+        .o_s1_deny (fill_s1_deny),
+        .o_g_deny  (fill_g_deny)
+    );
+
+    hs_l1_perm u_held_perm (
+        .i_access  (waiter_access_r[waiter]),
+        .i_priv_s  (waiter_priv_s_r[waiter]),
+        .i_sum     (waiter_sum_r[waiter]),
+        .i_mxr     (waiter_mxr_r[waiter]),
+        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
+        .i_hlvx    (waiter_hlvx_r[waiter]),
+        .i_v       (ctx_r[mshr].v),
+        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
+        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
+        .i_s1_perm (result_r[mshr].xlate.s1_perm),
+        .i_g_perm  (result_r[mshr].xlate.g_perm),
+        .o_s1_deny (held_s1_deny),
+        .o_g_deny  (held_g_deny)
+    );
+
+    assign refetch_fill[waiter] = (i_fill.result.fault == FAULT_NONE) && !i_fill.from_walk &&
+                                  !fill_s1_deny && fill_g_deny;
+    assign refetch_held[waiter] = (result_r[mshr].fault == FAULT_NONE) && !from_walk_r[mshr] &&
+                                  !held_s1_deny && held_g_deny;
+    assign waiter_fill[waiter] = i_fill_valid && (mshr == i_fill.mshr);
+    assign waiter_refetch[waiter] = waiter_fill[waiter] ? refetch_fill[waiter] : refetch_held[waiter];
+  end
+
   // DRAIN SELECT
   // Answers are held back in the cycle an invalidation is applied, because the
   // held fill may be one that the invalidation sends again.
-  logic         [ WAITERS-1:0] drain_ready;
-  logic         [ WAITERS-1:0] drain_pick;
-  logic                        drain_any;
-  logic         [WAITER_W-1:0] drain_waiter;
-  logic         [  MSHR_W-1:0] drain_mshr;
-  logic                        drain_use_fill;
-  walk_result_t                drain_result;
-  logic                        drain_from_walk;
-  logic                        drain_refetch;
-  logic                        drain_blocked;  // picked a fill that turns out stale
-  logic                        drain_fire;
-  logic         [ WAITERS-1:0] drain_answered;
-  logic         [ WAITERS-1:0] drain_flagged;
+  logic         [      WAITERS-1:0] drain_ready;
+  logic         [      WAITERS-1:0] drain_pick;
+  logic                             drain_any;
+  logic         [       MSHR_W-1:0] drain_mshr;
+  logic         [        TAG_W-1:0] drain_tag;
+  logic         [PAGE_OFFSET_W-1:0] drain_offset;
+  logic         [              1:0] drain_access;
+  logic                             drain_priv_s;
+  logic                             drain_sum;
+  logic                             drain_mxr;
+  logic                             drain_vs_mxr;
+  logic                             drain_hlvx;
+  logic                             drain_use_fill;
+  walk_result_t                     drain_result;
+  logic                             drain_from_walk;
+  logic                             drain_refetch;
+  logic                             answer_refetch;
+  logic                             drain_blocked;  // picked a fill that turns out stale
+  logic                             drain_fire;
+  logic         [      WAITERS-1:0] drain_answered;
+  logic         [      WAITERS-1:0] drain_flagged;
 
   always_comb begin
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
       drain_ready[waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] && !i_inv_valid &&
-                            ((state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN) ||
-                             (i_fill_valid && (waiter_mshr_r[waiter] == i_fill.mshr)));
+                            ((state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN) || waiter_fill[waiter]);
     end
   end
 
-  assign drain_pick      = first_waiter(drain_ready);
-  assign drain_any       = |drain_ready;
-  assign drain_waiter    = waiter_index(drain_pick);
-  assign drain_mshr      = waiter_mshr_r[drain_waiter];
-  assign drain_use_fill  = i_fill_valid && (drain_mshr == i_fill.mshr);
+  assign drain_pick     = first_waiter(drain_ready);
+  assign drain_any      = |drain_ready;
+  assign drain_use_fill = |(drain_pick & waiter_fill);
+  assign drain_refetch  = |(drain_pick & waiter_refetch);
+
+  // Picked waiter
+  always_comb begin
+    drain_mshr   = '0;
+    drain_tag    = '0;
+    drain_offset = '0;
+    drain_access = '0;
+    drain_priv_s = 1'b0;
+    drain_sum    = 1'b0;
+    drain_mxr    = 1'b0;
+    drain_vs_mxr = 1'b0;
+    drain_hlvx   = 1'b0;
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (drain_pick[waiter]) begin
+        drain_mshr   = drain_mshr | waiter_mshr_r[waiter];
+        drain_tag    = drain_tag | waiter_tag_r[waiter];
+        drain_offset = drain_offset | waiter_offset_r[waiter];
+        drain_access = drain_access | waiter_access_r[waiter];
+        drain_priv_s = drain_priv_s | waiter_priv_s_r[waiter];
+        drain_sum    = drain_sum | waiter_sum_r[waiter];
+        drain_mxr    = drain_mxr | waiter_mxr_r[waiter];
+        drain_vs_mxr = drain_vs_mxr | waiter_vs_mxr_r[waiter];
+        drain_hlvx   = drain_hlvx | waiter_hlvx_r[waiter];
+      end
+    end
+  end
+
   assign drain_result    = drain_use_fill ? i_fill.result : result_r[drain_mshr];
   assign drain_from_walk = drain_use_fill ? i_fill.from_walk : from_walk_r[drain_mshr];
 
   hs_l1_answer u_answer (
-      .i_tag      (waiter_tag_r[drain_waiter]),
-      .i_access   (waiter_access_r[drain_waiter]),
-      .i_priv_s   (waiter_priv_s_r[drain_waiter]),
-      .i_sum      (waiter_sum_r[drain_waiter]),
-      .i_mxr      (waiter_mxr_r[drain_waiter]),
-      .i_vs_mxr   (waiter_vs_mxr_r[drain_waiter]),
-      .i_hlvx     (waiter_hlvx_r[drain_waiter]),
+      .i_tag      (drain_tag),
+      .i_access   (access_e'(drain_access)),
+      .i_priv_s   (drain_priv_s),
+      .i_sum      (drain_sum),
+      .i_mxr      (drain_mxr),
+      .i_vs_mxr   (drain_vs_mxr),
+      .i_hlvx     (drain_hlvx),
       .i_v        (ctx_r[drain_mshr].v),
       .i_s1_mode  (ctx_r[drain_mshr].s1_mode),
       .i_g_mode   (ctx_r[drain_mshr].g_mode),
       .i_vpn      (vpn_r[drain_mshr]),
-      .i_offset   (waiter_offset_r[drain_waiter]),
+      .i_offset   (drain_offset),
       .i_result   (drain_result),
       .i_from_walk(drain_from_walk),
       .o_answer   (o_drain_answer),
-      .o_refetch  (drain_refetch)
+      .o_refetch  (answer_refetch)
   );
 
   assign drain_blocked  = drain_use_fill && fill_stale;
@@ -251,11 +342,12 @@ module hs_l1_miss
   assign drain_answered = (drain_fire && !drain_refetch) ? drain_pick : '0;
   assign drain_flagged  = (drain_fire && drain_refetch) ? drain_pick : '0;
 
+  // An MSHR drains only while it has a valid unflagged waiter, so its state
+  // alone tells that fill answers are due.
   always_comb begin
     o_drain_busy = 1'b0;
-    for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      if (waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
-          (state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN)) begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (state_r[mshr] == MSHR_DRAIN) begin
         o_drain_busy = 1'b1;
       end
     end
@@ -288,6 +380,7 @@ module hs_l1_miss
   logic              send_mshr;
   logic              send_s1;
   logic [MSHR_W-1:0] send_index;
+  logic              send_join;  // the lookup joins the MSHR being sent
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
@@ -299,17 +392,20 @@ module hs_l1_miss
   assign send_index = mshr_index(send_first);
   assign send_mshr  = (credit_r != '0) && (|send_vector);
   assign send_s1    = (credit_r != '0) && !(|send_vector) && s1_allocate;
+  assign send_join  = i_s1_miss && (|(key_hit & send_first));
 
+  // The request register takes the lookup stage whenever no held miss is sent,
+  // because its value counts only with the valid, and the late miss decision
+  // then reaches the valid alone.
   always_comb begin
     miss_valid_nxt = send_mshr || send_s1;
-    miss_nxt       = miss_r;
     if (send_mshr) begin
       miss_nxt.mshr     = send_index;
-      miss_nxt.prefetch = prefetch_nxt[send_index];
-      miss_nxt.refetch  = refetch_nxt[send_index];
+      miss_nxt.prefetch = prefetch_r[send_index] && !(send_join && !i_s1_req.prefetch);
+      miss_nxt.refetch  = refetch_r[send_index] || (send_join && i_s1_refetch);
       miss_nxt.vpn      = vpn_r[send_index];
       miss_nxt.ctx      = ctx_r[send_index];
-    end else if (send_s1) begin
+    end else begin
       miss_nxt.mshr     = alloc_mshr;
       miss_nxt.prefetch = i_s1_req.prefetch;
       miss_nxt.refetch  = i_s1_refetch;
@@ -324,20 +420,23 @@ module hs_l1_miss
   logic [MSHRS-1:0] mshr_pending;  // unanswered waiters remain after this cycle
   logic [MSHRS-1:0] mshr_flagged;  // some waiter needs a refetch
   logic [MSHRS-1:0] flag_clear;
+  logic [MSHRS-1:0] flag_clear_r;
 
+  // The picked waiter enters last, so that the drain decision, which waits
+  // for the lookup stage's answer, stays near the end of the path.
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      mshr_pending[mshr] = s1_take && (s1_mshr == MSHR_W'(mshr));
-      mshr_flagged[mshr] = 1'b0;
+      logic [WAITERS-1:0] owned;
+      logic               picked;
+
       for (int waiter = 0; waiter < WAITERS; waiter++) begin
-        if (waiter_valid_r[waiter] && (waiter_mshr_r[waiter] == MSHR_W'(mshr))) begin
-          if (waiter_flag_r[waiter] || drain_flagged[waiter]) begin
-            mshr_flagged[mshr] = 1'b1;
-          end else if (!drain_answered[waiter]) begin
-            mshr_pending[mshr] = 1'b1;
-          end
-        end
+        owned[waiter] = waiter_valid_r[waiter] && (waiter_mshr_r[waiter] == MSHR_W'(mshr));
       end
+      picked = |(owned & drain_pick);
+
+      mshr_pending[mshr] = (s1_take && (s1_mshr == MSHR_W'(mshr))) ||
+                           |(owned & ~waiter_flag_r & ~drain_pick) || (picked && !drain_fire);
+      mshr_flagged[mshr] = |(owned & waiter_flag_r) || (picked && drain_fire && drain_refetch);
     end
   end
 
@@ -408,11 +507,13 @@ module hs_l1_miss
   end
 
   // WAITER NEXT STATE
+  // Refetch flags are cleared one cycle after their MSHR is sent again. It
+  // sits in the send state for that cycle, where no fill can reach it.
   always_comb begin
     waiter_valid_nxt = waiter_valid_r & ~drain_answered;
     waiter_flag_nxt  = waiter_flag_r | drain_flagged;
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      if (flag_clear[waiter_mshr_r[waiter]]) begin
+      if (flag_clear_r[waiter_mshr_r[waiter]]) begin
         waiter_flag_nxt[waiter] = 1'b0;
       end
     end
@@ -431,6 +532,7 @@ module hs_l1_miss
       miss_valid_r    <= 1'b0;
       credit_r        <= CREDIT_W'(CREDITS);
       install_valid_r <= 1'b0;
+      flag_clear_r    <= '0;
     end else begin
       state_r         <= state_nxt;
       waiter_valid_r  <= waiter_valid_nxt;
@@ -438,6 +540,7 @@ module hs_l1_miss
       miss_valid_r    <= miss_valid_nxt;
       credit_r        <= credit_nxt;
       install_valid_r <= fill_ok && (i_fill.result.fault == FAULT_NONE);
+      flag_clear_r    <= flag_clear;
     end
   end
 
@@ -480,7 +583,8 @@ module hs_l1_miss
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [MSHRS-1:0] has_waiter;
+  logic [  MSHRS-1:0] has_waiter;
+  logic [WAITERS-1:0] drain_waiting;
 
   always_comb begin
     has_waiter = '0;
@@ -488,6 +592,8 @@ module hs_l1_miss
       if (waiter_valid_r[waiter]) begin
         has_waiter[waiter_mshr_r[waiter]] = 1'b1;
       end
+      drain_waiting[waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
+                              (state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN);
     end
   end
 
@@ -512,6 +618,15 @@ module hs_l1_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (~free_vector & ~has_waiter) == '0);
   a_waiter_busy_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (has_waiter & free_vector) == '0);
+  a_drain_has_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain_busy == (drain_waiting != '0));
+  a_flag_clear_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flag_clear_r & ~send_vector) == '0);
+  a_send_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_mshr |->
+    (miss_nxt.prefetch == prefetch_nxt[send_index]) && (miss_nxt.refetch == refetch_nxt[send_index]));
+  a_drain_refetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_any |-> (drain_refetch == answer_refetch));
 `endif
 
 endmodule

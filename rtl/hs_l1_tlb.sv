@@ -41,6 +41,8 @@ module hs_l1_tlb
   localparam int unsigned SV48_SIGN = 47;
   localparam int unsigned SV39X4_GPA_W = 41;
   localparam int unsigned SV48X4_GPA_W = 50;
+  localparam int unsigned GROUP = 8;  // entries per stage-1 match group
+  localparam int unsigned GROUPS = (ENTRIES + GROUP - 1) / GROUP;
 
   // INVALIDATION
   // The broadcast is applied one cycle after it arrives: entries are cleared,
@@ -134,10 +136,10 @@ module hs_l1_tlb
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
   // an entry that no G-stage denial or invalidation can take from it.
-  logic        s1_may_miss_r;
+  logic        s1_may_miss;
   logic        s1_may_wait;
 
-  assign s1_may_wait = s1_may_miss_r || (s1_valid_r && inv_valid_r);
+  assign s1_may_wait = s1_may_miss || (s1_valid_r && inv_valid_r);
   assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
                           !(s1_may_wait && !mshr_free) &&
                           (waiters_free > COUNT_W'(s1_may_wait));
@@ -146,7 +148,8 @@ module hs_l1_tlb
                      (waiters_free != '0);
   assign lookup_fire = i_lookup_valid && o_lookup_ready;
   assign s0_valid = replay_go || lookup_fire;
-  assign s0_req = replay_go ? replay_req_r : i_lookup;
+  // A waiting replay holds the ready low, so it alone can select the request.
+  assign s0_req = replay_valid_r ? replay_req_r : i_lookup;
   assign probe = install_valid ? install_tag : ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
 
   // STAGE 0 ADDRESS CHECKS
@@ -180,8 +183,11 @@ module hs_l1_tlb
 
   // ENTRY ARRAY
   logic   [ENTRIES-1:0] match;
-  logic   [ENTRIES-1:0] clear;
+  logic   [ENTRIES-1:0] covered;
   logic   [ENTRIES-1:0] s1_match_r;
+  logic   [ENTRIES-1:0] s0_match;
+  logic   [ GROUPS-1:0] s0_found;
+  logic   [ GROUPS-1:0] s1_found_r;
   logic                 read_hit;
   logic                 read_covered;
   xlate_t               read_xlate;
@@ -198,12 +204,29 @@ module hs_l1_tlb
       .i_install_xlate(install_xlate),
       .i_inv_valid    (inv_valid_r),
       .i_inv_fence    (inv_fence_r),
-      .o_clear        (clear),
+      .o_covered      (covered),
       .i_read_match   (s1_match_r),
       .o_read_hit     (read_hit),
       .o_read_covered (read_covered),
       .o_read_xlate   (read_xlate)
   );
+
+  // STAGE 0 MATCH
+  // The match is not masked with the entries an install replaces, because an
+  // install never shares the compare port with a lookup. It is also reduced by
+  // groups, so that the ready reduces only a few registers.
+  assign s0_match = s0_valid ? (match & ~covered) : '0;
+
+  always_comb begin
+    s0_found = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int member = 0; member < GROUP; member++) begin
+        if (group * GROUP + member < ENTRIES) begin
+          s0_found[group] = s0_found[group] | s0_match[group*GROUP+member];
+        end
+      end
+    end
+  end
 
   // STAGE 1 REGISTERS
   logic s1_passthrough_r;
@@ -214,15 +237,13 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r     <= 1'b0;
-      s1_may_miss_r  <= 1'b0;
       s1_match_r     <= '0;
+      s1_found_r     <= '0;
       replay_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= s0_valid;
-      s1_may_miss_r  <= s0_valid && !(s0_passthrough || s0_noncanonical || s0_gpa_fault) &&
-                        (((match & ~clear) == '0) ||
-                         (s0_req.ctx.v && (s0_req.ctx.g_mode != MODE_BARE)));
-      s1_match_r <= s0_valid ? (match & ~clear) : '0;
+      s1_valid_r     <= s0_valid;
+      s1_match_r     <= s0_match;
+      s1_found_r     <= s0_found;
       replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
     end
   end
@@ -274,10 +295,12 @@ module hs_l1_tlb
       .o_refetch  (hit_refetch)
   );
 
-  assign s1_local   = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
-  assign s1_hit     = read_hit && !read_covered;
+  assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
+  assign s1_may_miss = s1_valid_r && !s1_local &&
+                       ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
+  assign s1_hit = read_hit && !read_covered;
   assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
-  assign s1_miss    = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
+  assign s1_miss = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
   assign s1_refetch = s1_hit && hit_refetch;
 
   always_comb begin
@@ -342,6 +365,8 @@ module hs_l1_tlb
     s1_answers |-> !(drain_valid && drain_grant));
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
+  a_found_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_found_r != '0) == read_hit);
   a_ack_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
 `endif

@@ -102,41 +102,51 @@ module hs_miss_tracker
   endfunction
 
   // ENTRY STATE
-  entry_state_e   [    ENTRIES-1:0] state_r;
-  entry_state_e   [    ENTRIES-1:0] state_nxt;
-  key_t           [    ENTRIES-1:0] key_r;
-  waiters_t       [    ENTRIES-1:0] waiters_r;
-  waiters_t       [    ENTRIES-1:0] waiters_nxt;
+  entry_state_e  [  ENTRIES-1:0] state_r;
+  entry_state_e  [  ENTRIES-1:0] state_nxt;
+  key_t          [  ENTRIES-1:0] key_r;
+  waiters_t      [  ENTRIES-1:0] waiters_r;
+  waiters_t      [  ENTRIES-1:0] waiters_nxt;
 
-  logic           [    ENTRIES-1:0] free;
-  logic           [    ENTRIES-1:0] queued;
-  logic           [    ENTRIES-1:0] done;
-  logic           [    ENTRIES-1:0] done_next;  // done entries that stay done
-  logic           [    ENTRIES-1:0] requesting;
-  logic           [    ENTRIES-1:0] filling;
-  logic           [    ENTRIES-1:0] open;
+  logic          [  ENTRIES-1:0] free;
+  logic          [  ENTRIES-1:0] queued;
+  logic          [  ENTRIES-1:0] done;
+  logic          [  ENTRIES-1:0] requesting;
+  logic          [  ENTRIES-1:0] filling;
+  logic          [  ENTRIES-1:0] open;
 
   // BANK INTAKE
-  logic           [  NUM_BANKS-1:0] bank_grant;
-  logic                             intake_open;
-  tracked_miss_t                    intake_miss;
-  logic                             compare_valid_r;
-  tracked_miss_t                    compare_miss_r;
-  logic                             new_valid_r;
-  tracked_miss_t                    new_miss_r;
-  logic           [    COUNT_W-1:0] pending_count;
+  logic          [NUM_BANKS-1:0] bank_grant;
+  logic                          intake_open;
+  tracked_miss_t                 intake_miss;
+  logic                          compare_valid_r;
+  tracked_miss_t                 compare_miss_r;
+  logic                          new_valid_r;
+  tracked_miss_t                 new_miss_r;
+  logic          [  COUNT_W-1:0] pending_count;
 
   // PENDING HEAD
-  logic                             retry_valid;
-  tracked_miss_t                    retry_miss;
-  logic           [  MISS_BITS-1:0] retry_bits;
-  logic                             retry_pop;
-  logic                             next_valid;
-  tracked_miss_t                    next_miss;
-  logic           [  MISS_BITS-1:0] next_bits;
-  logic                             retry_load;
+  logic                          retry_valid;
+  tracked_miss_t                 retry_miss;
+  logic          [MISS_BITS-1:0] retry_bits;
+  logic                          retry_pop;
+  logic                          next_valid;
+  tracked_miss_t                 next_miss;
+  logic          [MISS_BITS-1:0] next_bits;
+  logic                          retry_load;
 
   // COMPARE AND DECIDE
+  typedef struct packed {
+    logic [ENTRIES-1:0] new_join;
+    logic [ENTRIES-1:0] retry_join;
+    logic               retry_alloc;
+    logic               retry_pop;
+    logic               new_alloc;
+    logic               new_push;
+  } decision_t;
+
+  decision_t                        decision;
+  decision_t      [            1:0] decide_case;  // by whether the offered answer is taken now
   logic           [    ENTRIES-1:0] compare_hit;
   logic           [    ENTRIES-1:0] next_hit;
   logic                             compare_same;
@@ -158,7 +168,10 @@ module hs_miss_tracker
   tracked_miss_t                    alloc_miss;
 
   // WALK REQUEST
-  logic           [    ENTRIES-1:0] oldest_queued;
+  logic           [    ENTRIES-1:0] walk_pick_r;  // the oldest queued entry, chosen a cycle ahead
+  logic           [    ENTRIES-1:0] walk_pick_nxt;
+  logic           [    ENTRIES-1:0] queued_behind;
+  logic           [    ENTRIES-1:0] oldest_behind;
   logic                             walk_req_load;
   logic                             walk_req_fire;
   logic                             walk_req_valid_r;
@@ -177,7 +190,7 @@ module hs_miss_tracker
   entry_tag_t                       answer_tag_r;
   waiters_t                         answer_waiters_r;
   waiters_t                         answer_waiters_nxt;
-  logic           [    ENTRIES-1:0] answer_onehot;
+  logic           [    ENTRIES-1:0] answer_onehot_r;  // the offered entry, one-hot
   logic           [RESULT_BITS-1:0] result_write_bits;
   logic           [RESULT_BITS-1:0] result_read_bits;
   stored_result_t                   result_write;
@@ -196,10 +209,7 @@ module hs_miss_tracker
       done[entry] = (state_r[entry] == ENTRY_DONE);
       requesting[entry] = (state_r[entry] == ENTRY_REQUEST);
       filling[entry] = (state_r[entry] == ENTRY_FILLING);
-      // The answer taken in this cycle closes its entry at once, so a miss
-      // compared now either is already in it or starts a new entry.
-      open[entry]   = (state_r[entry] != ENTRY_FREE) && (state_r[entry] != ENTRY_FILLING) &&
-                      !(answer_take && answer_onehot[entry]);
+      open[entry] = (state_r[entry] != ENTRY_FREE) && (state_r[entry] != ENTRY_FILLING);
     end
   end
 
@@ -317,23 +327,45 @@ module hs_miss_tracker
     retry_match_r <= retry_match_nxt;
   end
 
-  assign new_match = new_match_r & open;
+  assign new_match   = new_match_r & open;
   assign retry_match = retry_match_r & open;
 
   // JOIN, ALLOCATE OR WAIT
   // The pending head is older than the registered miss, so it has the first
   // claim on a free entry, and the registered miss queues behind it whenever
-  // the FIFO is not empty.
-  assign free_first = first_entry(free);
-  assign new_join = new_valid_r ? first_entry(new_match) : '0;
-  assign retry_join = retry_valid ? first_entry(retry_match) : '0;
-  assign retry_alloc = retry_valid && !(|retry_match) && (|free);
-  assign retry_pop = retry_valid && ((|retry_match) || (|free));
-  assign new_alloc   = new_valid_r && !(|new_match) && !retry_valid && !next_valid &&
-                       (pending_count == '0) && (|free);
-  assign new_push = new_valid_r && !(|new_match) && !new_alloc;
-  assign alloc = (retry_alloc || new_alloc) ? free_first : '0;
-  assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
+  // the FIFO is not empty. The answer taken in this cycle closes its entry at
+  // once, so a miss compared now either is already in it or starts a new
+  // entry. Both outcomes are decided, and the scheduler's ready only selects
+  // one, which keeps it off the decision.
+  assign free_first  = first_entry(free);
+
+  for (genvar taken = 0; taken < 2; taken++) begin : g_decide
+    logic [ENTRIES-1:0] new_hits;
+    logic [ENTRIES-1:0] retry_hits;
+
+    assign new_hits   = (taken != 0) ? (new_match & ~answer_onehot_r) : new_match;
+    assign retry_hits = (taken != 0) ? (retry_match & ~answer_onehot_r) : retry_match;
+
+    always_comb begin
+      decide_case[taken].new_join = new_valid_r ? first_entry(new_hits) : '0;
+      decide_case[taken].retry_join = retry_valid ? first_entry(retry_hits) : '0;
+      decide_case[taken].retry_alloc = retry_valid && !(|retry_hits) && (|free);
+      decide_case[taken].retry_pop = retry_valid && ((|retry_hits) || (|free));
+      decide_case[taken].new_alloc = new_valid_r && !(|new_hits) && !retry_valid && !next_valid &&
+          (pending_count == '0) && (|free);
+      decide_case[taken].new_push = new_valid_r && !(|new_hits) && !decide_case[taken].new_alloc;
+    end
+  end
+
+  assign decision    = answer_take ? decide_case[1] : decide_case[0];
+  assign new_join    = decision.new_join;
+  assign retry_join  = decision.retry_join;
+  assign retry_alloc = decision.retry_alloc;
+  assign retry_pop   = decision.retry_pop;
+  assign new_alloc   = decision.new_alloc;
+  assign new_push    = decision.new_push;
+  assign alloc       = (retry_alloc || new_alloc) ? free_first : '0;
+  assign alloc_miss  = retry_alloc ? retry_miss : new_miss_r;
 
   // WAITERS
   always_comb begin
@@ -375,32 +407,53 @@ module hs_miss_tracker
   end
 
   // WALK REQUEST
+  // The age matrix picks the oldest entry behind the current pick, so the next
+  // pick is ready when the current one leaves. Entries queued now are younger
+  // than every other, so they are picked only when no other entry is queued.
+  assign queued_behind = queued & ~walk_pick_r;
+
   hs_tracker_age #(
       .ENTRIES(ENTRIES)
   ) u_age (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_enqueue(enqueue),
-      .i_queued (queued),
-      .o_oldest (oldest_queued)
+      .i_queued (queued_behind),
+      .o_oldest (oldest_behind)
   );
 
-  assign walk_req_fire   = o_walk_req_valid && i_walk_req_ready;
-  assign walk_req_load   = (!walk_req_valid_r || walk_req_fire) && (|oldest_queued);
+  assign walk_req_fire = o_walk_req_valid && i_walk_req_ready;
+  assign walk_req_load = (!walk_req_valid_r || walk_req_fire) && (|walk_pick_r);
+
+  always_comb begin
+    walk_pick_nxt = walk_pick_r;
+    if (walk_req_load || !(|walk_pick_r)) begin
+      walk_pick_nxt = (|queued_behind) ? oldest_behind : first_entry(enqueue);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_pick_r <= '0;
+    end else begin
+      walk_pick_r <= walk_pick_nxt;
+    end
+  end
+
   assign walk_req_onehot = entry_onehot(walk_req_entry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_req_valid_r <= 1'b0;
     end else if (!walk_req_valid_r || walk_req_fire) begin
-      walk_req_valid_r <= |oldest_queued;
+      walk_req_valid_r <= |walk_pick_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (walk_req_load) begin
-      walk_req_entry_r <= entry_index(oldest_queued);
-      walk_req_key_r   <= key_r[entry_index(oldest_queued)];
+      walk_req_entry_r <= entry_index(walk_pick_r);
+      walk_req_key_r   <= key_r[entry_index(walk_pick_r)];
     end
   end
 
@@ -431,19 +484,17 @@ module hs_miss_tracker
   assign result_read = stored_result_t'(result_read_bits);
 
   // ANSWER
-  // The pick is chosen a cycle ahead from the entries that will be done, which
-  // keeps the arbiter off the paths into the answer and the result read. A walk
-  // that ends now is picked only when no other entry is done, which keeps the
-  // walk done port off the arbitration.
-  assign done_next   = done & ~(answer_load ? answer_pick : '0);
-
+  // The pick is chosen a cycle ahead, which keeps the arbiter off the paths
+  // into the answer and the result read. A walk that ends now is picked only
+  // when no other entry is done, which keeps the walk done port off the
+  // arbitration.
   hs_tracker_rr #(
       .WIDTH     (ENTRIES),
       .REGISTERED(1'b1)
   ) u_answer_rr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_request (done_next),
+      .i_request (done),
       .i_fallback(walk_done_onehot),
       .i_advance (answer_load),
       .o_grant   (answer_pick)
@@ -452,7 +503,6 @@ module hs_miss_tracker
   assign answer_take       = o_walk_ans_valid && i_walk_ans_ready;
   assign answer_load       = (!answer_valid_r || answer_take) && (|answer_pick) && i_rst_n;
   assign answer_pick_index = entry_index(answer_pick);
-  assign answer_onehot     = entry_onehot(answer_entry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,7 +519,7 @@ module hs_miss_tracker
     logic [ENTRIES-1:0] target;
     logic               new_hit;
     logic               retry_hit;
-    target             = answer_load ? answer_pick : answer_onehot;
+    target             = answer_load ? answer_pick : answer_onehot_r;
     new_hit            = |(new_join & target);
     retry_hit          = |(retry_join & target);
     answer_waiters_nxt = answer_load ? waiters_r[answer_pick_index] : answer_waiters_r;
@@ -487,7 +537,8 @@ module hs_miss_tracker
     answer_waiters_r <= answer_waiters_nxt;
     if (answer_load) begin
       answer_entry_r <= answer_pick_index;
-      answer_tag_r   <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
+      answer_onehot_r <= answer_pick;
+      answer_tag_r <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
     end
   end
 
@@ -526,7 +577,7 @@ module hs_miss_tracker
           end
         end
         ENTRY_QUEUED: begin
-          if (walk_req_load && oldest_queued[entry]) begin
+          if (walk_req_load && walk_pick_r[entry]) begin
             state_nxt[entry] = ENTRY_REQUEST;
           end
         end
@@ -546,7 +597,7 @@ module hs_miss_tracker
           end
         end
         ENTRY_OFFERED: begin
-          if (answer_take && answer_onehot[entry]) begin
+          if (answer_take && answer_onehot_r[entry]) begin
             state_nxt[entry] = ENTRY_FILLING;
           end
         end
@@ -672,6 +723,10 @@ module hs_miss_tracker
     o_walk_req_valid |-> requesting[walk_req_entry_r]);
   a_one_request_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) requesting_entries == 32'(walk_req_valid_r));
+  a_walk_pick_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      walk_pick_r
+  ) && ((walk_pick_r & ~queued) == '0) && ((|queued) == (|walk_pick_r)));
   a_walk_done_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
@@ -690,6 +745,11 @@ module hs_miss_tracker
   a_answer_has_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> (|answer_waiters_now));
+  a_answer_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid |-> answer_onehot_r == entry_onehot(
+      answer_entry_r
+  ));
   a_answer_pick_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((answer_pick & ~done) == '0) && ((|done) == (|answer_pick)));
   a_answer_waiters_match :

@@ -102,12 +102,13 @@ if [ -z "$file" ] || [ -z "$test" ]; then
 fi
 
 # The drawn line moves when lines above it change, so it is followed through
-# every edit since the commit that added the row. A line inside an edit is gone.
+# every edit since the commit that added the row. A line inside an edit is
+# gone, and a change of indentation alone is no edit, as in the text compare.
 drawn=$line
 since=$(git log --reverse --format=%H -S"$id"$'\t'"$(field "$id" 2)"$'\t'"$file"$'\t'"$line"$'\t' -- "$table" \
   2>/dev/null | head -n 1 || true)
 if [ -n "$since" ] && git cat-file -e "$since:$file" 2>/dev/null; then
-  line=$(git diff -U0 "$since" -- "$file" | awk -v target="$drawn" '
+  line=$(git diff -U0 -w "$since" -- "$file" | awk -v target="$drawn" '
     /^@@ / {
       split($2, before, ",")
       split($3, after, ",")

@@ -160,7 +160,10 @@ module hs_miss_tracker
   logic           [    ENTRIES-1:0] retry_match;
   logic           [    ENTRIES-1:0] new_join;
   logic           [    ENTRIES-1:0] retry_join;
-  logic           [    ENTRIES-1:0] free_first;
+  logic           [    ENTRIES-1:0] free_pick_r;  // the free entry to allocate next
+  logic           [    ENTRIES-1:0] free_pick_nxt;
+  logic           [    ENTRIES-1:0] free_behind;
+  logic                             alloc_any;
   logic                             retry_alloc;
   logic                             new_alloc;
   logic                             new_push;
@@ -337,7 +340,6 @@ module hs_miss_tracker
   // once, so a miss compared now either is already in it or starts a new
   // entry. Both outcomes are decided, and the scheduler's ready only selects
   // one, which keeps it off the decision.
-  assign free_first  = first_entry(free);
 
   for (genvar taken = 0; taken < 2; taken++) begin : g_decide
     logic [ENTRIES-1:0] new_hits;
@@ -364,8 +366,31 @@ module hs_miss_tracker
   assign retry_pop   = decision.retry_pop;
   assign new_alloc   = decision.new_alloc;
   assign new_push    = decision.new_push;
-  assign alloc       = (retry_alloc || new_alloc) ? free_first : '0;
-  assign alloc_miss  = retry_alloc ? retry_miss : new_miss_r;
+  assign alloc_any   = retry_alloc || new_alloc;
+  assign alloc       = alloc_any ? free_pick_r : '0;
+
+  // FREE PICK
+  // The entry to allocate is chosen a cycle ahead. An entry freed now is
+  // picked only when no other entry is free.
+  assign free_behind = free & ~free_pick_r;
+
+  always_comb begin
+    free_pick_nxt = free_pick_r;
+    if (alloc_any) begin
+      free_pick_nxt = (|free_behind) ? first_entry(free_behind) : first_entry(report_free);
+    end else if (!(|free_pick_r)) begin
+      free_pick_nxt = first_entry(report_free);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_pick_r <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
+    end else begin
+      free_pick_r <= free_pick_nxt;
+    end
+  end
+  assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
 
   // WAITERS
   always_comb begin
@@ -723,6 +748,10 @@ module hs_miss_tracker
     o_walk_req_valid |-> requesting[walk_req_entry_r]);
   a_one_request_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) requesting_entries == 32'(walk_req_valid_r));
+  a_free_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      free_pick_r
+  ) && ((free_pick_r & ~free) == '0) && ((|free) == (|free_pick_r)));
   a_walk_pick_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       walk_pick_r

@@ -55,12 +55,12 @@ module hs_sched #(
 
   // PORT QUEUES AND NOMINATION
   logic              [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]             dequeue;
-  hs_pkg::miss_req_t [NUM_PORTS-1:0]                              dequeue_miss;
+  hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]             queue_entry;
   logic              [NUM_PORTS-1:0][  NUM_BANKS-1:0]             bank_request;
   logic              [NUM_PORTS-1:0][   NOMINEES-1:0]             nominee_valid;
   logic              [NUM_PORTS-1:0][   NOMINEES-1:0][SLOT_W-1:0] nominee_slot;
   logic              [NUM_PORTS-1:0][   NOMINEES-1:0][BANK_W-1:0] nominee_bank;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][ KEY_W-1:0] nominee_key;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][ KEY_W-1:0] nominee_key_nxt;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     hs_sched_queue #(
@@ -72,18 +72,18 @@ module hs_sched #(
         .GRANT_BOUND(GRANT_BOUND),
         .INSTRUCTION(port % 2 == 1)
     ) u_queue (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_miss_valid   (i_miss_valid[port]),
-        .i_miss         (i_miss[port]),
-        .i_tie          (tie[port]),
-        .i_dequeue      (dequeue[port]),
-        .o_dequeue_miss (dequeue_miss[port]),
-        .o_bank_request (bank_request[port]),
-        .o_nominee_valid(nominee_valid[port]),
-        .o_nominee_slot (nominee_slot[port]),
-        .o_nominee_bank (nominee_bank[port]),
-        .o_nominee_key  (nominee_key[port])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_miss_valid     (i_miss_valid[port]),
+        .i_miss           (i_miss[port]),
+        .i_tie            (tie[port]),
+        .i_dequeue        (dequeue[port]),
+        .o_entry          (queue_entry[port]),
+        .o_bank_request   (bank_request[port]),
+        .o_nominee_valid  (nominee_valid[port]),
+        .o_nominee_slot   (nominee_slot[port]),
+        .o_nominee_bank   (nominee_bank[port]),
+        .o_nominee_key_nxt(nominee_key_nxt[port])
     );
   end
 
@@ -111,7 +111,10 @@ module hs_sched #(
   logic [NUM_BANKS-1:0][   BANK_W-1:0]                position_bank;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                list_valid;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port;
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][ NOMINEES-1:0] list_nominee;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] bank_list_port;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] bank_list_slot;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][   SLOT_W-1:0] candidate_slot;
 
   hs_sched_rank #(
       .NUM_PORTS  (NUM_PORTS),
@@ -120,39 +123,47 @@ module hs_sched #(
       .NOMINEES   (NOMINEES),
       .KEY_W      (KEY_W)
   ) u_rank (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_nominee_valid(nominee_valid),
-      .i_nominee_slot (nominee_slot),
-      .i_nominee_bank (nominee_bank),
-      .i_nominee_key  (nominee_key),
-      .i_bank_count   (bank_count_r),
-      .i_grant_valid  (grant_valid),
-      .i_grant_slot   (grant_slot),
-      .o_position_bank(position_bank),
-      .o_list_valid   (list_valid),
-      .o_list_port    (list_port),
-      .o_list_slot    (list_slot)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_nominee_valid  (nominee_valid),
+      .i_nominee_slot   (nominee_slot),
+      .i_nominee_bank   (nominee_bank),
+      .i_nominee_key_nxt(nominee_key_nxt),
+      .i_bank_count     (bank_count_r),
+      .i_grant_valid    (grant_valid),
+      .i_grant_slot     (grant_slot),
+      .o_position_bank  (position_bank),
+      .o_list_valid     (list_valid),
+      .o_list_port      (list_port),
+      .o_list_nominee   (list_nominee),
+      .o_bank_list_port (bank_list_port),
+      .o_bank_list_slot (bank_list_slot),
+      .o_candidate_slot (candidate_slot)
   );
 
   // RESOLUTION AND BANK SLOTS
   hs_sched_resolve #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_BANKS  (NUM_BANKS),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .NOMINEES   (NOMINEES)
   ) u_resolve (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_position_bank (position_bank),
       .i_list_valid    (list_valid),
       .i_list_port     (list_port),
-      .i_list_slot     (list_slot),
+      .i_list_nominee  (list_nominee),
+      .i_nominee_slot  (nominee_slot),
+      .i_bank_list_port(bank_list_port),
+      .i_bank_list_slot(bank_list_slot),
+      .i_candidate_slot(candidate_slot),
       .i_slot_open     (i_slot_open),
       .i_walk_ans_valid(i_walk_ans_valid),
       .o_walk_ans_ready(o_walk_ans_ready),
       .i_walk_ans      (i_walk_ans),
       .o_dequeue       (dequeue),
-      .i_dequeue_miss  (dequeue_miss),
+      .i_queue_entry   (queue_entry),
       .o_grant_valid   (grant_valid),
       .o_grant_slot    (grant_slot),
       .o_lookup_valid  (o_lookup_valid),

@@ -18,12 +18,12 @@ module hs_sched_queue #(
     input hs_pkg::miss_req_t i_miss,
     input logic [PORT_W-1:0] i_tie,  // rotating port order, higher wins
     input logic [QUEUE_DEPTH-1:0] i_dequeue,  // one-hot slot granted this cycle
-    output hs_pkg::miss_req_t o_dequeue_miss,
+    output hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] o_entry,
     output logic [NUM_BANKS-1:0] o_bank_request,  // banks named by the next nominees
     output logic [NOMINEES-1:0] o_nominee_valid,
     output logic [NOMINEES-1:0][SLOT_W-1:0] o_nominee_slot,
     output logic [NOMINEES-1:0][BANK_W-1:0] o_nominee_bank,
-    output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key
+    output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key_nxt  // keys of the next nominees
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -99,13 +99,8 @@ module hs_sched_queue #(
     entry_r <= entry_nxt;
   end
 
-  // GRANTED PAYLOAD
-  always_comb begin
-    o_dequeue_miss = '0;
-    for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      if (i_dequeue[s]) o_dequeue_miss = o_dequeue_miss | entry_r[s];
-    end
-  end
+  // QUEUED PAYLOADS
+  assign o_entry = entry_r;
 
   // AGE RANK
   logic [QUEUE_DEPTH-1:0][COUNT_W-1:0] ahead;
@@ -123,7 +118,6 @@ module hs_sched_queue #(
   logic [NOMINEES-1:0]             nominee_valid_nxt;
   logic [NOMINEES-1:0][SLOT_W-1:0] nominee_slot_nxt;
   logic [NOMINEES-1:0][BANK_W-1:0] nominee_bank_nxt;
-  logic [NOMINEES-1:0][ KEY_W-1:0] nominee_key_nxt;
   logic [NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
   logic [NOMINEES-1:0]             nominee_prefetch;
   logic [NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
@@ -156,7 +150,7 @@ module hs_sched_queue #(
       else if (INSTRUCTION) nominee_prio[n] = EXP_INSTRUCTION;
       else nominee_prio[n] = EXP_DATA;
       nominee_prio[n]    = nominee_prio[n] + bit_length(nominee_wait[n]);
-      nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
+      o_nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
     end
   end
 
@@ -179,7 +173,6 @@ module hs_sched_queue #(
   always_ff @(posedge i_clk) begin
     o_nominee_slot <= nominee_slot_nxt;
     o_nominee_bank <= nominee_bank_nxt;
-    o_nominee_key  <= nominee_key_nxt;
   end
 
   // ASSERTIONS

@@ -14,17 +14,18 @@ module hs_sched_rank #(
     input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_valid,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] i_nominee_slot,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][BANK_W-1:0] i_nominee_bank,
-    input logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] i_nominee_key,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] i_nominee_key_nxt,
     input logic [NUM_BANKS-1:0][COUNT_W-1:0] i_bank_count,
     input logic [NUM_PORTS-1:0] i_grant_valid,  // granted last cycle
     input logic [NUM_PORTS-1:0][SLOT_W-1:0] i_grant_slot,
     output logic [NUM_BANKS-1:0][BANK_W-1:0] o_position_bank,
     output logic [NUM_BANKS-1:0][NUM_BANKS-1:0] o_list_valid,  // [position][rank]
     output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] o_list_port,  // one-hot
-    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] o_list_slot
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NOMINEES-1:0] o_list_nominee,  // one-hot
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] o_bank_list_port,  // [bank][rank]
+    output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] o_bank_list_slot,
+    output logic [NUM_BANKS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] o_candidate_slot  // [bank][port]
 );
-
-  localparam int unsigned RANK_W = $clog2(NUM_PORTS);
 
   // BANK ROTATION
   logic [BANK_W-1:0] rotation_r;
@@ -49,28 +50,37 @@ module hs_sched_rank #(
   end
 
   // KEY COMPARES
-  // Keys are compared straight from the registers, in parallel with the
-  // masking, and the choice of candidates only selects among the results.
-  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above;  // [q][m][p][n]
-  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over;  // [p][n][m]
+  // Keys are compared a cycle early, on the next nominations, and the results
+  // are registered in place of the keys. The compares and their wide fan-out
+  // would not fit in front of the ranking.
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above_nxt;  // [q][m][p][n]
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over_nxt;  // [p][n][m]
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over;
 
   always_comb begin
-    key_above    = '0;
-    nominee_over = '0;
+    key_above_nxt    = '0;
+    nominee_over_nxt = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int n = 0; n < NOMINEES; n++) begin
         for (int q = 0; q < NUM_PORTS; q++) begin
           for (int m = 0; m < NOMINEES; m++) begin
-            if (q != p) key_above[q][m][p][n] = i_nominee_key[q][m] > i_nominee_key[p][n];
+            if (q != p)
+              key_above_nxt[q][m][p][n] = i_nominee_key_nxt[q][m] > i_nominee_key_nxt[p][n];
           end
         end
         // the older nominee wins a tie
         for (int m = 0; m < NOMINEES; m++) begin
-          nominee_over[p][n][m] = i_nominee_key[p][n] > i_nominee_key[p][m]
-            || (i_nominee_key[p][n] == i_nominee_key[p][m] && n < m);
+          nominee_over_nxt[p][n][m] = i_nominee_key_nxt[p][n] > i_nominee_key_nxt[p][m]
+            || (i_nominee_key_nxt[p][n] == i_nominee_key_nxt[p][m] && n < m);
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    key_above    <= key_above_nxt;
+    nominee_over <= nominee_over_nxt;
   end
 
   // CANDIDATE PER PORT AND BANK
@@ -100,16 +110,42 @@ module hs_sched_rank #(
 
   // RANK WITHIN EACH BANK
   // Keys differ between ports in their rotating tie field, so ranks are distinct.
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][     RANK_W:0] ahead;
+  // Only the first NUM_BANKS ranks are listed, so the ports ahead are counted
+  // in a tree of thermometer codes that saturates there, in place of an adder.
+  localparam int unsigned LEAVES = 1 << $clog2(NUM_PORTS);
+
+  function automatic logic [NUM_BANKS:0] count_ahead(logic [NUM_PORTS-1:0] ports);
+    logic [LEAVES-1:0][NUM_BANKS:0] level;
+    for (int l = 0; l < LEAVES; l++) begin
+      level[l] = (NUM_BANKS + 1)'(1);
+      if (l < NUM_PORTS && ports[l]) level[l][1] = 1'b1;
+    end
+    for (int width = LEAVES >> 1; width >= 1; width = width >> 1) begin
+      for (int l = 0; l < width; l++) begin
+        logic [NUM_BANKS:0] merged;
+        merged = '0;
+        for (int j = 0; j <= NUM_BANKS; j++) begin
+          for (int a = 0; a <= j; a++) begin
+            merged[j] = merged[j] | (level[2*l][a] && level[2*l+1][j-a]);
+          end
+        end
+        level[l] = merged;
+      end
+    end
+    return level[0];
+  endfunction
+
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] ahead_of;  // [b][p][q]
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][  NUM_BANKS:0] ahead;  // [b][p][r]: at least r ahead
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][ NOMINEES-1:0] list_nominee;
   logic                                               above;
 
   always_comb begin
     above = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        ahead[b][p] = '0;
         for (int q = 0; q < NUM_PORTS; q++) begin
           above = 1'b0;
           for (int m = 0; m < NOMINEES; m++) begin
@@ -117,8 +153,9 @@ module hs_sched_rank #(
               above = above | (choice[b][q][m] && choice[b][p][n] && key_above[q][m][p][n]);
             end
           end
-          if (q != p && candidate[b][q] && above) ahead[b][p] = ahead[b][p] + (RANK_W + 1)'(1);
+          ahead_of[b][p][q] = q != p && candidate[b][q] && above;
         end
+        ahead[b][p] = count_ahead(ahead_of[b][p]);
       end
     end
   end
@@ -126,10 +163,14 @@ module hs_sched_rank #(
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int r = 0; r < NUM_BANKS; r++) begin
-        list_slot[b][r] = '0;
+        list_slot[b][r]    = '0;
+        list_nominee[b][r] = '0;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          list_port[b][r][p] = candidate[b][p] && ahead[b][p] == (RANK_W + 1)'(r);
-          if (list_port[b][r][p]) list_slot[b][r] = list_slot[b][r] | candidate_slot[b][p];
+          list_port[b][r][p] = candidate[b][p] && ahead[b][p][r] && !ahead[b][p][r+1];
+          if (list_port[b][r][p]) begin
+            list_slot[b][r]    = list_slot[b][r] | candidate_slot[b][p];
+            list_nominee[b][r] = list_nominee[b][r] | choice[b][p];
+          end
         end
       end
     end
@@ -159,18 +200,18 @@ module hs_sched_rank #(
   logic [NUM_BANKS-1:0][   BANK_W-1:0]                position_bank_nxt;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                list_valid_nxt;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] list_port_nxt;
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][   SLOT_W-1:0] list_slot_nxt;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][ NOMINEES-1:0] list_nominee_nxt;
 
   always_comb begin
     position_bank_nxt = '0;
     list_port_nxt     = '0;
-    list_slot_nxt     = '0;
+    list_nominee_nxt  = '0;
     for (int k = 0; k < NUM_BANKS; k++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (position[b] == BANK_W'(k)) begin
           position_bank_nxt[k] = position_bank_nxt[k] | BANK_W'(b);
           list_port_nxt[k]     = list_port_nxt[k] | list_port[b];
-          list_slot_nxt[k]     = list_slot_nxt[k] | list_slot[b];
+          list_nominee_nxt[k]  = list_nominee_nxt[k] | list_nominee[b];
         end
       end
       for (int r = 0; r < NUM_BANKS; r++) begin
@@ -187,10 +228,15 @@ module hs_sched_rank #(
     end
   end
 
+  // The lists are also kept by bank, for the payload reads and the grants, so
+  // that those wide loads stay off the registers that start the resolution.
   always_ff @(posedge i_clk) begin
-    o_position_bank <= position_bank_nxt;
-    o_list_port     <= list_port_nxt;
-    o_list_slot     <= list_slot_nxt;
+    o_position_bank  <= position_bank_nxt;
+    o_list_port      <= list_port_nxt;
+    o_list_nominee   <= list_nominee_nxt;
+    o_bank_list_port <= list_port;
+    o_bank_list_slot <= list_slot;
+    o_candidate_slot <= candidate_slot;
   end
 
   // ASSERTIONS

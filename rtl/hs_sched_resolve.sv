@@ -3,6 +3,7 @@ module hs_sched_resolve #(
     parameter  int unsigned NUM_PORTS   = hs_pkg::NUM_PORTS,
     parameter  int unsigned NUM_BANKS   = hs_pkg::NUM_BANKS,
     parameter  int unsigned QUEUE_DEPTH = hs_pkg::PORT_QUEUE_DEPTH,
+    parameter  int unsigned NOMINEES    = 2,
     localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
     localparam int unsigned SLOT_W      = $clog2(QUEUE_DEPTH)
 ) (
@@ -11,13 +12,17 @@ module hs_sched_resolve #(
     input logic [NUM_BANKS-1:0][BANK_W-1:0] i_position_bank,
     input logic [NUM_BANKS-1:0][NUM_BANKS-1:0] i_list_valid,
     input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] i_list_port,
-    input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] i_list_slot,
+    input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NOMINEES-1:0] i_list_nominee,  // one-hot
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] i_nominee_slot,  // sources of the next lists
+    input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] i_bank_list_port,  // [bank][rank]
+    input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] i_bank_list_slot,
+    input logic [NUM_BANKS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] i_candidate_slot,  // [bank][port]
     input logic [NUM_BANKS-1:0] i_slot_open,
     input logic i_walk_ans_valid,
     output logic o_walk_ans_ready,
     input hs_pkg::walk_ans_t i_walk_ans,
     output logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] o_dequeue,  // one-hot slot per port
-    input hs_pkg::miss_req_t [NUM_PORTS-1:0] i_dequeue_miss,
+    input hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] i_queue_entry,
     output logic [NUM_PORTS-1:0] o_grant_valid,  // registered grants
     output logic [NUM_PORTS-1:0][SLOT_W-1:0] o_grant_slot,
     output logic [NUM_BANKS-1:0] o_lookup_valid,
@@ -28,8 +33,9 @@ module hs_sched_resolve #(
 
   localparam int unsigned PORT_W = hs_pkg::PORT_W;
 
-  // Outcomes of the earlier positions, as a bit per position
-  localparam int unsigned COMBOS = 1 << (NUM_BANKS - 1);
+  // A position ends with one of its entries chosen, or none
+  localparam int unsigned STATES = NUM_BANKS + 1;
+  localparam int unsigned CASES = STATES ** (NUM_BANKS - 1);
 
   // SAME PORT ACROSS POSITIONS
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] same_port;  // [k][i][j][m]
@@ -48,8 +54,12 @@ module hs_sched_resolve #(
   end
 
   // ENTRY MASKS
-  // An entry granted in the previous cycle is still listed. A waiter of the
-  // walk answer is masked in variant 1, which is used when the answer is placed.
+  // An entry granted in the previous cycle is still listed. Its nominee was
+  // marked when it was granted, because the current lists were built from the
+  // nominations of that cycle. A waiter of the walk answer is masked in
+  // variant 1, which is used when the answer is placed.
+  logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_granted_r;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_granted_nxt;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] entry_granted;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] entry_waiter;
   logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] entry_free;  // [variant][k][i]
@@ -59,7 +69,7 @@ module hs_sched_resolve #(
       for (int i = 0; i < NUM_BANKS; i++) begin
         entry_granted[k][i] = 1'b0;
         for (int p = 0; p < NUM_PORTS; p++) begin
-          if (i_list_port[k][i][p] && o_grant_valid[p] && o_grant_slot[p] == i_list_slot[k][i]) begin
+          if (i_list_port[k][i][p] && |(i_list_nominee[k][i] & nominee_granted_r[p])) begin
             entry_granted[k][i] = 1'b1;
           end
         end
@@ -70,48 +80,101 @@ module hs_sched_resolve #(
     end
   end
 
-  // PICKS FOR EVERY OUTCOME OF THE EARLIER POSITIONS
-  // Slot-open arrives late, so each position is resolved for every pattern of
-  // grants at the positions before it, and the real pattern selects at the end.
-  logic [          1:0][NUM_BANKS-1:0][COMBOS-1:0][NUM_BANKS-1:0] pick;  // [variant][k][combo][i]
-  logic [          1:0][NUM_BANKS-1:0][COMBOS-1:0]                pick_any;
-  logic [NUM_BANKS-1:0]                                           eligible;
-  logic [NUM_BANKS-1:0]                                           blocked;
+  // PICKS FOR EVERY CASE OF THE EARLIER POSITIONS
+  // Each position takes its first free entry whose port was not chosen before.
+  // It is picked here for every case of the positions before it, each chosen
+  // entry or none, with the blocking taken from the registered lists alone,
+  // so the resolution below is a short select per position.
+  logic [1:0][NUM_BANKS-1:0][CASES-1:0][NUM_BANKS-1:0] case_pick;  // [variant][k][case][i]
+  logic [NUM_BANKS-1:0][STATES-1:0] case_state;  // [j]: one-hot, the last state is none
+  logic [NUM_BANKS-1:0] eligible;
+  logic carry;
 
   always_comb begin
-    pick     = '0;
-    pick_any = '0;
-    eligible = '0;
-    blocked  = '0;
+    case_pick  = '0;
+    case_state = '0;
+    eligible   = '0;
+    carry      = 1'b0;
     for (int v = 0; v < 2; v++) begin
       for (int k = 0; k < NUM_BANKS; k++) begin
-        for (int c = 0; c < (1 << k); c++) begin
-          for (int i = 0; i < NUM_BANKS; i++) begin
-            blocked[i] = 1'b0;
-            for (int j = 0; j < k; j++) begin
-              if (c[j]) begin
-                blocked[i] = blocked[i] | (|(pick[v][j][c&((1<<j)-1)] & same_port[k][i][j]));
+        for (int j = 0; j < NUM_BANKS; j++) case_state[j] = STATES'(1);
+        for (int c = 0; c < STATES ** k; c++) begin
+          eligible = entry_free[v][k];
+          for (int j = 0; j < k; j++) begin
+            for (int i = 0; i < NUM_BANKS; i++) begin
+              for (int m = 0; m < NUM_BANKS; m++) begin
+                if (case_state[j][m] && same_port[k][i][j][m]) eligible[i] = 1'b0;
               end
             end
-            eligible[i] = entry_free[v][k][i] && !blocked[i];
           end
           for (int i = NUM_BANKS - 1; i >= 0; i--) begin
-            if (eligible[i]) pick[v][k][c] = NUM_BANKS'(1) << i;
+            if (eligible[i]) case_pick[v][k][c] = NUM_BANKS'(1) << i;
           end
-          pick_any[v][k][c] = |eligible;
+
+          // next case, counting with position 0 as the lowest digit
+          carry = 1'b1;
+          for (int j = 0; j < k; j++) begin
+            if (carry) begin
+              carry = case_state[j][STATES-1];
+              case_state[j] = {case_state[j][STATES-2:0], case_state[j][STATES-1]};
+            end
+          end
         end
       end
     end
   end
 
   // WALK ANSWER PLACEMENT
-  logic [   BANK_W-1:0] answer_bank;
-  logic                 place;
-  logic [NUM_BANKS-1:0] bank_enable;
+  logic [BANK_W-1:0] answer_bank;
+  logic              place;
 
   assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
   assign place            = i_walk_ans_valid && i_slot_open[answer_bank] && i_rst_n;
   assign o_walk_ans_ready = place;
+
+  // POSITION OF EACH BANK
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] position_of;  // [b][k]
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        position_of[b][k] = i_position_bank[k] == BANK_W'(b);
+      end
+    end
+  end
+
+  // CANDIDATE PAYLOADS
+  // Every listed request is read out of its port queue while the banks
+  // resolve, so the late grant only selects among a bank's four candidates.
+  hs_pkg::miss_req_t [NUM_BANKS-1:0][NUM_PORTS-1:0] port_miss;  // [b][p]
+  hs_pkg::bank_req_t [NUM_BANKS-1:0][NUM_BANKS-1:0] candidate;  // [b][i]
+
+  always_comb begin
+    candidate = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_miss[b][p] = i_queue_entry[p][i_candidate_slot[b][p]];
+      end
+      for (int i = 0; i < NUM_BANKS; i++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (i_bank_list_port[b][i][p]) begin
+            candidate[b][i].port = candidate[b][i].port | PORT_W'(p);
+            candidate[b][i].miss = candidate[b][i].miss | port_miss[b][p];
+          end
+        end
+      end
+    end
+  end
+
+  // RESOLUTION IN BANK ORDER
+  // Positions resolve in order. Each choice selects among the cases of every
+  // later position, which is then one select away from its own choice. Both
+  // variants are resolved, and placing the walk answer selects one at the end.
+  logic [NUM_BANKS-1:0] bank_enable;
+  logic [NUM_BANKS-1:0] narrowed[2][NUM_BANKS][NUM_BANKS][CASES];  // [variant][step][k][case]: one-hot entry
+  logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] position_chosen;  // [variant][k][i]
+  logic [1:0][NUM_BANKS-1:0][STATES-1:0] position_state;  // [variant][k][state]
+  logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] variant_chosen;  // [variant][b][i]
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -119,66 +182,83 @@ module hs_sched_resolve #(
     end
   end
 
-  // RESOLUTION IN BANK ORDER
-  logic        [NUM_BANKS-1:0]                position_granted;
-  logic        [NUM_BANKS-1:0][NUM_BANKS-1:0] chosen;  // [k][i]
-  int unsigned                                combo;
-
   always_comb begin
-    position_granted = '0;
-    chosen           = '0;
-    combo            = 0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      combo = int'(position_granted) & ((1 << k) - 1);
-      position_granted[k] = bank_enable[i_position_bank[k]] && pick_any[place][k][combo];
-      if (position_granted[k]) chosen[k] = pick[place][k][combo];
+    narrowed        = '{default: '0};
+    position_chosen = '0;
+    position_state  = '0;
+    variant_chosen  = '0;
+    for (int v = 0; v < 2; v++) begin
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        for (int c = 0; c < CASES; c++) narrowed[v][0][k][c] = case_pick[v][k][c];
+      end
+      for (int d = 0; d < NUM_BANKS; d++) begin
+        if (bank_enable[i_position_bank[d]]) position_chosen[v][d] = narrowed[v][d][d][0];
+        position_state[v][d] = {!(|position_chosen[v][d]), position_chosen[v][d]};
+        if (d + 1 < NUM_BANKS) begin
+          for (int k = d + 1; k < NUM_BANKS; k++) begin
+            for (int c = 0; c < STATES ** (k - d - 1); c++) begin
+              for (int state = 0; state < STATES; state++) begin
+                if (position_state[v][d][state]) begin
+                  narrowed[v][d+1][k][c] = narrowed[v][d+1][k][c] | narrowed[v][d][k][c*STATES+state];
+                end
+              end
+            end
+          end
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          if (position_of[b][k])
+            variant_chosen[v][b] = variant_chosen[v][b] | position_chosen[v][k];
+        end
+      end
     end
   end
 
   // GRANTS BY PORT AND BY BANK
-  logic [NUM_BANKS-1:0]                lookup_valid_nxt;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_port;
-  logic [NUM_PORTS-1:0]                grant_valid_nxt;
-  logic [NUM_PORTS-1:0][   SLOT_W-1:0] grant_slot_nxt;
+  // Each output is an AND-OR of the late bank choice with terms taken from
+  // the registered lists.
+  logic              [NUM_BANKS-1:0][NUM_BANKS-1:0] chosen;  // [b][i]
+  logic              [NUM_BANKS-1:0]                lookup_valid_nxt;
+  logic              [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_port;
+  logic              [NUM_PORTS-1:0]                grant_valid_nxt;
+  logic              [NUM_PORTS-1:0][   SLOT_W-1:0] grant_slot_nxt;
+  hs_pkg::bank_req_t [NUM_BANKS-1:0]                lookup_nxt;
+
+  assign chosen = variant_chosen[place];
 
   always_comb begin
-    lookup_valid_nxt = '0;
-    bank_port        = '0;
-    o_dequeue        = '0;
-    grant_slot_nxt   = '0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (i_position_bank[k] == BANK_W'(b))
-          lookup_valid_nxt[b] = lookup_valid_nxt[b] | position_granted[k];
-      end
+    bank_port           = '0;
+    o_dequeue           = '0;
+    grant_valid_nxt     = '0;
+    grant_slot_nxt      = '0;
+    nominee_granted_nxt = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lookup_valid_nxt[b] = |chosen[b];
       for (int i = 0; i < NUM_BANKS; i++) begin
-        if (chosen[k][i]) begin
-          bank_port[i_position_bank[k]] = bank_port[i_position_bank[k]] | i_list_port[k][i];
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            if (i_list_port[k][i][p]) begin
-              o_dequeue[p][i_list_slot[k][i]] = 1'b1;
-              grant_slot_nxt[p] = grant_slot_nxt[p] | i_list_slot[k][i];
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (chosen[b][i] && i_bank_list_port[b][i][p]) begin
+            bank_port[b][p] = 1'b1;
+            grant_valid_nxt[p] = 1'b1;
+            grant_slot_nxt[p] = grant_slot_nxt[p] | i_bank_list_slot[b][i];
+            for (int s = 0; s < QUEUE_DEPTH; s++) begin
+              if (i_bank_list_slot[b][i] == SLOT_W'(s)) o_dequeue[p][s] = 1'b1;
+            end
+            for (int n = 0; n < NOMINEES; n++) begin
+              if (i_bank_list_slot[b][i] == i_nominee_slot[p][n]) nominee_granted_nxt[p][n] = 1'b1;
             end
           end
         end
       end
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      grant_valid_nxt[p] = |o_dequeue[p];
-    end
   end
 
   // LOOKUP PAYLOADS
-  hs_pkg::bank_req_t [NUM_BANKS-1:0] lookup_nxt;
-
   always_comb begin
+    lookup_nxt = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      lookup_nxt[b] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (bank_port[b][p]) begin
-          lookup_nxt[b].port = lookup_nxt[b].port | PORT_W'(p);
-          lookup_nxt[b].miss = lookup_nxt[b].miss | i_dequeue_miss[p];
-        end
+      for (int i = 0; i < NUM_BANKS; i++) begin
+        if (chosen[b][i]) lookup_nxt[b] = lookup_nxt[b] | candidate[b][i];
       end
     end
   end
@@ -187,12 +267,14 @@ module hs_sched_resolve #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_lookup_valid <= '0;
-      o_fill_valid   <= '0;
-      o_grant_valid  <= '0;
+      o_fill_valid <= '0;
+      o_grant_valid <= '0;
+      nominee_granted_r <= '0;
     end else begin
       o_lookup_valid <= lookup_valid_nxt;
-      o_fill_valid   <= place ? NUM_BANKS'(1) << answer_bank : '0;
-      o_grant_valid  <= grant_valid_nxt;
+      o_fill_valid <= place ? NUM_BANKS'(1) << answer_bank : '0;
+      o_grant_valid <= grant_valid_nxt;
+      nominee_granted_r <= nominee_granted_nxt;
     end
   end
 
@@ -251,10 +333,19 @@ module hs_sched_resolve #(
   a_walk_ans_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_ans_valid && !o_walk_ans_ready |=> i_walk_ans_valid
-      && $stable(i_walk_ans.entry) && $stable(i_walk_ans.epoch) && $stable(i_walk_ans.tag)
-      && $stable(i_walk_ans.result)
-      && ((i_walk_ans.waiters.valid & $past(i_walk_ans.waiters.valid))
-          == $past(i_walk_ans.waiters.valid)));
+      && $stable(
+      i_walk_ans.entry
+  ) && $stable(
+      i_walk_ans.epoch
+  ) && $stable(
+      i_walk_ans.tag
+  ) && $stable(
+      i_walk_ans.result
+  ) && ((i_walk_ans.waiters.valid & $past(
+      i_walk_ans.waiters.valid
+  )) == $past(
+      i_walk_ans.waiters.valid
+  )));
 
   a_credit_with_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -110,9 +110,13 @@ test or run that covers it. A row whose test does not exist yet says so.
        broadcast see new memory. A walk with a first-stage read outstanding
        marks the fence and replays only if that PTE is a leaf (or invalid)
        whose page contains the address.
-     - Walker pool unit test (walks under unrelated address fences) and the
+     - Walker pool unit test (walks under unrelated address fences), the
        Murphi message model (``storm`` passes, ``storm_replay`` shows the old
-       rule starving).
+       rule starving) and the top-level test ``walk_fence_loop``. That test
+       found the same starvation one step later, at the bank, which dropped
+       a finished walk's fill for any later invalidation. The bank now keeps
+       the last invalidations and accepts an older fill that none of them
+       covers.
    * - S2
      - Guest physical addresses were cut to 50 bits, so a guest PTE with a
        high PPN reached the wrong page instead of faulting.
@@ -137,7 +141,8 @@ test or run that covers it. A row whose test does not exist yet says so.
      - After reset the engine sends a resync request and sends no fence until
        its acknowledge returns. The far end answers in order.
      - Shootdown unit test, the Murphi message model and the top-level
-       tests ``xc_reset`` and ``reset_fences``. See M1.
+       tests ``xc_stale_ack_toggle``, ``xc_reset`` and ``reset_fences``. See
+       M1.
    * - S5
      - The fence request could not tell a guest's SFENCE.VMA from the host's.
      - medium
@@ -167,5 +172,6 @@ test or run that covers it. A row whose test does not exist yet says so.
        rule. The resync request is still needed, since the toggle bit alone
        fails even with that rule.
      - The Murphi message model (``epoch_xc_resync_only`` shows the failure,
-       ``epoch_xc`` passes with the rule). No top-level test: the testbench's
-       far end is never reset.
+       ``epoch_xc`` passes with the rule) and the top-level test
+       ``xc_duplicate_ack``, whose far end is reset on its own with a link
+       shorter than the block's reset pulse.

@@ -394,18 +394,16 @@ module hs_l1_miss
   assign send_s1    = (credit_r != '0) && !(|send_vector) && s1_allocate;
   assign send_join  = i_s1_miss && (|(key_hit & send_first));
 
-  // The request register takes the lookup stage whenever no held miss is sent,
-  // because its value counts only with the valid, and the late miss decision
-  // then reaches the valid alone.
   always_comb begin
     miss_valid_nxt = send_mshr || send_s1;
+    miss_nxt       = miss_r;
     if (send_mshr) begin
       miss_nxt.mshr     = send_index;
       miss_nxt.prefetch = prefetch_r[send_index] && !(send_join && !i_s1_req.prefetch);
       miss_nxt.refetch  = refetch_r[send_index] || (send_join && i_s1_refetch);
       miss_nxt.vpn      = vpn_r[send_index];
       miss_nxt.ctx      = ctx_r[send_index];
-    end else begin
+    end else if (send_s1) begin
       miss_nxt.mshr     = alloc_mshr;
       miss_nxt.prefetch = i_s1_req.prefetch;
       miss_nxt.refetch  = i_s1_refetch;

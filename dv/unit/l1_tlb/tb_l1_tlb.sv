@@ -1351,7 +1351,13 @@ module tb_l1_tlb
     fence_t      fence;
     int unsigned in_two;
     int unsigned misses;
+    bit          stale_before;
     label = '{"fenced ASID", "global", "other ASID"};
+
+    // Stale fills are turned off here, because the L1 sends a stale fill's miss
+    // again and this case counts misses exactly.
+    stale_before = random_stale;
+    random_stale = 0;
     for (int virtualized = 0; virtualized < 2; virtualized++) begin
       if (virtualized) owner = '{4, 4, 5};
       else owner = '{1, 1, 2};
@@ -1360,11 +1366,13 @@ module tb_l1_tlb
       index[OTHER]  = add_directed_region(owner[OTHER], 1'b0);
       if (index[FENCED] < 0 || index[GLOBAL] < 0 || index[OTHER] < 0) begin
         check(0, "no free pages for the ASID fence case");
+        random_stale = stale_before;
         return;
       end
       for (int entry = 0; entry < 3; entry++) begin
         if (!directed_load(owner[entry], index[entry], request[entry])) begin
           check(0, $sformatf("no %s load for the ASID fence case", label[entry]));
+          random_stale = stale_before;
           return;
         end
       end
@@ -1400,12 +1408,14 @@ module tb_l1_tlb
               $sformatf("%s page not answered in two cycles after an ASID fence (V=%0d)", label[entry],
                         virtualized));
       end
+      in_two = answered_in_two;
       misses = misses_seen;
       issue(request[FENCED], 1);
       wait_idle(500);
-      check(misses_seen == misses + 1,
+      check(misses_seen == misses + 1 && answered_in_two == in_two,
             $sformatf("fenced ASID page still cached after its fence was acknowledged (V=%0d)", virtualized));
     end
+    random_stale = stale_before;
   endtask
 
   // MAIN

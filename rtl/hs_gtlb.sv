@@ -58,64 +58,72 @@ module hs_gtlb
 
   // COMPARE
   // The tags are compared in the cycle before the hit is used, and the
-  // result is registered. An entry filled or invalidated in the compare
-  // cycle drops out.
-  logic [ENTRIES-1:0] fill_here;
-  logic [ENTRIES-1:0] inv_clear;
-  logic [ENTRIES-1:0] match;
-  logic [ENTRIES-1:0] match_r;
+  // result is registered by kind of entry. An entry filled or invalidated in
+  // the compare cycle drops out.
+  logic [ENTRIES-1:0]              fill_here;
+  logic [ENTRIES-1:0]              inv_clear;
+  logic [ENTRIES-1:0]              match;
+  logic [ LEVELS-1:0][ENTRIES-1:0] leaf_match;
+  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
+  logic [ LEVELS-1:0][ENTRIES-1:0] leaf_match_r;
+  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match_r;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_match
     assign match[entry] = valid_r[entry] && (key_r[entry].vmid == i_lookup_key.vmid)
                        && ~|((key_r[entry].gpn ^ i_lookup_key.gpn) & level_vpn_mask(
         level_r[entry]
     ));
+    for (genvar level = 0; level < LEVELS; level++) begin : g_level
+      assign leaf_match[level][entry] = match[entry] && leaf_r[entry]
+                                     && (level_r[entry] == level_e'(level));
+      if (level > 0) begin : g_pointer
+        assign pointer_match[level][entry] = match[entry] && !leaf_r[entry]
+                                          && (level_r[entry] == level_e'(level));
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    match_r <= match & ~fill_here & ~inv_clear;
+    for (int level = 0; level < LEVELS; level++) begin
+      leaf_match_r[level] <= leaf_match[level] & ~fill_here & ~inv_clear;
+      if (level > 0) begin
+        pointer_match_r[level] <= pointer_match[level] & ~fill_here & ~inv_clear;
+      end
+    end
   end
 
   // HIT
   // A leaf wins, else the deepest pointer, so a walk resumes one level
-  // above the leaf.
-  logic [ENTRIES-1:0]              leaf_match;
-  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
-    assign leaf_match[entry] = match_r[entry] && leaf_r[entry];
-    for (genvar level = 1; level < LEVELS; level++) begin : g_level
-      assign pointer_match[level][entry] = match_r[entry] && !leaf_r[entry]
-                                        && (level_r[entry] == level_e'(level));
-    end
-  end
-
-  logic [INDEX_W-1:0]              leaf_index;
+  // above the leaf. Leaves are taken smallest first, so that the hit level
+  // comes from the match vectors and not from the entry picked.
+  logic [ LEVELS-1:0][INDEX_W-1:0] leaf_index;
   logic [ LEVELS-1:1][INDEX_W-1:0] pointer_index;
   logic [INDEX_W-1:0]              hit_index;
 
-  assign leaf_index = first_index(leaf_match);
-  for (genvar level = 1; level < LEVELS; level++) begin : g_index
-    assign pointer_index[level] = first_index(pointer_match[level]);
+  for (genvar level = 0; level < LEVELS; level++) begin : g_index
+    assign leaf_index[level] = first_index(leaf_match_r[level]);
+    if (level > 0) begin : g_pointer
+      assign pointer_index[level] = first_index(pointer_match_r[level]);
+    end
   end
 
   always_comb begin
-    o_hit       = 1'b1;
+    o_hit       = 1'b0;
     o_hit_level = LEVEL_4K;
-    hit_index   = leaf_index;
-    if (|leaf_match) begin
-      o_hit_level = level_r[leaf_index];
-    end else if (|pointer_match[LEVEL_2M]) begin
-      o_hit_level = LEVEL_2M;
-      hit_index   = pointer_index[LEVEL_2M];
-    end else if (|pointer_match[LEVEL_1G]) begin
-      o_hit_level = LEVEL_1G;
-      hit_index   = pointer_index[LEVEL_1G];
-    end else if (|pointer_match[LEVEL_512G]) begin
-      o_hit_level = LEVEL_512G;
-      hit_index   = pointer_index[LEVEL_512G];
-    end else begin
-      o_hit = 1'b0;
+    hit_index   = leaf_index[LEVEL_4K];
+    for (int level = LEVELS - 1; level > 0; level--) begin
+      if (|pointer_match_r[level]) begin
+        o_hit       = 1'b1;
+        o_hit_level = level_e'(level);
+        hit_index   = pointer_index[level];
+      end
+    end
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (|leaf_match_r[level]) begin
+        o_hit       = 1'b1;
+        o_hit_level = level_e'(level);
+        hit_index   = leaf_index[level];
+      end
     end
   end
 
@@ -144,8 +152,13 @@ module hs_gtlb
   // A free entry goes first, else the pseudo-LRU victim. The victim is chosen
   // from the next state and registered, which gives the same entry as a
   // choice from the current state and keeps the encoder off the fill path.
+  // The choice leaves out entries freed by an invalidation in the same cycle,
+  // to keep the fence compare off it. No fill comes in the cycle after an
+  // invalidation, and the victim is chosen again before the next fill.
   logic [ENTRIES-1:0] valid_kept;  // next valid entries without a fill
   logic [ENTRIES-1:0] valid_taken;  // and with one
+  logic [ENTRIES-1:0] held_kept;  // the same before the invalidation
+  logic [ENTRIES-1:0] held_taken;
   logic [INDEX_W-1:0] lru_kept;
   logic [INDEX_W-1:0] lru_taken;
   logic [INDEX_W-1:0] victim_kept;
@@ -164,10 +177,13 @@ module hs_gtlb
     valid_kept = valid_r & ~inv_clear;
     valid_taken = valid_kept;
     valid_taken[victim_r] = 1'b1;
+    held_kept = valid_r;
+    held_taken = valid_r;
+    held_taken[victim_r] = 1'b1;
   end
 
-  assign victim_kept  = (&valid_kept) ? lru_kept : first_index(~valid_kept);
-  assign victim_taken = (&valid_taken) ? lru_taken : first_index(~valid_taken);
+  assign victim_kept  = (&held_kept) ? lru_kept : first_index(~held_kept);
+  assign victim_taken = (&held_taken) ? lru_taken : first_index(~held_taken);
   assign victim_nxt   = i_fill ? victim_taken : victim_kept;
 
   always_ff @(posedge i_clk) begin
@@ -253,6 +269,9 @@ module hs_gtlb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> !i_inv_valid)
   else $error("G-stage TLB fill during an invalidation");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |=> !i_fill)
+  else $error("G-stage TLB fill in the cycle after an invalidation");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_leaf || (i_fill_level != LEVEL_4K)))

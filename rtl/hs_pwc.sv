@@ -83,28 +83,31 @@ module hs_pwc
   logic [INDEX_W-1:0] victim_kept;
   logic [INDEX_W-1:0] victim_taken;
   logic [INDEX_W-1:0] victim_r;
+  logic [ENTRIES-1:0] victim_line_r;  // victim_r decoded
   logic [INDEX_W-1:0] victim_nxt;
   logic               alloc_take;
   logic [ENTRIES-1:0] alloc_here;
   logic [ENTRIES-1:0] commit_here;
+  logic [ENTRIES-1:0] commit_ready;  // the same before the invalidation
   logic [ENTRIES-1:0] done_here;
   logic [ENTRIES-1:0] inv_clear;
 
-  assign o_alloc_ok   = !filling_r[victim_r];
+  assign o_alloc_ok   = ~|(filling_r & victim_line_r);
   assign o_alloc_line = victim_r;
   assign alloc_take   = i_alloc && o_alloc_ok;
 
   always_comb begin
-    alloc_here = '0;
-    alloc_here[victim_r] = alloc_take;
+    alloc_here = victim_line_r & {ENTRIES{alloc_take}};
   end
 
   // The next victim is found for both outcomes of the allocation, which
   // then only selects one. An allocated line is filling, so it is not free.
+  // Lines freed by an invalidation in the same cycle are left out, to keep
+  // the fence compare off the choice. No allocation comes in the cycle after
+  // an invalidation, and the victim is chosen again before the next one.
   always_comb begin
-    free_kept = ~((valid_r & ~inv_clear) | commit_here) & ~(filling_r & ~done_here);
-    free_taken = free_kept;
-    free_taken[victim_r] = 1'b0;
+    free_kept  = ~(valid_r | commit_ready) & ~(filling_r & ~done_here);
+    free_taken = free_kept & ~victim_line_r;
   end
 
   assign victim_kept  = (|free_kept) ? first_index(free_kept) : lru_kept;
@@ -221,11 +224,11 @@ module hs_pwc
       .o_global (write_global)
   );
 
-
   always_comb begin
-    commit_here = '0;
     done_here = '0;
-    commit_here[write_line_r] = write_valid_r && write_last_r && write_commit_r && !i_inv_valid;
+    commit_ready = '0;
+    commit_ready[write_line_r] = write_valid_r && write_last_r && write_commit_r;
+    commit_here = commit_ready & ~{ENTRIES{i_inv_valid}};
     done_here[write_line_r] = write_valid_r && write_last_r;
   end
 
@@ -235,20 +238,24 @@ module hs_pwc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r   <= '0;
+      valid_r <= '0;
       filling_r <= '0;
-      victim_r  <= '0;
+      victim_r <= '0;
+      victim_line_r <= ENTRIES'(1);
     end else begin
-      valid_r   <= valid_nxt;
+      valid_r <= valid_nxt;
       filling_r <= filling_nxt;
-      victim_r  <= victim_nxt;
+      victim_r <= victim_nxt;
+      victim_line_r <= ENTRIES'(1) << victim_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc_take) begin
-      key_r[victim_r]        <= i_alloc_key;
-      slot_valid_r[victim_r] <= '0;
+    for (int line = 0; line < ENTRIES; line++) begin
+      if (alloc_here[line]) begin
+        key_r[line]        <= i_alloc_key;
+        slot_valid_r[line] <= '0;
+      end
     end
     if (write_valid_r) begin
       slot_valid_r[write_line_r][write_slot_r] <= write_pointer;
@@ -330,6 +337,16 @@ module hs_pwc
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> o_slot_hit)
   else $error("walk cache read without a hit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    victim_line_r == (ENTRIES'(1) << victim_r))
+  else $error("decoded victim differs from the victim");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> !i_alloc)
+  else $error("line allocated during an invalidation");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |=> !i_alloc)
+  else $error("line allocated in the cycle after an invalidation");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_write |-> (filling_r[i_write_line] || alloc_here[i_write_line]))

@@ -63,13 +63,20 @@ module hs_walker_pool
   logic        [INDEX_W-1:0] dispatch_index;
   walk_state_t               dispatch_state;
 
+  // A tree of two-way selects finds the lowest idle context.
   always_comb begin
-    dispatch_index = '0;
-    for (int k = NUM_WALKERS - 1; k >= 0; k--) begin
-      if (idle[k]) begin
-        dispatch_index = INDEX_W'(k);
+    logic [NUM_WALKERS-1:0]              any;
+    logic [NUM_WALKERS-1:0][INDEX_W-1:0] index;
+    any   = idle;
+    index = '0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int node = 0; node < (NUM_WALKERS >> (level + 1)); node++) begin
+        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !any[2*node];
+        any[node]          = any[2*node] || any[2*node+1];
       end
     end
+    dispatch_index = index[0];
   end
 
   always_comb begin

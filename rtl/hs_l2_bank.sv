@@ -105,14 +105,25 @@ module hs_l2_bank
   logic                       s1_fill_r;  // a fill, kept or dropped
   logic                       s1_fill_write_r;  // this slot is the fill's own write
   logic                       s1_history_keep;
+  logic                       s1_stored_keep;
   logic                       s1_fill_keep;
   logic                       s1_fill_cache;
   logic                       write_block;
   logic                       sp_write;
   walk_ans_t                  s1_ans_r;
-  logic         [  SET_W-1:0] s1_set_r;
+  logic         [  SET_W-1:0] data_set_r;
+  logic         [  SET_W-1:0] read_set;
+  logic         [  SET_W-1:0] other_set;
+  logic         [  SET_W-1:0] lookup_set;
+  logic         [   WAYS-1:0] set_valid_read;
+  logic         [   WAYS-1:0] set_v_copy_read;
+  logic         [   WAYS-1:0] set_splintered_read;
+  logic                       read_now;
+  logic         [   WAYS-1:0] set_valid_nxt;
+  logic         [   WAYS-1:0] set_valid_r;
+  logic         [   WAYS-1:0] set_v_copy_r;
+  logic         [   WAYS-1:0] set_splintered_r;
   entry_tag_t                 s1_key;
-  logic         [  SET_W-1:0] data_set;
   logic                       s1_fill_covered;
 
   // 4 KIB ARRAY
@@ -202,7 +213,8 @@ module hs_l2_bank
     .i_fill_guest_level(s1_ans_r.result.xlate.guest_level),
     .i_fill_global     (s1_ans_r.result.xlate.is_global),
     .i_fill_fault      (s1_ans_r.result.fault != FAULT_NONE),
-    .o_fill_keep       (s1_history_keep)
+    .o_fill_keep       (s1_history_keep),
+    .o_fill_keep_stored(s1_stored_keep)
   );
 
   // SLOT
@@ -238,8 +250,44 @@ module hs_l2_bank
     if (fill_in) begin
       s1_ans_r <= i_fill;
     end
-    if (lookup_in || fill_in) begin
-      s1_set_r <= input_set;
+  end
+
+  // SET STATE
+  // The set of the last RAM read, for the lookup or fill or for the set read
+  // of an invalidation, is taken with its flop bits as they will be in the
+  // compare stage, so that the compare stage needs no set mux. No fill is
+  // written in a read cycle. The lookup valid arrives late, so it selects
+  // only after the set muxes.
+  assign other_set = inv_read ? inv_read_set : i_fill.tag.vpn[BANK_W+:SET_W];
+  assign lookup_set = i_lookup.miss.vpn[BANK_W+:SET_W];
+  assign read_set = lookup_in ? lookup_set : other_set;
+  assign read_now = inv_read || read_input;
+  assign set_valid_read = lookup_in ? valid_r[lookup_set] : valid_r[other_set];
+  assign set_v_copy_read = lookup_in ? v_copy_r[lookup_set] : v_copy_r[other_set];
+  assign set_splintered_read = lookup_in ? splintered_r[lookup_set] : splintered_r[other_set];
+
+  always_comb begin
+    set_valid_nxt = set_valid_read;
+    if (clear_v0) begin
+      set_valid_nxt = set_valid_nxt & set_v_copy_read;
+    end
+    if (clear_v1) begin
+      set_valid_nxt = set_valid_nxt & ~set_v_copy_read;
+    end
+    if (clear_splintered) begin
+      set_valid_nxt = set_valid_nxt & ~set_splintered_read;
+    end
+    if (inv_compare && (data_set_r == read_set)) begin
+      set_valid_nxt = set_valid_nxt & ~way_covered;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_now) begin
+      data_set_r       <= read_set;
+      set_valid_r      <= set_valid_nxt;
+      set_v_copy_r     <= set_v_copy_read;
+      set_splintered_r <= set_splintered_read;
     end
   end
 
@@ -269,7 +317,7 @@ module hs_l2_bank
     ram_wdata = write_entry;
     if (s1_fill_write_r) begin
       ram_we   = 1'b1;
-      ram_addr = s1_set_r;
+      ram_addr = data_set_r;
       if (write_now) begin
         ram_en[write_way] = 1'b1;
       end
@@ -298,8 +346,8 @@ module hs_l2_bank
 
     always_comb begin
       way_tag[way].vpn           = ((VPN_W'(way_entry[way].vpn) >> BANK_W) << (BANK_W + SET_W))
-          | (VPN_W'(data_set) << BANK_W) | (VPN_W'(way_entry[way].vpn) & BANK_MASK);
-      way_tag[way].v = v_copy_r[data_set][way];
+          | (VPN_W'(data_set_r) << BANK_W) | (VPN_W'(way_entry[way].vpn) & BANK_MASK);
+      way_tag[way].v = set_v_copy_r[way];
       way_tag[way].vs_bare = way_entry[way].vs_bare;
       way_tag[way].asid = way_entry[way].asid;
       way_tag[way].vmid = way_entry[way].vmid;
@@ -335,11 +383,10 @@ module hs_l2_bank
   // TAG COMPARE
   // Covered entries count as empty until the cleanup is done, for hits and for
   // replacement alike, whether or not a set read has cleared them yet.
-  assign data_set = inv_compare ? inv_compare_set : s1_set_r;
   assign s1_key = s1_lookup_r ? ctx_tag(s1_req_r.miss.ctx, s1_req_r.miss.vpn) : s1_ans_r.tag;
   assign way_covered = {WAYS{inv_active}}
-      & (way_fence | ({WAYS{clear_splintered}} & splintered_r[data_set]));
-  assign way_live = valid_r[data_set] & ~way_covered;
+      & (way_fence | ({WAYS{clear_splintered}} & set_splintered_r));
+  assign way_live = set_valid_r & ~way_covered;
   assign way_hit = way_live & way_match;
   assign hit_4k = |way_hit;
   assign hit_way = first_way(way_hit);
@@ -350,9 +397,11 @@ module hs_l2_bank
 
   // FILL CHECK
   // A fill of an older epoch is kept when no broadcast since covers it. It is
-  // then answered with the current epoch, so the L1s take it.
+  // then answered with the current epoch, so the L1s take it. The write skips
+  // the check of a broadcast in this cycle, because that broadcast blocks the
+  // write anyway.
   assign s1_fill_keep = s1_fill_r && s1_history_keep;
-  assign s1_fill_cache = s1_fill_write_r && s1_history_keep;
+  assign s1_fill_cache = s1_fill_write_r && s1_stored_keep;
 
   hs_l2_fence_match u_fill_fence (
     .i_fence      (inv_fence),
@@ -382,12 +431,16 @@ module hs_l2_bank
     .SETS(SETS),
     .WAYS(WAYS)
   ) u_plru (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_set   (s1_set_r),
-    .o_victim(lru_victim),
-    .i_touch (write_now || (answer_hit && hit_4k)),
-    .i_way   (write_now ? write_way : hit_way)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_read      (read_now),
+    .i_read_set  (other_set),
+    .i_lookup    (lookup_in),
+    .i_lookup_set(lookup_set),
+    .i_set       (data_set_r),
+    .o_victim    (lru_victim),
+    .i_touch     (write_now || (answer_hit && hit_4k)),
+    .i_way       (write_now ? write_way : hit_way)
   );
 
   // VALID BITS
@@ -405,10 +458,10 @@ module hs_l2_bank
       end
     end
     if (inv_compare) begin
-      valid_nxt[inv_compare_set] = valid_nxt[inv_compare_set] & ~way_covered;
+      valid_nxt[data_set_r] = valid_nxt[data_set_r] & ~way_covered;
     end
     if (write_now) begin
-      valid_nxt[s1_set_r][write_way] = 1'b1;
+      valid_nxt[data_set_r][write_way] = 1'b1;
     end
   end
 
@@ -426,8 +479,8 @@ module hs_l2_bank
 
   always_ff @(posedge i_clk) begin
     if (write_now) begin
-      v_copy_r[s1_set_r][write_way]     <= s1_ans_r.tag.v;
-      splintered_r[s1_set_r][write_way] <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+      v_copy_r[data_set_r][write_way]     <= s1_ans_r.tag.v;
+      splintered_r[data_set_r][write_way] <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
     end
   end
 
@@ -435,17 +488,19 @@ module hs_l2_bank
   hs_l2_superpages #(
     .SUPERPAGES(SUPERPAGES)
   ) u_superpages (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_key       (input_key),
-    .i_compare   (read_input),
-    .o_hit       (sp_hit),
-    .o_hit_xlate (sp_hit_xlate),
-    .i_fill      (sp_write),
-    .i_fill_key  (s1_ans_r.tag),
-    .i_fill_xlate(s1_ans_r.result.xlate),
-    .i_inv_active(inv_active),
-    .i_inv_fence (inv_fence)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_key          (input_key),
+    .i_compare      (read_input),
+    .o_hit          (sp_hit),
+    .o_hit_xlate    (sp_hit_xlate),
+    .i_fill         (sp_write),
+    .i_fill_key     (s1_ans_r.tag),
+    .i_fill_xlate   (s1_ans_r.result.xlate),
+    .i_inv_start    (i_rst_n && i_inv_valid),
+    .i_inv_new_fence(i_inv.fence),
+    .i_inv_active   (inv_active),
+    .i_inv_fence    (inv_fence)
   );
 
   // OUTCOME
@@ -503,6 +558,7 @@ module hs_l2_bank
   ) u_miss_queue (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
+    .i_write   (s1_lookup_r),
     .i_push    (miss_push),
     .i_push_req(s1_req_r),
     .o_valid   (o_miss_valid),
@@ -555,6 +611,18 @@ module hs_l2_bank
       s1_fill_keep
   )))
   else $error("hs_l2_bank: answer without a lookup or fill");
+
+  a_set_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_lookup_r || s1_fill_r || inv_compare) |-> (set_valid_r == valid_r[data_set_r])
+      && (set_v_copy_r === v_copy_r[data_set_r])
+      && (set_splintered_r === splintered_r[data_set_r]))
+  else $error("hs_l2_bank: set state taken at the read differs from the flops");
+
+  a_compare_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inv_compare |-> (data_set_r == inv_compare_set))
+  else $error("hs_l2_bank: set compare on another set than the invalidation read");
 
   a_fill_slot_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

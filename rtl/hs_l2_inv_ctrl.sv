@@ -47,7 +47,8 @@ module hs_l2_inv_ctrl
   input  level_e               i_fill_guest_level,
   input  logic                 i_fill_global,
   input  logic                 i_fill_fault,
-  output logic                 o_fill_keep          // no broadcast since the fill's epoch covers it
+  output logic                 o_fill_keep,         // no broadcast since the fill's epoch covers it
+  output logic                 o_fill_keep_stored   // the same without a broadcast in this cycle
 );
 
   typedef enum logic [1:0] {
@@ -260,9 +261,9 @@ module hs_l2_inv_ctrl
   // every fill.
   assign history_complete = (int'(fill_age) <= HISTORY)
       && ((history_needed & ~history_valid_r) == '0);
-  assign o_fill_keep = ((fill_age == '0) || (history_complete
-      && ((history_needed & history_covered[HISTORY-1:0]) == '0)))
-      && !(start && history_covered[HISTORY]);
+  assign o_fill_keep_stored = (fill_age == '0) || (history_complete
+      && ((history_needed & history_covered[HISTORY-1:0]) == '0));
+  assign o_fill_keep = o_fill_keep_stored && !(start && history_covered[HISTORY]);
 
   // OUTPUTS
   assign o_inv_ack          = i_rst_n && ack_r;

@@ -8,6 +8,7 @@ module hs_l2_miss_queue
 ) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
+  input  logic                    i_write,     // i_push_req may be pushed, the tail slot is free
   input  logic                    i_push,
   input  bank_req_t               i_push_req,
   output logic                    o_valid,
@@ -51,8 +52,10 @@ module hs_l2_miss_queue
   end
 
   // STORAGE
+  // The free tail slot is written for every candidate, so that the late push
+  // decision only moves the tail and not the enables of the slot registers.
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
+    if (i_write) begin
       slots_r[tail_r] <= i_push_req;
     end
   end
@@ -68,6 +71,15 @@ module hs_l2_miss_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push |-> (count_r != COUNT_W'(DEPTH)) || pop)
   else $error("hs_l2_miss_queue: push into a full queue");
+
+  a_write_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write |-> (count_r != COUNT_W'(DEPTH)) || pop)
+  else $error("hs_l2_miss_queue: tail written in a full queue");
+
+  a_push_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_write)
+  else $error("hs_l2_miss_queue: push without its write");
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))

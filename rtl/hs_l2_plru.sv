@@ -8,9 +8,13 @@ module hs_l2_plru #(
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
-  input  logic [SET_W-1:0] i_set,
-  output logic [WAY_W-1:0] o_victim,  // of i_set
-  input  logic             i_touch,   // i_way of i_set was used
+  input  logic             i_read,        // a set is read for the next cycle
+  input  logic [SET_W-1:0] i_read_set,    // unless a lookup comes with its own set
+  input  logic             i_lookup,
+  input  logic [SET_W-1:0] i_lookup_set,
+  input  logic [SET_W-1:0] i_set,         // read in the previous cycle
+  output logic [WAY_W-1:0] o_victim,      // of i_set
+  input  logic             i_touch,       // i_way of i_set was used
   input  logic [WAY_W-1:0] i_way
 );
 
@@ -19,8 +23,30 @@ module hs_l2_plru #(
   logic [NODES-1:0] tree_r   [SETS];
   logic [NODES-1:0] tree;
   logic [NODES-1:0] tree_nxt;
+  logic [NODES-1:0] read_tree_r;
+  logic [NODES-1:0] read_tree_nxt;
 
-  assign tree = tree_r[i_set];
+  // READ STAGE
+  // The tree of a set is taken in the cycle its RAM word is read, so that the
+  // victim and the update need no set mux. A touch of the same set in that
+  // cycle is passed on. The lookup valid selects only after the set mux,
+  // because it arrives late.
+  always_comb begin
+    logic [SET_W-1:0] set;
+    set           = i_lookup ? i_lookup_set : i_read_set;
+    read_tree_nxt = i_lookup ? tree_r[i_lookup_set] : tree_r[i_read_set];
+    if (i_touch && (i_set == set)) begin
+      read_tree_nxt = tree_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_tree_r <= read_tree_nxt;
+    end
+  end
+
+  assign tree = read_tree_r;
 
   always_comb begin
     int unsigned node;
@@ -56,6 +82,14 @@ module hs_l2_plru #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_touch_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_touch |-> $past(
+      i_read
+  ) && ($past(
+      i_lookup ? i_lookup_set : i_read_set
+  ) == i_set))
+  else $error("hs_l2_plru: touch of a set that was not read in the previous cycle");
+
   initial begin
     assert ((WAYS >= 2) && ((WAYS & (WAYS - 1)) == 0))
     else $fatal(1, "hs_l2_plru: WAYS must be a power of two");

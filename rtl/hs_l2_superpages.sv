@@ -21,16 +21,20 @@ module hs_l2_superpages
   input xlate_t     i_fill_xlate,
 
   // INVALIDATION
+  input logic   i_inv_start,      // broadcast of i_inv_new_fence in this cycle
+  input fence_t i_inv_new_fence,
   input logic   i_inv_active,
   input fence_t i_inv_fence
 );
 
-  entry_tag_t                  tags_r      [SUPERPAGES];
-  xlate_t                      xlates_r    [SUPERPAGES];
+  entry_tag_t                  tags_r        [SUPERPAGES];
+  xlate_t                      xlates_r      [SUPERPAGES];
   logic       [SUPERPAGES-1:0] valid_r;
   logic       [SUPERPAGES-1:0] valid_nxt;
   logic       [SUPERPAGES-1:0] match;
-  logic       [SUPERPAGES-1:0] covered;
+  logic       [SUPERPAGES-1:0] covered_nxt;
+  logic       [SUPERPAGES-1:0] covered_r;
+  fence_t                      compare_fence;
   logic       [SUPERPAGES-1:0] live;
   logic       [SUPERPAGES-1:0] same_tag;
   logic       [SUPERPAGES-1:0] same_level;
@@ -57,7 +61,7 @@ module hs_l2_superpages
     );
 
     hs_l2_fence_match u_fence_match (
-      .i_fence      (i_inv_fence),
+      .i_fence      (compare_fence),
       .i_vpn        (tags_r[entry].vpn),
       .i_v          (tags_r[entry].v),
       .i_asid       (tags_r[entry].asid),
@@ -65,13 +69,24 @@ module hs_l2_superpages
       .i_level      (xlates_r[entry].level),
       .i_guest_level(xlates_r[entry].guest_level),
       .i_global     (xlates_r[entry].is_global),
-      .o_covered    (covered[entry])
+      .o_covered    (covered_nxt[entry])
     );
+  end
+
+  // COVERAGE
+  // Coverage is registered from the fence of the next cycle, to keep the
+  // fence compare off the hit and replacement paths. An entry written in
+  // this cycle is never covered by the fence being cleaned up, because the
+  // bank writes no fill that it covers nor in a broadcast cycle.
+  assign compare_fence = i_inv_start ? i_inv_new_fence : i_inv_fence;
+
+  always_ff @(posedge i_clk) begin
+    covered_r <= covered_nxt & ~write_sel;
   end
 
   // Entries covered by the invalidation being cleaned up count as empty, for
   // hits and for replacement alike.
-  assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered);
+  assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r);
   assign free     = ~live;
   assign same_tag = match_r & live & same_level;
 
@@ -93,15 +108,16 @@ module hs_l2_superpages
   endfunction
 
   // COMPARE STAGE
-  // The match vector is taken in the compare cycle and qualified again in the
-  // next one, so that an entry cleared in between never answers or is
-  // replaced as the same tag. Only the write of the compared fill can change
-  // an entry in between, because a fill takes two slots.
+  // The match vector is taken in every cycle and qualified again in the next
+  // one, so that an entry cleared in between never answers or is replaced as
+  // the same tag. Only the write of the compared fill can change an entry in
+  // between, because a fill takes two slots. It is not gated by i_compare,
+  // whose valid arrives late, because the bank uses it only after a compare.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       match_r <= '0;
     end else begin
-      match_r <= i_compare ? (match & live) : '0;
+      match_r <= match & live;
     end
   end
 
@@ -135,7 +151,7 @@ module hs_l2_superpages
   always_comb begin
     valid_nxt = valid_r;
     if (i_inv_active) begin
-      valid_nxt = valid_nxt & ~covered;
+      valid_nxt = valid_nxt & ~covered_r;
     end
     valid_nxt = valid_nxt | write_sel;
   end
@@ -165,6 +181,10 @@ module hs_l2_superpages
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_xlate.level != LEVEL_4K))
   else $error("hs_l2_superpages: 4 KiB fill");
+
+  a_no_fill_in_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_inv_start && i_fill))
+  else $error("hs_l2_superpages: fill in a broadcast cycle");
 
   a_compare_not_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_compare && i_fill))

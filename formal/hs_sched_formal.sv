@@ -314,8 +314,10 @@ module hs_sched_formal
 
   // PIPELINE INVARIANTS
   // A request named by a nomination register or a short list is still in its
-  // slot with the same bank, or is the grant registered at the last edge.
-  // These make the properties above provable by induction.
+  // slot with the same bank, or is the grant registered at the last edge. The
+  // lists by bank match those by position, and a listed entry's nominee is
+  // marked granted exactly when it is that grant. These make the properties
+  // above provable by induction.
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0]  queue_bank;
   logic [NUM_PORTS-1:0][1:0]                          nominee_valid;
   logic [NUM_PORTS-1:0][1:0][$clog2(QUEUE_DEPTH)-1:0] nominee_slot;
@@ -337,12 +339,20 @@ module hs_sched_formal
   logic [NUM_BANKS-1:0][BANK_W-1:0]                              position_bank;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0]                           list_valid;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0]            list_port;
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][$clog2(QUEUE_DEPTH)-1:0]  list_slot;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][1:0]                      list_nominee;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0]            bank_list_port;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][$clog2(QUEUE_DEPTH)-1:0]  bank_list_slot;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][$clog2(QUEUE_DEPTH)-1:0]  candidate_slot;
+  logic [NUM_PORTS-1:0][1:0]                                     nominee_granted;
 
-  assign position_bank = u_dut.u_rank.o_position_bank;
-  assign list_valid    = u_dut.u_rank.o_list_valid;
-  assign list_port     = u_dut.u_rank.o_list_port;
-  assign list_slot     = u_dut.u_rank.o_list_slot;
+  assign position_bank   = u_dut.u_rank.o_position_bank;
+  assign list_valid      = u_dut.u_rank.o_list_valid;
+  assign list_port       = u_dut.u_rank.o_list_port;
+  assign list_nominee    = u_dut.u_rank.o_list_nominee;
+  assign bank_list_port  = u_dut.u_rank.o_bank_list_port;
+  assign bank_list_slot  = u_dut.u_rank.o_bank_list_slot;
+  assign candidate_slot  = u_dut.u_rank.o_candidate_slot;
+  assign nominee_granted = u_dut.u_resolve.nominee_granted_r;
 
   function automatic logic in_place(logic [QUEUE_DEPTH-1:0] valid, logic [QUEUE_DEPTH-1:0][BANK_W-1:0] bank,
                                     logic granted, logic [$clog2(QUEUE_DEPTH)-1:0] granted_slot,
@@ -379,10 +389,19 @@ module hs_sched_formal
         for (int r = 0; r < NUM_BANKS; r++) begin
           assert ((list_port[k][r] & (list_port[k][r] - 1'b1)) == '0);
           assert (list_valid[k][r] == (list_port[k][r] != '0));
+          assert (bank_list_port[position_bank[k]][r] == list_port[k][r]);
+          if (list_valid[k][r]) assert (list_nominee[k][r] == 2'b01 || list_nominee[k][r] == 2'b10);
           for (int port = 0; port < NUM_PORTS; port++) begin
             if (list_port[k][r][port]) begin
               assert (in_place(queue_valid[port], queue_bank[port], grant_valid[port], grant_slot[port],
-                               list_slot[k][r], position_bank[k]));
+                               bank_list_slot[position_bank[k]][r], position_bank[k]));
+              assert (candidate_slot[position_bank[k]][port] == bank_list_slot[position_bank[k]][r]);
+              for (int n = 0; n < 2; n++) begin
+                if (list_nominee[k][r][n]) begin
+                  assert (nominee_granted[port][n]
+                          == (grant_valid[port] && grant_slot[port] == bank_list_slot[position_bank[k]][r]));
+                end
+              end
             end
           end
         end

@@ -125,9 +125,10 @@ cycles before, because they are still among the registered nominations.
    * - 7
      - fill at the L1, answer registered by the L1
 
-A 4 KiB fill reads its set first and writes the same-tag way, else an empty
-way, else the pseudo-LRU victim in the next slot, so it closes the bank's
-slot for one cycle. A superpage fill is written in its own cycle. Every bank
+A fill that can be cached takes two slots. A 4 KiB fill reads its set first
+and writes the same-tag way, else an empty way, else the pseudo-LRU victim in
+the next slot. A superpage fill compares in the first slot and writes in the
+second. Every bank
 answers at the same depth. The scheduler places at most one walk
 answer per cycle, and leaves the ports that wait on it out of that cycle's
 matching, so an L1 never receives two fills in one cycle and the response
@@ -145,16 +146,26 @@ before its 32-entry key compare, and the pending queue keeps a 167-bit miss
 (port, MSHR, page and normalized context) in register-file macros. The walker
 pool picks a ready context round
 robin each cycle, checks its returned PTE and issues its next read or
-finishes. Its pipeline is pick, check and compute, and write back, with a
-round-robin read register in front of the AR port. Both walk caches compare
-their tags in the write-back cycle and read their data RAM in the next, and a
+finishes. Its pipeline is pick, check and compute, look, and write back,
+with a round-robin read register in front of the AR port. Both walk caches
+compare their tags in the look cycle, the write-back cycle encodes the match
+and takes the decision, and the data RAM is read in the next cycle, and a
 cached PTE returns to its walk as if it were a memory beat. The VS-stage walk
 cache keeps 64 lines of eight PTEs with a valid bit per slot, set only for a
 valid non-leaf PTE, and reserves a line when its burst is issued. The G-stage
 TLB keeps 128 G-stage PTEs and returns the leaf, or else the deepest non-leaf
-entry. Both replace by tree pseudo-LRU. A walk answer goes through the scheduler to its home bank, which
-writes it and answers every waiter. A bank that finds the answer's epoch
-stale drops it and the tracker walks again.
+entry. Both replace by tree pseudo-LRU.
+
+A walk answer goes through the scheduler to its home bank, which writes it
+and answers every waiter. The answer carries the walker pool's epoch at the
+finish, and fences that land before the fill would drop it under a plain
+epoch compare. So each bank keeps its last four broadcasts and keeps an older
+fill when it can see every broadcast since the fill's epoch and none of them
+covers the fill. A kept fill is written and answered with the bank's current
+epoch. A fault counts as covered by every fence of its context. Otherwise the
+bank drops the fill and the tracker walks again. Without the history, two
+cores fencing unrelated pages back to back kept a cold walk from ever being
+answered (top-level test ``walk_fence_loop``).
 
 Invalidation and epochs
 -----------------------

@@ -574,8 +574,12 @@ drops it. ``o_slot_open`` is low during reset.
    * - fill report, bank to tracker
      - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
      - One report per fill, two cycles after the fill, no back-pressure.
-       ``dropped`` is set when the fill's epoch was not the bank's epoch, in
-       which case nothing was written or answered.
+       ``dropped`` is set when nothing was written or answered. A fill whose
+       epoch is the bank's is kept. An older fill is kept only when the
+       bank still holds every broadcast since the fill's epoch (it holds the
+       last four) and none of them covers the fill, under the same coverage
+       rules as the bank's entries; a fault is covered by every fence of its
+       V, ASID and VMID. A kept fill is answered with the bank's epoch.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

@@ -35,6 +35,12 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
+After this table was measured, the scheduler, walker pool, miss tracker,
+shootdown engine, L1 and bank were changed for timing. ``make synth`` on the
+changed RTL measured a worst setup slack of -170.7 ps, in an L1, with the
+bank's worst path at -52.9 ps. The rest of the table has not been measured
+again.
+
 These are pre-layout estimates. Place and route (``make pnr``) has not been
 run, so no figure below is signed off.
 

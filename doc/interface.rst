@@ -547,7 +547,9 @@ drops it. ``o_slot_open`` is low during reset.
      - When a bank drives ``o_slot_open`` high in cycle N it accepts a
        lookup or a fill in cycle N+1. The scheduler drives at most one of
        lookup and fill per bank per cycle, and at most one fill in all banks
-       per cycle. A fill goes to bank ``tag.vpn`` modulo ``NUM_BANKS``.
+       per cycle. A bank closes the slot after every fill that carries no fault,
+       because such a fill compares in its first slot and writes in the
+       second. A fill goes to bank ``tag.vpn`` modulo ``NUM_BANKS``.
    * - walk answer, tracker to scheduler
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)

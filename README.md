@@ -81,7 +81,7 @@ The tool flow and the tool behind each step are described in
 | single-address sync | at most 40 cycles | 19 | `make test` (top:measure_sync) |
 | ASID-wide sync | at most 400 cycles | 259 | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide) | at most 400 cycles | 259 | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, pre-layout, whole block | 0 ps or more | -1268 ps, measured before the timing changes to the scheduler, walker pool, tracker, engine, L1 and bank | `make synth` |
+| setup slack at 600 MHz, slow corner, pre-layout, whole block | 0 ps or more | -170.7 ps (worst path in an L1; -1268 ps before the timing changes) | `make synth` |
 | line and branch coverage of `rtl/` | at least 90 % | 100 % of lines, 100 % of branches | `make coverage` |
 | mutants killed or proved equivalent | 30, at most two waived | see `mutants/table.tsv`; one waived | `make mutants` |
 
@@ -102,11 +102,13 @@ Each line names the problem and its reason. Tests listed in
   states, and the invariants it needs are not written. The tracker's safety
   proof is bounded to 11 cycles, not full. The proofs run per unit, not on
   the whole block at two cores, two banks and two walkers.
-- Timing: the whole-block synthesis missed setup by 1268 ps before the
-  timing changes, and it has not been rerun since. Alone, the scheduler
-  misses by 373 ps on paths from its input ports taken at the block's port
-  delays, the tracker by 36 ps and the L1 by 158 ps (netlist timing, `make
-  synth-units`). Hold is not timed before layout. Place and route, the
+- Timing: the whole-block synthesis misses setup by 170.7 ps in an L1 and by
+  52.9 ps in a bank (`s1_ans_r` through the fill check to the pseudo-LRU),
+  down from 1268 ps before the timing changes. Alone, the scheduler misses by
+  373 ps on paths from its input ports taken at the block's port delays, the
+  tracker by 36 ps, the L1 by 158 ps and the bank by 92 ps (netlist timing,
+  `make synth-units`), and several register-to-register paths have under
+  100 ps by the layout estimate. Hold is not timed before layout. Place and route, the
   equivalence check of the routed netlist and the gate-level test (`make
   pnr`) do not exist yet.
 - The bank's `o_slot_open` and the scheduler's walk-answer ready are
@@ -129,7 +131,12 @@ Each line names the problem and its reason. Tests listed in
   fill install and per fill answer.
 - An L1 drops a bank answer whose epoch is older than its own, even when the
   invalidation did not cover it, and sends the miss again. Only the bank
-  keeps the history that accepts such answers.
+  keeps the history that accepts such answers. A fill held back for more
+  than four broadcasts is still dropped and walked again, and with a 4-bit
+  epoch a fill 16 or more broadcasts old would be judged by its epoch modulo
+  16 (never seen; the oldest fill in the tests was two broadcasts old).
+- The Murphi bank pipeline model still drops every fill whose epoch is not
+  current. It has not been updated to the bank's fill history or rerun.
 - Every bank reads the set of every address fence, because a bank is not
   told its own index.
 - The G-stage TLB is not tagged by the G-stage mode, so one VMID used with

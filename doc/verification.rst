@@ -229,18 +229,18 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 100.0 % of lines (1,962) and 100.0 % of branches
-(745) in ``rtl/``, and 100 % in every file, from 46 of 47 runs. The run
-without data is the known failure ``sched:stress``. Four files have no point:
-the two packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold only
-continuous assignments and instances.
+``make coverage`` measured 99.8 % of lines (2,172 of 2,176) and 99.6 % of
+branches (806 of 809) in ``rtl/``, from 46 of 47 runs, on the RTL after the
+timing changes. The run without data is the known failure ``sched:stress``.
+Every file is at 100 % except ``hs_tracker_rr`` (87.1 % of lines, 85.7 % of
+branches) and ``hs_l1_tlb`` (97.2 % of branches); ``build/cov/uncovered.txt``
+names the missed arms. Four files have no point: the two packages,
+``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
+and instances.
 
-The top-level covergroups hit 145 of their 149 bins. The empty ones are:
+The top-level covergroups hit 147 of their 149 bins. The empty ones are:
 
-* an HLVX lookup answered with an access fault on an implicit page-table
-  read, or on the final G-stage read (``cg_answer.cp_access_fault``,
-  ``kind[4]_x_access_implicit`` and ``kind[4]_x_access_final``),
-* a 512 GiB VS-stage leaf over a 4 KiB G-stage leaf (``cg_answer.cp_levels``,
-  ``size[3]_x_size[0]``),
+* an AMO answered with an access fault on the final G-stage read
+  (``cg_answer.cp_access_fault``, ``kind[2]_x_access_final``),
 * HFENCE.GVMA with an address and without a VMID
   (``cg_fence.cp_kind_operands``, ``kind[2]_x_operands[2]``).

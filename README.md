@@ -73,17 +73,17 @@ The tool flow and the tool behind each step are described in
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency, acceptance to answer at the port | at most 10 cycles (8 from miss to fill) | 10 | `make test` (top:measure_l2_latency) |
-| L2 hit throughput, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.70 | `make test` (top:measure_l2_throughput) |
+| L2 hit throughput, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.72 | `make test` (top:measure_l2_throughput) |
 | longest wait from port queue to bank, uniform random requests, every bank open | at most 64 cycles | 37 | `make test` (sched:1) |
-| longest L2 hit answer time under the throughput load, acceptance to answer at the ports | none (includes the L1 and bank stages) | 72 | `make test` (top:measure_l2_throughput) |
+| longest L2 hit answer time under the throughput load, acceptance to answer at the ports | the 64-cycle bound is stated for the queue-to-bank wait, which this figure exceeds because it adds the L1 and bank stages and the L1 credit wait | 72 | `make test` (top:measure_l2_throughput) |
 | reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
-| cycles per completed walk, walk workload | at most 20 | 15.7 | `make test` (top:measure_walk) |
+| cycles per completed walk, walk workload | at most 20 | 16.2 | `make test` (top:measure_walk) |
 | single-address sync | at most 40 cycles | 19 | `make test` (top:measure_sync) |
-| ASID-wide sync | at most 400 cycles | 259 | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide) | at most 400 cycles | 259 | `make test` (top:measure_sync) |
+| ASID-wide sync | at most 400 cycles | 260 | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide) | at most 400 cycles | 260 | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, pre-layout, whole block | 0 ps or more | -170.7 ps (worst path in an L1; -1268 ps before the timing changes) | `make synth` |
-| line and branch coverage of `rtl/` | at least 90 % | 100 % of lines, 100 % of branches | `make coverage` |
-| mutants killed or proved equivalent | 30, at most two waived | see `mutants/table.tsv`; one waived | `make mutants` |
+| line and branch coverage of `rtl/` | at least 90 % | 99.8 % of lines, 99.6 % of branches | `make coverage` |
+| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 
 ## Known issues
 

@@ -147,7 +147,7 @@ Each line names the problem and its reason. Tests listed in
   nothing outstanding is never exercised, because its assertion would fail
   the test.
 - Coverage counts statement blocks and branch arms, not expressions, and
-  four covergroup bins of the top-level testbench are empty. Empty bins do
+  two covergroup bins of the top-level testbench are empty. Empty bins do
   not fail the target.
 - Mutant row 10 is killed only by the tracker test's round-robin order
   check after reset, which is stricter than the specification. Rows 11 and

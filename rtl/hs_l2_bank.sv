@@ -6,11 +6,12 @@ module hs_l2_bank
   import hs_pkg::level_e, hs_pkg::LEVEL_4K, hs_pkg::FAULT_NONE, hs_pkg::ctx_tag;
 #(
   parameter int unsigned NUM_BANKS  = hs_pkg::NUM_BANKS,
+  parameter int unsigned BANK_INDEX = 0,
   parameter int unsigned SETS       = hs_pkg::L2_SETS,
   parameter int unsigned WAYS       = hs_pkg::L2_WAYS,
   parameter int unsigned SUPERPAGES = hs_pkg::L2_SUPERPAGES,
   parameter int unsigned MISS_DEPTH = hs_pkg::BANK_MISS_DEPTH,
-  parameter int unsigned HISTORY    = 4
+  parameter int unsigned HISTORY    = hs_pkg::BANK_HISTORY
 ) (
   input logic i_clk,
   input logic i_rst_n,

@@ -29,7 +29,10 @@ module hs_miss_tracker
     input  logic                         i_walk_ans_ready,
     output walk_ans_t                    o_walk_ans,
     input  logic         [NUM_BANKS-1:0] i_fill_report_valid,
-    input  fill_report_t [NUM_BANKS-1:0] i_fill_report
+    input  fill_report_t [NUM_BANKS-1:0] i_fill_report,
+
+    // BROADCASTS
+    input logic i_inv_valid
 );
 
   localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH + 1);
@@ -570,6 +573,7 @@ module hs_miss_tracker
   assign o_walk_ans_valid   = answer_valid_r && i_rst_n;
   assign o_walk_ans.entry   = answer_entry_r;
   assign o_walk_ans.epoch   = result_read.epoch;
+  assign o_walk_ans.age     = '0;
   assign o_walk_ans.tag     = answer_tag_r;
   assign o_walk_ans.waiters = answer_waiters_r;
   assign o_walk_ans.result  = result_read.result;

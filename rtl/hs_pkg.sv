@@ -35,6 +35,9 @@ package hs_pkg;
   localparam int unsigned TAG_W = 6;
   localparam int unsigned TRACKER_W = 5;
   localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned BANK_HISTORY = 4;  // broadcasts a bank keeps to judge older fills
+  localparam int unsigned ANSWER_AGE_W = 3;
+  localparam int unsigned ANSWER_AGE_LIMIT = 2;  // broadcasts a held walk answer may see
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = PA_W;
   localparam int unsigned AXI_DATA_W = 64;
@@ -174,11 +177,12 @@ package hs_pkg;
   } walk_done_t;
 
   typedef struct packed {
-    logic [TRACKER_W-1:0] entry;
-    logic [EPOCH_W-1:0]   epoch;
-    entry_tag_t           tag;
-    waiters_t             waiters;
-    walk_result_t         result;
+    logic [TRACKER_W-1:0]    entry;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [ANSWER_AGE_W-1:0] age;  // broadcasts seen since the walk finished, saturating
+    entry_tag_t              tag;
+    waiters_t                waiters;
+    walk_result_t            result;
   } walk_ans_t;
 
   typedef struct packed {

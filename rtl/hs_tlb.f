@@ -2,6 +2,9 @@ rtl/hs_pkg.sv
 rtl/hs_walk_pkg.sv
 rtl/hs_ram_1p.sv
 rtl/hs_ram_2p.sv
+rtl/hs_first_one.sv
+rtl/hs_first_index.sv
+rtl/hs_onehot_index.sv
 rtl/hs_l1_cover.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_array.sv

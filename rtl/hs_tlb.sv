@@ -172,6 +172,7 @@ module hs_tlb
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     hs_l2_bank #(
       .NUM_BANKS (NUM_BANKS),
+      .BANK_INDEX(bank),
       .SETS      (L2_SETS),
       .WAYS      (L2_WAYS),
       .SUPERPAGES(L2_SUPERPAGES)
@@ -229,7 +230,8 @@ module hs_tlb
     .i_walk_ans_ready   (walk_ans_ready),
     .o_walk_ans         (walk_ans),
     .i_fill_report_valid(fill_report_valid),
-    .i_fill_report      (fill_report)
+    .i_fill_report      (fill_report),
+    .i_inv_valid        (inv_valid)
   );
 
   // WALKER POOL

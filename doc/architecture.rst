@@ -125,6 +125,15 @@ cycles before, because they are still among the registered nominations.
    * - 7
      - fill at the L1, answer registered by the L1
 
+Every signal between units starts at a register, with the exceptions that
+the interface specification lists with their budgets. A bank drives
+``o_slot_open`` from a register, so it decides one cycle ahead whether it
+takes the slot after next. The bank no longer closes the slot that follows a
+fill. The scheduler knows which fills it placed, so it masks that bank itself
+in the cycle after a fill that can be cached. A set read or the first sweep
+read still takes the slot two cycles after the broadcast, and the miss queue
+closes the slot one entry earlier than a combinational check would.
+
 A fill that can be cached takes two slots. A 4 KiB fill reads its set first
 and writes the same-tag way, else an empty way, else the pseudo-LRU victim in
 the next slot. A superpage fill compares in the first slot and writes in the
@@ -197,11 +206,46 @@ The protocol was model-checked in Murphi before the engine was written
   survive it. A hit compared in the broadcast cycle carries the registered
   epoch, so the L1 drops it.
 * A set read or the first sweep read takes the slot two cycles after the
-  broadcast, so the slot already promised to the scheduler is kept. Every
-  bank reads the set of an address fence, since the bank is not told its own
-  index.
+  broadcast, so the slot already promised to the scheduler is kept.
 * A local fence is sent to the far end independently of its local
   broadcast, and completes when both are done.
+
+Epoch limits
+------------
+
+Epochs are four bits wide and wrap, so an agent can only judge a translation
+by its epoch while fewer than sixteen broadcasts separate the two. Every
+place that holds a translation for an unbounded time therefore counts
+broadcasts itself.
+
+* The miss tracker counts the broadcasts it sees for each entry from the
+  cycle its walk-done arrives, saturating at seven, and sends the count with
+  the answer (``age``). The count may grow while the answer waits on offer.
+  An entry whose count reaches ``ANSWER_AGE_LIMIT`` (3) before it is offered
+  is walked again instead. The bank drops a fill whose ``age`` has reached
+  the limit and reports it dropped, so the tracker walks again.
+* Broadcasts are at least two cycles apart, and a fill reaches the bank's
+  epoch check in the cycle after the scheduler takes it. A fill with an
+  ``age`` under the limit is therefore at most four broadcasts old at the
+  check, which the bank's history of four covers. The bank asserts it.
+* Each L1 keeps its last ``L1_HISTORY`` (2) broadcasts. A bank answer or a
+  walk answer whose epoch is older than the L1's is kept when the L1 still
+  holds every broadcast since that epoch and none of them covers the answer,
+  under the coverage rules of the L1's entries. A fault answer counts as
+  covered by every fence of its context. A bank answer is stamped two cycles
+  before the L1 sees it, so at most one broadcast lands in its flight.
+  Otherwise the answer is dropped and the miss sent again. A lookup is
+  therefore sent again only when a broadcast that covers its translation
+  lands while its answer is in flight.
+* A bank knows its own index (``BANK_INDEX``), so only the home bank of an
+  address fence reads the fenced set. Every bank still compares its
+  superpage array and clears its splintered entries.
+
+Reset returns every epoch to zero. The shootdown engine's round robin starts
+from the cross-cluster port after reset, so frequent resets cannot starve
+the incoming port. A core's fence that is held across resets is taken within
+one round of the sources once resets are further apart than one round of
+broadcasts.
 
 RAMs
 ----

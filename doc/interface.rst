@@ -332,7 +332,8 @@ covered only by a fence without an address, and an ASID reused with other
 page tables needs a fence, as the privileged specification says.
 
 The engine takes one fence at a time, from the cores and the cross-cluster
-port in turn. A single-address fence completes within 40 cycles and an ASID-
+port in turn. After reset the turn starts at the cross-cluster port, then
+core 0 and upwards. A single-address fence completes within 40 cycles and an ASID-
 or VMID-wide fence within 400 when no other fence is queued ahead of it. Each
 fence queued ahead adds its own time.
 
@@ -519,7 +520,8 @@ Interfaces between units
 ------------------------
 
 Every transfer below is valid for exactly the cycles in which its valid is
-high. Payloads are driven from registers unless a row says otherwise.
+high. Only the home bank of an address fence (the bank of the fenced 4 KiB
+page, its VPN modulo ``NUM_BANKS``) reads the fenced set. Payloads are driven from registers unless a row says otherwise.
 Invalidation ports are ``i_inv_valid`` (one-cycle broadcast), ``i_inv``
 (``inv_t``) and ``o_inv_ack`` (one pulse per broadcast, at least one cycle
 after it) on every L1, bank and the walker pool. The engine never broadcasts
@@ -544,19 +546,24 @@ drops it. ``o_slot_open`` is low during reset.
      - ``o_slot_open`` (bank), ``o_lookup_valid``/``o_lookup``
        (``bank_req_t``) and ``o_fill_valid``/``o_fill`` (``walk_ans_t``)
        from the scheduler
-     - When a bank drives ``o_slot_open`` high in cycle N it accepts a
-       lookup or a fill in cycle N+1. The scheduler drives at most one of
-       lookup and fill per bank per cycle, and at most one fill in all banks
-       per cycle. A bank closes the slot after every fill that carries no fault,
-       because such a fill compares in its first slot and writes in the
-       second. A fill goes to bank ``tag.vpn`` modulo ``NUM_BANKS``.
+     - ``o_slot_open`` is driven from a register of the bank. When a bank
+       drives it high in cycle N it accepts a lookup or a fill in cycle N+1.
+       The scheduler drives at most one of lookup and fill per bank per
+       cycle, and at most one fill in all banks per cycle. In the cycle after
+       it drives a fill that carries no fault to a bank, the scheduler drives
+       nothing to that bank, whatever ``o_slot_open`` says, because such a
+       fill compares in its first slot and writes in the second. A fill goes
+       to bank ``tag.vpn`` modulo ``NUM_BANKS``.
    * - walk answer, tracker to scheduler
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)
      - Valid and ready. The scheduler takes it when it places it on a bank
        and leaves its waiters out of that cycle's matching. Waiters can join
        an answer on offer, so ``waiters`` may grow while valid is high and
-       ready low. Every other field is stable.
+       ready low, and so may ``age``. Every other field is stable. ``age``
+       counts the broadcasts since the walk-done arrived at the tracker,
+       saturating, and an answer is never first offered with an ``age`` of
+       ``ANSWER_AGE_LIMIT`` or more.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle
@@ -566,7 +573,10 @@ drops it. ``o_slot_open`` is low during reset.
    * - L1 fill, response network to L1
      - ``o_fill_valid``, ``o_fill`` (``l1_fill_t``)
      - One register stage: a bank answer in cycle N is at the L1 in cycle
-       N+1. At most one fill per L1 per cycle, checked by an assertion.
+       N+1. At most one fill per L1 per cycle, checked by an assertion. The
+       L1 keeps a fill of an older epoch when its last ``L1_HISTORY``
+       broadcasts hold every broadcast since that epoch and none covers the
+       fill, else drops it and sends the miss again.
    * - bank miss, bank to tracker
      - ``o_miss_valid``, ``i_miss_ready``, ``o_miss`` (``bank_req_t``)
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
@@ -581,7 +591,9 @@ drops it. ``o_slot_open`` is low during reset.
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
        rules as the bank's entries; a fault is covered by every fence of its
-       V, ASID and VMID. A kept fill is answered with the bank's epoch.
+       V, ASID and VMID. A kept fill is answered with the bank's epoch. A
+       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped, so no
+       fill older than the history reaches the epoch check.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

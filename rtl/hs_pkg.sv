@@ -37,7 +37,8 @@ package hs_pkg;
   localparam int unsigned EPOCH_W = 4;
   localparam int unsigned BANK_HISTORY = 4;  // broadcasts a bank keeps to judge older fills
   localparam int unsigned ANSWER_AGE_W = 3;
-  localparam int unsigned ANSWER_AGE_LIMIT = 2;  // broadcasts a held walk answer may see
+  localparam int unsigned L1_HISTORY = 2;  // broadcasts an L1 keeps to judge older answers
+  localparam int unsigned ANSWER_AGE_LIMIT = 3;  // a walk answer this old is walked again
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = PA_W;
   localparam int unsigned AXI_DATA_W = 64;

@@ -54,13 +54,15 @@ module hs_sched #(
   end
 
   // PORT QUEUES AND NOMINATION
-  logic              [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]             dequeue;
-  hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]             queue_entry;
-  logic              [NUM_PORTS-1:0][  NUM_BANKS-1:0]             bank_request;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]             nominee_valid;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][SLOT_W-1:0] nominee_slot;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][BANK_W-1:0] nominee_bank;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][ KEY_W-1:0] nominee_key_nxt;
+  logic              [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               dequeue;
+  hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               queue_entry;
+  logic              [NUM_PORTS-1:0][  NUM_BANKS-1:0]               bank_request;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]               nominee_valid;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]               nominee_taken;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][NOMINEES-1:0] nominee_over;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][  SLOT_W-1:0] nominee_slot;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][  BANK_W-1:0] nominee_bank;
+  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][   KEY_W-1:0] nominee_key_nxt;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     hs_sched_queue #(
@@ -81,6 +83,8 @@ module hs_sched #(
         .o_entry          (queue_entry[port]),
         .o_bank_request   (bank_request[port]),
         .o_nominee_valid  (nominee_valid[port]),
+        .o_nominee_taken  (nominee_taken[port]),
+        .o_nominee_over   (nominee_over[port]),
         .o_nominee_slot   (nominee_slot[port]),
         .o_nominee_bank   (nominee_bank[port]),
         .o_nominee_key_nxt(nominee_key_nxt[port])
@@ -126,12 +130,12 @@ module hs_sched #(
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_nominee_valid  (nominee_valid),
+      .i_nominee_taken  (nominee_taken),
+      .i_nominee_over   (nominee_over),
       .i_nominee_slot   (nominee_slot),
       .i_nominee_bank   (nominee_bank),
       .i_nominee_key_nxt(nominee_key_nxt),
       .i_bank_count     (bank_count_r),
-      .i_grant_valid    (grant_valid),
-      .i_grant_slot     (grant_slot),
       .o_position_bank  (position_bank),
       .o_list_valid     (list_valid),
       .o_list_port      (list_port),
@@ -196,6 +200,24 @@ module hs_sched #(
   a_fill_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     |o_fill_valid |-> o_fill_valid[o_fill.tag.vpn[BANK_W-1:0]]);
+
+  // A fill that can be cached writes in the slot after it
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_fill_slot
+    a_fill_write_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_valid[b] && o_fill.result.fault == hs_pkg::FAULT_NONE |=> !o_lookup_valid[b]
+        && !o_fill_valid[b]);
+  end
+
+  // A nomination is marked taken exactly when it was granted at the last edge
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_taken
+    for (genvar n = 0; n < NOMINEES; n++) begin : g_nominee
+      a_taken_grant :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        nominee_valid[p][n] |-> nominee_taken[p][n] == (grant_valid[p]
+          && grant_slot[p] == nominee_slot[p][n]));
+    end
+  end
 `endif
 
 endmodule

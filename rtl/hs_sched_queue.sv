@@ -21,6 +21,8 @@ module hs_sched_queue #(
     output hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] o_entry,
     output logic [NUM_BANKS-1:0] o_bank_request,  // banks named by the next nominees
     output logic [NOMINEES-1:0] o_nominee_valid,
+    output logic [NOMINEES-1:0] o_nominee_taken,  // granted in the cycle they were nominated
+    output logic [NOMINEES-1:0][NOMINEES-1:0] o_nominee_over,  // [n][m]: n beats m
     output logic [NOMINEES-1:0][SLOT_W-1:0] o_nominee_slot,
     output logic [NOMINEES-1:0][BANK_W-1:0] o_nominee_bank,
     output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key_nxt  // keys of the next nominees
@@ -115,12 +117,21 @@ module hs_sched_queue #(
   end
 
   // NOMINATION
-  logic [NOMINEES-1:0]             nominee_valid_nxt;
-  logic [NOMINEES-1:0][SLOT_W-1:0] nominee_slot_nxt;
-  logic [NOMINEES-1:0][BANK_W-1:0] nominee_bank_nxt;
-  logic [NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
-  logic [NOMINEES-1:0]             nominee_prefetch;
-  logic [NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
+  logic [   NOMINEES-1:0]             nominee_valid_nxt;
+  logic [   NOMINEES-1:0][SLOT_W-1:0] nominee_slot_nxt;
+  logic [   NOMINEES-1:0][BANK_W-1:0] nominee_bank_nxt;
+  logic [   NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
+  logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_length;
+  logic [   NOMINEES-1:0]             nominee_prefetch;
+  logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
+
+  // The bit length of every wait is found before the nominees are selected,
+  // which keeps the priority encoder off the path into the key compares.
+  logic [QUEUE_DEPTH-1:0][PRIO_W-1:0] wait_length;
+
+  always_comb begin
+    for (int s = 0; s < QUEUE_DEPTH; s++) wait_length[s] = bit_length(wait_r[s]);
+  end
 
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
@@ -128,6 +139,7 @@ module hs_sched_queue #(
       nominee_slot_nxt[n]  = '0;
       nominee_bank_nxt[n]  = '0;
       nominee_wait[n]      = '0;
+      nominee_length[n]    = '0;
       nominee_prefetch[n]  = 1'b0;
       for (int s = 0; s < QUEUE_DEPTH; s++) begin
         if (valid_r[s] && ahead[s] == COUNT_W'(n)) begin
@@ -135,6 +147,7 @@ module hs_sched_queue #(
           nominee_slot_nxt[n]  = nominee_slot_nxt[n] | SLOT_W'(s);
           nominee_bank_nxt[n]  = nominee_bank_nxt[n] | entry_r[s].vpn[BANK_W-1:0];
           nominee_wait[n]      = nominee_wait[n] | wait_r[s];
+          nominee_length[n]    = nominee_length[n] | wait_length[s];
           nominee_prefetch[n]  = nominee_prefetch[n] | entry_r[s].prefetch;
         end
       end
@@ -149,8 +162,29 @@ module hs_sched_queue #(
       if (nominee_prefetch[n]) nominee_prio[n] = EXP_PREFETCH;
       else if (INSTRUCTION) nominee_prio[n] = EXP_INSTRUCTION;
       else nominee_prio[n] = EXP_DATA;
-      nominee_prio[n]    = nominee_prio[n] + bit_length(nominee_wait[n]);
+      nominee_prio[n]    = nominee_prio[n] + nominee_length[n];
       o_nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
+    end
+  end
+
+  // NOMINEES GRANTED NOW
+  // A nominee granted in this cycle is still named by the nomination
+  // registers in the next, so it is marked here on the dequeue. The two
+  // nominees are also ranked here, the older winning a tie.
+  logic [NOMINEES-1:0][QUEUE_DEPTH-1:0] nominee_at;
+  logic [NOMINEES-1:0]                  nominee_taken_nxt;
+  logic [NOMINEES-1:0][   NOMINEES-1:0] nominee_over_nxt;
+
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      for (int s = 0; s < QUEUE_DEPTH; s++) begin
+        nominee_at[n][s] = valid_r[s] && ahead[s] == COUNT_W'(n);
+      end
+      nominee_taken_nxt[n] = |(nominee_at[n] & i_dequeue);
+      for (int m = 0; m < NOMINEES; m++) begin
+        nominee_over_nxt[n][m] = o_nominee_key_nxt[n] > o_nominee_key_nxt[m]
+          || (o_nominee_key_nxt[n] == o_nominee_key_nxt[m] && n < m);
+      end
     end
   end
 
@@ -165,14 +199,17 @@ module hs_sched_queue #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_nominee_valid <= '0;
+      o_nominee_taken <= '0;
     end else begin
       o_nominee_valid <= nominee_valid_nxt;
+      o_nominee_taken <= nominee_taken_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_nominee_slot <= nominee_slot_nxt;
     o_nominee_bank <= nominee_bank_nxt;
+    o_nominee_over <= nominee_over_nxt;
   end
 
   // ASSERTIONS
@@ -204,6 +241,9 @@ module hs_sched_queue #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[s] |-> wait_r[s] < WAIT_W'(GRANT_BOUND));
   end
+
+  a_taken_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_nominee_taken & ~o_nominee_valid) == '0);
 
   a_nominee_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,12 +12,12 @@ module hs_sched_rank #(
     input logic i_clk,
     input logic i_rst_n,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_valid,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_taken,  // granted last cycle
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][NOMINEES-1:0] i_nominee_over,  // [p][n][m]: n beats m
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] i_nominee_slot,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][BANK_W-1:0] i_nominee_bank,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] i_nominee_key_nxt,
     input logic [NUM_BANKS-1:0][COUNT_W-1:0] i_bank_count,
-    input logic [NUM_PORTS-1:0] i_grant_valid,  // granted last cycle
-    input logic [NUM_PORTS-1:0][SLOT_W-1:0] i_grant_slot,
     output logic [NUM_BANKS-1:0][BANK_W-1:0] o_position_bank,
     output logic [NUM_BANKS-1:0][NUM_BANKS-1:0] o_list_valid,  // [position][rank]
     output logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] o_list_port,  // one-hot
@@ -37,30 +37,25 @@ module hs_sched_rank #(
 
   // GRANTED LAST CYCLE
   // Those requests are still among the nominations, so they are dropped
-  // before ranking and the lists keep room for live candidates.
+  // before ranking and the lists keep room for live candidates. Each queue
+  // marks them on its dequeue, which keeps a slot compare off this stage.
   logic [NUM_PORTS-1:0][NOMINEES-1:0] live;
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int n = 0; n < NOMINEES; n++) begin
-        live[p][n] = i_nominee_valid[p][n]
-          && !(i_grant_valid[p] && i_grant_slot[p] == i_nominee_slot[p][n]);
-      end
-    end
-  end
+  assign live = i_nominee_valid & ~i_nominee_taken;
 
   // KEY COMPARES
   // Keys are compared a cycle early, on the next nominations, and the results
   // are registered in place of the keys. The compares and their wide fan-out
-  // would not fit in front of the ranking.
+  // would not fit in front of the ranking. The two nominees of one port are
+  // compared in their queue.
   logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above_nxt;  // [q][m][p][n]
   logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above;
-  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over_nxt;  // [p][n][m]
   logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over;
 
+  assign nominee_over = i_nominee_over;
+
   always_comb begin
-    key_above_nxt    = '0;
-    nominee_over_nxt = '0;
+    key_above_nxt = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int n = 0; n < NOMINEES; n++) begin
         for (int q = 0; q < NUM_PORTS; q++) begin
@@ -69,18 +64,12 @@ module hs_sched_rank #(
               key_above_nxt[q][m][p][n] = i_nominee_key_nxt[q][m] > i_nominee_key_nxt[p][n];
           end
         end
-        // the older nominee wins a tie
-        for (int m = 0; m < NOMINEES; m++) begin
-          nominee_over_nxt[p][n][m] = i_nominee_key_nxt[p][n] > i_nominee_key_nxt[p][m]
-            || (i_nominee_key_nxt[p][n] == i_nominee_key_nxt[p][m] && n < m);
-        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    key_above    <= key_above_nxt;
-    nominee_over <= nominee_over_nxt;
+    key_above <= key_above_nxt;
   end
 
   // CANDIDATE PER PORT AND BANK

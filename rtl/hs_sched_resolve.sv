@@ -53,29 +53,66 @@ module hs_sched_resolve #(
     end
   end
 
+  // WRITE SLOT OF A FILL
+  // A fill that can be cached writes in the slot after it, which the bank
+  // leaves open, so that bank is masked here for one cycle.
+  logic [NUM_BANKS-1:0] fill_write_r;
+  logic [NUM_BANKS-1:0] fill_write_nxt;
+  logic [NUM_BANKS-1:0] bank_open;
+
+  assign bank_open = i_slot_open & ~fill_write_r;
+
+  // WALK ANSWER PLACEMENT
+  // The ready is a short select from the registers of the tracker, the banks
+  // and this stage, because the tracker's answer register waits on it.
+  logic [BANK_W-1:0] answer_bank;
+  logic              place;
+
+  assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
+  assign place            = i_walk_ans_valid && bank_open[answer_bank] && i_rst_n;
+  assign o_walk_ans_ready = place;
+
+  always_comb begin
+    fill_write_nxt = '0;
+    if (place && i_walk_ans.result.fault == hs_pkg::FAULT_NONE) begin
+      fill_write_nxt[answer_bank] = 1'b1;
+    end
+  end
+
   // ENTRY MASKS
   // An entry granted in the previous cycle is still listed. Its nominee was
   // marked when it was granted, because the current lists were built from the
-  // nominations of that cycle. A waiter of the walk answer is masked in
-  // variant 1, which is used when the answer is placed.
+  // nominations of that cycle. A waiter of the walk answer is masked when
+  // the answer is placed, which is known from registers early in the cycle.
   logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_granted_r;
   logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_granted_nxt;
+  logic [NOMINEES-1:0][NUM_PORTS-1:0] port_granted;  // [n][p]
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NOMINEES-1:0] entry_nominee_granted;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] entry_granted;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] entry_waiter;
-  logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] entry_free;  // [variant][k][i]
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] entry_free;  // [k][i]
+
+  // The port match is reduced per nominee first, so that each mask is one
+  // wide OR from the registers.
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) port_granted[n][p] = nominee_granted_r[p][n];
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_BANKS; k++) begin
       for (int i = 0; i < NUM_BANKS; i++) begin
         entry_granted[k][i] = 1'b0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (i_list_port[k][i][p] && |(i_list_nominee[k][i] & nominee_granted_r[p])) begin
+        for (int n = 0; n < NOMINEES; n++) begin
+          entry_nominee_granted[k][i][n] = |(i_list_port[k][i] & port_granted[n]);
+          if (i_list_nominee[k][i][n] && entry_nominee_granted[k][i][n]) begin
             entry_granted[k][i] = 1'b1;
           end
         end
-        entry_waiter[k][i]  = |(i_list_port[k][i] & i_walk_ans.waiters.valid[NUM_PORTS-1:0]);
-        entry_free[0][k][i] = i_list_valid[k][i] && !entry_granted[k][i];
-        entry_free[1][k][i] = entry_free[0][k][i] && !entry_waiter[k][i];
+        entry_waiter[k][i] = |(i_list_port[k][i] & i_walk_ans.waiters.valid[NUM_PORTS-1:0]);
+        entry_free[k][i] = i_list_valid[k][i] && !entry_granted[k][i]
+          && !(place && entry_waiter[k][i]);
       end
     end
   end
@@ -85,7 +122,7 @@ module hs_sched_resolve #(
   // It is picked here for every case of the positions before it, each chosen
   // entry or none, with the blocking taken from the registered lists alone,
   // so the resolution below is a short select per position.
-  logic [1:0][NUM_BANKS-1:0][CASES-1:0][NUM_BANKS-1:0] case_pick;  // [variant][k][case][i]
+  logic [NUM_BANKS-1:0][CASES-1:0][NUM_BANKS-1:0] case_pick;  // [k][case][i]
   logic [NUM_BANKS-1:0][STATES-1:0] case_state;  // [j]: one-hot, the last state is none
   logic [NUM_BANKS-1:0] eligible;
   logic carry;
@@ -95,42 +132,32 @@ module hs_sched_resolve #(
     case_state = '0;
     eligible   = '0;
     carry      = 1'b0;
-    for (int v = 0; v < 2; v++) begin
-      for (int k = 0; k < NUM_BANKS; k++) begin
-        for (int j = 0; j < NUM_BANKS; j++) case_state[j] = STATES'(1);
-        for (int c = 0; c < STATES ** k; c++) begin
-          eligible = entry_free[v][k];
-          for (int j = 0; j < k; j++) begin
-            for (int i = 0; i < NUM_BANKS; i++) begin
-              for (int m = 0; m < NUM_BANKS; m++) begin
-                if (case_state[j][m] && same_port[k][i][j][m]) eligible[i] = 1'b0;
-              end
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int j = 0; j < NUM_BANKS; j++) case_state[j] = STATES'(1);
+      for (int c = 0; c < STATES ** k; c++) begin
+        eligible = entry_free[k];
+        for (int j = 0; j < k; j++) begin
+          for (int i = 0; i < NUM_BANKS; i++) begin
+            for (int m = 0; m < NUM_BANKS; m++) begin
+              if (case_state[j][m] && same_port[k][i][j][m]) eligible[i] = 1'b0;
             end
           end
-          for (int i = NUM_BANKS - 1; i >= 0; i--) begin
-            if (eligible[i]) case_pick[v][k][c] = NUM_BANKS'(1) << i;
-          end
+        end
+        for (int i = NUM_BANKS - 1; i >= 0; i--) begin
+          if (eligible[i]) case_pick[k][c] = NUM_BANKS'(1) << i;
+        end
 
-          // next case, counting with position 0 as the lowest digit
-          carry = 1'b1;
-          for (int j = 0; j < k; j++) begin
-            if (carry) begin
-              carry = case_state[j][STATES-1];
-              case_state[j] = {case_state[j][STATES-2:0], case_state[j][STATES-1]};
-            end
+        // next case, counting with position 0 as the lowest digit
+        carry = 1'b1;
+        for (int j = 0; j < k; j++) begin
+          if (carry) begin
+            carry = case_state[j][STATES-1];
+            case_state[j] = {case_state[j][STATES-2:0], case_state[j][STATES-1]};
           end
         end
       end
     end
   end
-
-  // WALK ANSWER PLACEMENT
-  logic [BANK_W-1:0] answer_bank;
-  logic              place;
-
-  assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
-  assign place            = i_walk_ans_valid && i_slot_open[answer_bank] && i_rst_n;
-  assign o_walk_ans_ready = place;
 
   // POSITION OF EACH BANK
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] position_of;  // [b][k]
@@ -168,17 +195,20 @@ module hs_sched_resolve #(
 
   // RESOLUTION IN BANK ORDER
   // Positions resolve in order. Each choice selects among the cases of every
-  // later position, which is then one select away from its own choice. Both
-  // variants are resolved, and placing the walk answer selects one at the end.
+  // later position, which is then one select away from its own choice.
   logic [NUM_BANKS-1:0] bank_enable;
-  logic [NUM_BANKS-1:0] narrowed[2][NUM_BANKS][NUM_BANKS][CASES];  // [variant][step][k][case]: one-hot entry
-  logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] position_chosen;  // [variant][k][i]
-  logic [1:0][NUM_BANKS-1:0][STATES-1:0] position_state;  // [variant][k][state]
-  logic [1:0][NUM_BANKS-1:0][NUM_BANKS-1:0] variant_chosen;  // [variant][b][i]
+  logic [NUM_BANKS-1:0] position_enable;
+  logic [NUM_BANKS-1:0] narrowed[NUM_BANKS][NUM_BANKS][CASES];  // [step][k][case]: one-hot entry
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] position_chosen;  // [k][i]
+  logic [NUM_BANKS-1:0][STATES-1:0] position_state;  // [k][state]
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] chosen;  // [b][i]
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_enable[b] = i_slot_open[b] && !(i_walk_ans_valid && answer_bank == BANK_W'(b));
+      bank_enable[b] = bank_open[b] && !(i_walk_ans_valid && answer_bank == BANK_W'(b));
+    end
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      position_enable[k] = bank_enable[i_position_bank[k]];
     end
   end
 
@@ -186,31 +216,28 @@ module hs_sched_resolve #(
     narrowed        = '{default: '0};
     position_chosen = '0;
     position_state  = '0;
-    variant_chosen  = '0;
-    for (int v = 0; v < 2; v++) begin
-      for (int k = 0; k < NUM_BANKS; k++) begin
-        for (int c = 0; c < CASES; c++) narrowed[v][0][k][c] = case_pick[v][k][c];
-      end
-      for (int d = 0; d < NUM_BANKS; d++) begin
-        if (bank_enable[i_position_bank[d]]) position_chosen[v][d] = narrowed[v][d][d][0];
-        position_state[v][d] = {!(|position_chosen[v][d]), position_chosen[v][d]};
-        if (d + 1 < NUM_BANKS) begin
-          for (int k = d + 1; k < NUM_BANKS; k++) begin
-            for (int c = 0; c < STATES ** (k - d - 1); c++) begin
-              for (int state = 0; state < STATES; state++) begin
-                if (position_state[v][d][state]) begin
-                  narrowed[v][d+1][k][c] = narrowed[v][d+1][k][c] | narrowed[v][d][k][c*STATES+state];
-                end
+    chosen          = '0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int c = 0; c < CASES; c++) narrowed[0][k][c] = case_pick[k][c];
+    end
+    for (int d = 0; d < NUM_BANKS; d++) begin
+      if (position_enable[d]) position_chosen[d] = narrowed[d][d][0];
+      position_state[d] = {!(|position_chosen[d]), position_chosen[d]};
+      if (d + 1 < NUM_BANKS) begin
+        for (int k = d + 1; k < NUM_BANKS; k++) begin
+          for (int c = 0; c < STATES ** (k - d - 1); c++) begin
+            for (int state = 0; state < STATES; state++) begin
+              if (position_state[d][state]) begin
+                narrowed[d+1][k][c] = narrowed[d+1][k][c] | narrowed[d][k][c*STATES+state];
               end
             end
           end
         end
       end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int k = 0; k < NUM_BANKS; k++) begin
-          if (position_of[b][k])
-            variant_chosen[v][b] = variant_chosen[v][b] | position_chosen[v][k];
-        end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        if (position_of[b][k]) chosen[b] = chosen[b] | position_chosen[k];
       end
     end
   end
@@ -218,14 +245,11 @@ module hs_sched_resolve #(
   // GRANTS BY PORT AND BY BANK
   // Each output is an AND-OR of the late bank choice with terms taken from
   // the registered lists.
-  logic              [NUM_BANKS-1:0][NUM_BANKS-1:0] chosen;  // [b][i]
   logic              [NUM_BANKS-1:0]                lookup_valid_nxt;
   logic              [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_port;
   logic              [NUM_PORTS-1:0]                grant_valid_nxt;
   logic              [NUM_PORTS-1:0][   SLOT_W-1:0] grant_slot_nxt;
   hs_pkg::bank_req_t [NUM_BANKS-1:0]                lookup_nxt;
-
-  assign chosen = variant_chosen[place];
 
   always_comb begin
     bank_port           = '0;
@@ -268,11 +292,13 @@ module hs_sched_resolve #(
     if (!i_rst_n) begin
       o_lookup_valid <= '0;
       o_fill_valid <= '0;
+      fill_write_r <= '0;
       o_grant_valid <= '0;
       nominee_granted_r <= '0;
     end else begin
       o_lookup_valid <= lookup_valid_nxt;
       o_fill_valid <= place ? NUM_BANKS'(1) << answer_bank : '0;
+      fill_write_r <= fill_write_nxt;
       o_grant_valid <= grant_valid_nxt;
       nominee_granted_r <= nominee_granted_nxt;
     end
@@ -307,7 +333,7 @@ module hs_sched_resolve #(
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_bank
     a_open_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_nxt[b] |-> i_slot_open[b]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_nxt[b] |-> bank_open[b]);
 
     a_bank_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -322,7 +348,11 @@ module hs_sched_resolve #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_valid & o_fill_valid) == '0);
 
   a_fill_open_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> i_slot_open[answer_bank]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> bank_open[answer_bank]);
+
+  a_fill_write_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_write_r == (o_fill_valid & {NUM_BANKS{o_fill.result.fault == hs_pkg::FAULT_NONE}}));
 
   // An L1 must never get a hit answer and a walk answer in one cycle
   a_waiter_masked :
@@ -345,7 +375,9 @@ module hs_sched_resolve #(
       i_walk_ans.waiters.valid
   )) == $past(
       i_walk_ans.waiters.valid
-  )));
+  )) && i_walk_ans.age >= $past(
+      i_walk_ans.age
+  ));
 
   a_credit_with_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

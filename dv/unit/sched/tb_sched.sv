@@ -89,6 +89,7 @@ module tb_sched;
   int expect_port[BANKS];
   bit expect_fill[BANKS];
   hs_pkg::walk_ans_t expect_fill_answer;
+  bit fill_write[BANKS];  // the bank writes a fill in this cycle's slot
 
   // STIMULUS STATE
   int credits[PORTS];
@@ -115,6 +116,8 @@ module tb_sched;
   longint window_grants;
   longint window_cycles;
   longint fills_placed;
+  longint write_slots_masked;  // open slots left empty for a fill's write
+  bit fill_after[BANKS];
   longint requests_dropped_by_reset;
 
   task automatic fail(input string what);
@@ -228,9 +231,11 @@ module tb_sched;
       order.insert(at, b);
     end
 
-    match_place = answer_valid && slot_open[answer_bank];
+    // The bank keeps its slot open after a fill, and the scheduler masks it
+    // for the write of a fill without a fault.
+    match_place = answer_valid && slot_open[answer_bank] && !fill_write[answer_bank];
     for (int b = 0; b < BANKS; b++) begin
-      enable[b]       = slot_open[b] && !(answer_valid && answer_bank == b);
+      enable[b]       = slot_open[b] && !fill_write[b] && !(answer_valid && answer_bank == b);
       match_lookup[b] = 1'b0;
     end
     for (int p = 0; p < PORTS; p++) matched[p] = 1'b0;
@@ -267,10 +272,12 @@ module tb_sched;
       granted_prev2[p] = -1;
       credits[p]       = DEPTH;
     end
+    for (int b = 0; b < BANKS; b++) fill_after[b] = 1'b0;
     outstanding.delete();
     for (int b = 0; b < BANKS; b++) begin
       expect_lookup[b] = 1'b0;
       expect_fill[b]   = 1'b0;
+      fill_write[b]    = 1'b0;
     end
     port_pointer      = 0;
     bank_pointer      = 0;
@@ -283,6 +290,7 @@ module tb_sched;
     hs_pkg::walk_ans_t answer;
     for (int i = 0; i < ANSWER_W; i++) bits[i] = 1'($urandom_range(1, 0));
     answer = hs_pkg::walk_ans_t'(bits);
+    if (pick_percent(60)) answer.result.fault = hs_pkg::FAULT_NONE;
     answer.waiters.valid = '0;
     for (int p = 0; p < PORTS; p++) answer.waiters.valid[p] = pick_percent(25);
     return answer;
@@ -366,6 +374,13 @@ module tb_sched;
     end else if (checking) begin
       automatic int answer_bank = int'(walk_ans.tag.vpn[BANK_W-1:0]);
 
+      // nothing at a bank in the write slot of a fill without a fault
+      for (int b = 0; b < BANKS; b++) begin
+        check(!(fill_after[b] && (lookup_valid[b] || fill_valid[b])), $sformatf(
+              "bank %0d driven in the write slot of a fill", b));
+        fill_after[b] = fill_valid[b] && fill.result.fault == hs_pkg::FAULT_NONE;
+      end
+
       // registered outputs against last cycle's expectation
       for (int b = 0; b < BANKS; b++) begin
         check(lookup_valid[b] == expect_lookup[b], $sformatf(
@@ -424,6 +439,11 @@ module tb_sched;
       if (match_place) begin
         expect_fill_answer = walk_ans;
         fills_placed++;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (fill_write[b] && slot_open[b]) write_slots_masked++;
+        fill_write[b] = match_place && answer_bank == b
+          && walk_ans.result.fault == hs_pkg::FAULT_NONE;
       end
 
       // queues after the dequeue and enqueue at this edge
@@ -495,6 +515,7 @@ module tb_sched;
     grants = 0;
     worst_wait = 0;
     fills_placed = 0;
+    write_slots_masked = 0;
     requests_dropped_by_reset = 0;
     next_id = 1;
     checking = 1'b0;
@@ -551,7 +572,9 @@ module tb_sched;
       run_round(round);
       reset_for($urandom_range(4, 1), 1'b1);
     end
-    $display("sched: %0d walk answers placed", fills_placed);
+    $display("sched: %0d walk answers placed, %0d open slots masked for a fill's write",
+             fills_placed, write_slots_masked);
+    check(write_slots_masked > 0, "no open slot masked for the write of a fill");
     drain();
 
     // Saturating traffic with closed slots, and every port on one bank. The

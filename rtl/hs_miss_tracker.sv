@@ -1,7 +1,7 @@
 // Miss tracker: coalesces L2 misses by page and context and hands each one to a walk.
 module hs_miss_tracker
   import hs_pkg::VPN_W, hs_pkg::PORT_W, hs_pkg::MSHR_W, hs_pkg::EPOCH_W, hs_pkg::TRACKER_W;
-  import hs_pkg::MAX_PORTS, hs_pkg::ctx_t, hs_pkg::bank_req_t, hs_pkg::waiters_t;
+  import hs_pkg::MAX_PORTS, hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT, hs_pkg::ctx_t, hs_pkg::bank_req_t, hs_pkg::waiters_t;
   import hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t, hs_pkg::walk_result_t;
   import hs_pkg::fill_report_t, hs_pkg::entry_tag_t, hs_pkg::ctx_normalize, hs_pkg::ctx_tag;
 #(
@@ -36,6 +36,7 @@ module hs_miss_tracker
 );
 
   localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
   typedef enum logic [2:0] {
     ENTRY_FREE    = 3'd0,
@@ -63,31 +64,13 @@ module hs_miss_tracker
     walk_result_t       result;
   } stored_result_t;
 
+  localparam logic [ANSWER_AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [ANSWER_AGE_W-1:0] AGE_LIMIT = ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
+
   localparam int unsigned MISS_BITS = $bits(tracked_miss_t);
   localparam int unsigned RESULT_BITS = $bits(stored_result_t);
 
   // HELPERS
-  // The lowest set bit, through a prefix OR in log depth.
-  function automatic logic [ENTRIES-1:0] first_entry(logic [ENTRIES-1:0] bits);
-    logic [ENTRIES-1:0] seen;
-    seen = bits << 1;
-    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
-      seen = seen | (seen << shift);
-    end
-    return bits & ~seen;
-  endfunction
-
-  function automatic logic [TRACKER_W-1:0] entry_index(logic [ENTRIES-1:0] onehot);
-    logic [TRACKER_W-1:0] result;
-    result = '0;
-    for (int index = 0; index < ENTRIES; index++) begin
-      if (onehot[index]) begin
-        result = result | TRACKER_W'(index);
-      end
-    end
-    return result;
-  endfunction
-
   function automatic logic [ENTRIES-1:0] entry_onehot(logic [TRACKER_W-1:0] index);
     logic [ENTRIES-1:0] result;
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -148,64 +131,75 @@ module hs_miss_tracker
     logic               new_push;
   } decision_t;
 
-  decision_t                        decision;
-  decision_t      [            1:0] decide_case;  // by whether the offered answer is taken now
-  logic           [    ENTRIES-1:0] compare_hit;
-  logic           [    ENTRIES-1:0] next_hit;
-  logic                             compare_same;
-  logic                             next_same;
-  logic                             retry_same;
-  logic           [    ENTRIES-1:0] new_match_r;
-  logic           [    ENTRIES-1:0] new_match_nxt;
-  logic           [    ENTRIES-1:0] retry_match_r;
-  logic           [    ENTRIES-1:0] retry_match_nxt;
-  logic           [    ENTRIES-1:0] new_match;
-  logic           [    ENTRIES-1:0] retry_match;
-  logic           [    ENTRIES-1:0] new_join;
-  logic           [    ENTRIES-1:0] retry_join;
-  logic           [    ENTRIES-1:0] free_pick_r;  // the free entry to allocate next
-  logic           [    ENTRIES-1:0] free_pick_nxt;
-  logic           [    ENTRIES-1:0] free_behind;
-  logic                             alloc_any;
-  logic                             retry_alloc;
-  logic                             new_alloc;
-  logic                             new_push;
-  logic           [    ENTRIES-1:0] alloc;
-  tracked_miss_t                    alloc_miss;
+  decision_t decision;
+  decision_t [1:0] decide_case;  // by whether the offered answer is taken now
+  logic [ENTRIES-1:0] compare_hit;
+  logic [ENTRIES-1:0] next_hit;
+  logic compare_same;
+  logic next_same;
+  logic retry_same;
+  logic [ENTRIES-1:0] new_match_r;
+  logic [ENTRIES-1:0] new_match_nxt;
+  logic [ENTRIES-1:0] retry_match_r;
+  logic [ENTRIES-1:0] retry_match_nxt;
+  logic [ENTRIES-1:0] new_match;
+  logic [ENTRIES-1:0] retry_match;
+  logic [ENTRIES-1:0] new_join;
+  logic [ENTRIES-1:0] retry_join;
+  logic [ENTRIES-1:0] free_pick_r;  // the free entry to allocate next
+  logic [ENTRIES-1:0] free_pick_nxt;
+  logic [ENTRIES-1:0] free_behind;
+  logic alloc_any;
+  logic retry_alloc;
+  logic new_alloc;
+  logic new_push;
+  logic [ENTRIES-1:0] alloc;
+  tracked_miss_t alloc_miss;
 
   // WALK REQUEST
-  logic           [    ENTRIES-1:0] walk_pick_r;  // the oldest queued entry, chosen a cycle ahead
-  logic           [    ENTRIES-1:0] walk_pick_nxt;
-  logic           [    ENTRIES-1:0] queued_behind;
-  logic           [    ENTRIES-1:0] oldest_behind;
-  logic                             walk_req_load;
-  logic                             walk_req_fire;
-  logic                             walk_req_valid_r;
-  logic           [  TRACKER_W-1:0] walk_req_entry_r;
-  key_t                             walk_req_key_r;
-  logic           [    ENTRIES-1:0] walk_req_onehot;
-  logic           [    ENTRIES-1:0] walk_done_onehot;
+  logic [ENTRIES-1:0] walk_pick_r;  // the oldest queued entry, chosen a cycle ahead
+  logic [ENTRIES-1:0] walk_pick_nxt;
+  logic [INDEX_W-1:0] walk_pick_index;
+  logic [TRACKER_W-1:0] walk_pick_entry;
+  logic [ENTRIES-1:0] queued_behind;
+  logic [ENTRIES-1:0] oldest_behind;
+  logic walk_req_load;
+  logic walk_req_fire;
+  logic walk_req_valid_r;
+  logic [TRACKER_W-1:0] walk_req_entry_r;
+  key_t walk_req_key_r;
+  logic [ENTRIES-1:0] walk_req_onehot;
+  logic [ENTRIES-1:0] walk_done_onehot;
 
   // ANSWER
-  logic           [    ENTRIES-1:0] answer_pick;
-  logic           [  TRACKER_W-1:0] answer_pick_index;
-  logic                             answer_load;
-  logic                             answer_take;
-  logic                             answer_valid_r;
-  logic           [  TRACKER_W-1:0] answer_entry_r;
-  entry_tag_t                       answer_tag_r;
-  waiters_t                         answer_waiters_r;
-  waiters_t                         answer_waiters_nxt;
-  logic           [    ENTRIES-1:0] answer_onehot_r;  // the offered entry, one-hot
-  logic           [RESULT_BITS-1:0] result_write_bits;
-  logic           [RESULT_BITS-1:0] result_read_bits;
-  stored_result_t                   result_write;
-  stored_result_t                   result_read;
+  logic [ENTRIES-1:0] answer_pick;
+  logic [INDEX_W-1:0] answer_pick_index;
+  logic [TRACKER_W-1:0] answer_pick_entry;
+  logic answer_pick_over;
+  logic [ANSWER_AGE_W-1:0] answer_age_r;
+  logic [ANSWER_AGE_W-1:0] answer_age_nxt;
+  logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_r;
+  logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_nxt;
+  logic [ENTRIES-1:0] expired;  // done entries at the age limit
+  logic [ENTRIES-1:0] at_limit;  // would reach the limit at an offer without a broadcast
+  logic [ENTRIES-1:0] near_limit;  // would reach it with one
+  logic answer_load;
+  logic answer_take;
+  logic answer_valid_r;
+  logic [TRACKER_W-1:0] answer_entry_r;
+  entry_tag_t answer_tag_r;
+  waiters_t answer_waiters_r;
+  waiters_t answer_waiters_nxt;
+  logic [ENTRIES-1:0] answer_onehot_r;  // the offered entry, one-hot
+  logic [RESULT_BITS-1:0] result_write_bits;
+  logic [RESULT_BITS-1:0] result_read_bits;
+  stored_result_t result_write;
+  stored_result_t result_read;
 
   // FILL REPORTS
-  logic           [    ENTRIES-1:0] report_free;
-  logic           [    ENTRIES-1:0] report_retry;
-  logic           [    ENTRIES-1:0] enqueue;
+  logic [ENTRIES-1:0] report_free;
+  logic [ENTRIES-1:0] report_retry;
+  logic [ENTRIES-1:0] enqueue;
 
   // STATE VECTORS
   always_comb begin
@@ -347,18 +341,41 @@ module hs_miss_tracker
   for (genvar taken = 0; taken < 2; taken++) begin : g_decide
     logic [ENTRIES-1:0] new_hits;
     logic [ENTRIES-1:0] retry_hits;
+    logic [ENTRIES-1:0] new_first;
+    logic [ENTRIES-1:0] retry_first;
+    logic               new_any;
+    logic               retry_any;
 
-    assign new_hits   = (taken != 0) ? (new_match & ~answer_onehot_r) : new_match;
-    assign retry_hits = (taken != 0) ? (retry_match & ~answer_onehot_r) : retry_match;
+    // The lanes are masked by their valid before the select, because the
+    // match registers hold unknown bits while a lane is empty.
+    assign new_hits = {ENTRIES{new_valid_r}} & ((taken != 0) ? (new_match & ~answer_onehot_r) : new_match);
+    assign retry_hits = {ENTRIES{retry_valid}} &
+        ((taken != 0) ? (retry_match & ~answer_onehot_r) : retry_match);
+
+    hs_first_one #(
+        .WIDTH(ENTRIES)
+    ) u_new_first (
+        .i_bits (new_hits),
+        .o_first(new_first),
+        .o_any  (new_any)
+    );
+
+    hs_first_one #(
+        .WIDTH(ENTRIES)
+    ) u_retry_first (
+        .i_bits (retry_hits),
+        .o_first(retry_first),
+        .o_any  (retry_any)
+    );
 
     always_comb begin
-      decide_case[taken].new_join = new_valid_r ? first_entry(new_hits) : '0;
-      decide_case[taken].retry_join = retry_valid ? first_entry(retry_hits) : '0;
-      decide_case[taken].retry_alloc = retry_valid && !(|retry_hits) && (|free);
-      decide_case[taken].retry_pop = retry_valid && ((|retry_hits) || (|free));
-      decide_case[taken].new_alloc = new_valid_r && !(|new_hits) && !retry_valid && !next_valid &&
+      decide_case[taken].new_join = new_first;
+      decide_case[taken].retry_join = retry_first;
+      decide_case[taken].retry_alloc = retry_valid && !retry_any && (|free);
+      decide_case[taken].retry_pop = retry_valid && (retry_any || (|free));
+      decide_case[taken].new_alloc = new_valid_r && !new_any && !retry_valid && !next_valid &&
           (pending_count == '0) && (|free);
-      decide_case[taken].new_push = new_valid_r && !(|new_hits) && !decide_case[taken].new_alloc;
+      decide_case[taken].new_push = new_valid_r && !new_any && !decide_case[taken].new_alloc;
     end
   end
 
@@ -377,12 +394,33 @@ module hs_miss_tracker
   // picked only when no other entry is free.
   assign free_behind = free & ~free_pick_r;
 
+  logic [ENTRIES-1:0] free_behind_first;
+  logic [ENTRIES-1:0] report_free_first;
+  logic               free_behind_any;
+  logic               report_free_any;
+
+  hs_first_one #(
+      .WIDTH(ENTRIES)
+  ) u_free_behind_first (
+      .i_bits (free_behind),
+      .o_first(free_behind_first),
+      .o_any  (free_behind_any)
+  );
+
+  hs_first_one #(
+      .WIDTH(ENTRIES)
+  ) u_report_free_first (
+      .i_bits (report_free),
+      .o_first(report_free_first),
+      .o_any  (report_free_any)
+  );
+
   always_comb begin
     free_pick_nxt = free_pick_r;
     if (alloc_any) begin
-      free_pick_nxt = (|free_behind) ? first_entry(free_behind) : first_entry(report_free);
+      free_pick_nxt = free_behind_any ? free_behind_first : report_free_first;
     end else if (!(|free_pick_r)) begin
-      free_pick_nxt = first_entry(report_free);
+      free_pick_nxt = report_free_first;
     end
   end
 
@@ -396,6 +434,13 @@ module hs_miss_tracker
   assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
 
   // WAITERS
+  // The entry to allocate next is free, so nothing reads its waiters or its
+  // key. Both are written whenever a miss is present, which keeps the late
+  // allocate decision off their wide enables. Joins only reach open entries.
+  logic alloc_write;
+
+  assign alloc_write = new_valid_r || retry_valid;
+
   always_comb begin
     logic [MAX_PORTS-1:0] new_port;
     logic [MAX_PORTS-1:0] retry_port;
@@ -405,12 +450,12 @@ module hs_miss_tracker
     alloc_port = port_onehot(alloc_miss.port);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       waiters_nxt[entry] = waiters_r[entry];
-      if (alloc[entry]) begin
+      if (free_pick_r[entry] && alloc_write) begin
         waiters_nxt[entry].valid = alloc_port;
         waiters_nxt[entry].mshr  = '0;
       end
       for (int port = 0; port < MAX_PORTS; port++) begin
-        if (alloc[entry] && alloc_port[port]) begin
+        if (free_pick_r[entry] && alloc_write && alloc_port[port]) begin
           waiters_nxt[entry].mshr[port] = alloc_miss.mshr;
         end
         if (new_join[entry] && new_port[port]) begin
@@ -428,7 +473,7 @@ module hs_miss_tracker
   always_ff @(posedge i_clk) begin
     waiters_r <= waiters_nxt;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (alloc[entry]) begin
+      if (free_pick_r[entry] && alloc_write) begin
         key_r[entry] <= alloc_miss.key;
       end
     end
@@ -453,10 +498,40 @@ module hs_miss_tracker
   assign walk_req_fire = o_walk_req_valid && i_walk_req_ready;
   assign walk_req_load = (!walk_req_valid_r || walk_req_fire) && (|walk_pick_r);
 
+  // The entry allocated now is merged last, because its select comes late.
+  // It goes first when it lies below every other entry queued now.
+  logic [ENTRIES-1:0] requeue;
+  logic [ENTRIES-1:0] requeue_first;
+  logic               requeue_any;
+  logic               alloc_lowest;
+  logic [ENTRIES-1:0] below_free_pick;
+  logic [ENTRIES-1:0] enqueue_first;
+
+  assign requeue = (report_retry & filling) | expired;
+
+  hs_first_one #(
+      .WIDTH(ENTRIES)
+  ) u_requeue_first (
+      .i_bits (requeue),
+      .o_first(requeue_first),
+      .o_any  (requeue_any)
+  );
+
+  // Prefix OR from the top, in log depth
+  always_comb begin
+    below_free_pick = free_pick_r >> 1;
+    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      below_free_pick = below_free_pick | (below_free_pick >> shift);
+    end
+  end
+
+  assign alloc_lowest  = (requeue & below_free_pick) == '0;
+  assign enqueue_first = (alloc_any && alloc_lowest) ? free_pick_r : requeue_first;
+
   always_comb begin
     walk_pick_nxt = walk_pick_r;
     if (walk_req_load || !(|walk_pick_r)) begin
-      walk_pick_nxt = (|queued_behind) ? oldest_behind : first_entry(enqueue);
+      walk_pick_nxt = (|queued_behind) ? oldest_behind : enqueue_first;
     end
   end
 
@@ -478,10 +553,24 @@ module hs_miss_tracker
     end
   end
 
+  hs_onehot_index #(
+      .WIDTH(ENTRIES)
+  ) u_walk_pick_index (
+      .i_one_hot(walk_pick_r),
+      .o_index  (walk_pick_index)
+  );
+
+  always_comb begin
+    walk_pick_entry                = '0;
+    walk_pick_entry[INDEX_W-1:0]   = walk_pick_index;
+    answer_pick_entry              = '0;
+    answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
+  end
+
   always_ff @(posedge i_clk) begin
     if (walk_req_load) begin
-      walk_req_entry_r <= entry_index(walk_pick_r);
-      walk_req_key_r   <= key_r[entry_index(walk_pick_r)];
+      walk_req_entry_r <= walk_pick_entry;
+      walk_req_key_r   <= key_r[walk_pick_index];
     end
   end
 
@@ -522,22 +611,74 @@ module hs_miss_tracker
   ) u_answer_rr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_request (done),
+      .i_request (done & ~expired),
       .i_fallback(walk_done_onehot),
       .i_advance (answer_load),
       .o_grant   (answer_pick)
   );
 
-  assign answer_take       = o_walk_ans_valid && i_walk_ans_ready;
-  assign answer_load       = (!answer_valid_r || answer_take) && (|answer_pick) && i_rst_n;
-  assign answer_pick_index = entry_index(answer_pick);
+  hs_onehot_index #(
+      .WIDTH(ENTRIES)
+  ) u_answer_pick_index (
+      .i_one_hot(answer_pick),
+      .o_index  (answer_pick_index)
+  );
+
+  assign answer_take = o_walk_ans_valid && i_walk_ans_ready;
+  assign answer_load = (!answer_valid_r || answer_take) && (|answer_pick) && !answer_pick_over && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answer_valid_r <= 1'b0;
     end else if (!answer_valid_r || answer_take) begin
-      answer_valid_r <= |done;
+      answer_valid_r <= (|answer_pick) && !answer_pick_over;
     end
+  end
+
+  // ANSWER AGE
+  // Every entry counts the broadcasts from the cycle its walk-done arrives,
+  // that cycle included because the walk's epoch may predate it. A done entry
+  // that reaches the limit is walked again. The pick is not offered when its
+  // count would reach the limit at the offer, so it goes the same way a cycle
+  // later.
+  function automatic logic [ANSWER_AGE_W-1:0] age_step(logic [ANSWER_AGE_W-1:0] age,
+                                                       logic broadcast);
+    return (broadcast && age != AGE_MAX) ? age + ANSWER_AGE_W'(1) : age;
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) :
+          age_step(age_r[entry], i_inv_valid);
+      at_limit[entry] = age_r[entry] >= AGE_LIMIT;
+      near_limit[entry] = age_step(age_r[entry], 1'b1) >= AGE_LIMIT;
+      expired[entry] = done[entry] && at_limit[entry];
+    end
+  end
+
+  // Both outcomes are found from registers, so the broadcast only selects.
+  assign answer_pick_over = i_inv_valid ? |(answer_pick & near_limit) : |(answer_pick & at_limit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      age_r <= age_nxt;
+    end
+  end
+
+  always_comb begin
+    answer_age_nxt = age_step(answer_age_r, i_inv_valid);
+    if (answer_load) begin
+      answer_age_nxt = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (answer_pick[entry]) answer_age_nxt = answer_age_nxt | age_nxt[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    answer_age_r <= answer_age_nxt;
   end
 
   // The offered waiters follow every join until the scheduler takes the answer.
@@ -564,7 +705,7 @@ module hs_miss_tracker
   always_ff @(posedge i_clk) begin
     answer_waiters_r <= answer_waiters_nxt;
     if (answer_load) begin
-      answer_entry_r <= answer_pick_index;
+      answer_entry_r <= answer_pick_entry;
       answer_onehot_r <= answer_pick;
       answer_tag_r <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
     end
@@ -573,7 +714,7 @@ module hs_miss_tracker
   assign o_walk_ans_valid   = answer_valid_r && i_rst_n;
   assign o_walk_ans.entry   = answer_entry_r;
   assign o_walk_ans.epoch   = result_read.epoch;
-  assign o_walk_ans.age     = '0;
+  assign o_walk_ans.age     = answer_age_r;
   assign o_walk_ans.tag     = answer_tag_r;
   assign o_walk_ans.waiters = answer_waiters_r;
   assign o_walk_ans.result  = result_read.result;
@@ -594,7 +735,7 @@ module hs_miss_tracker
   end
 
   // STATE UPDATE
-  assign enqueue = alloc | (report_retry & filling);
+  assign enqueue = alloc | requeue;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -621,7 +762,9 @@ module hs_miss_tracker
           end
         end
         ENTRY_DONE: begin
-          if (answer_load && answer_pick[entry]) begin
+          if (expired[entry]) begin
+            state_nxt[entry] = ENTRY_QUEUED;
+          end else if (answer_load && answer_pick[entry]) begin
             state_nxt[entry] = ENTRY_OFFERED;
           end
         end
@@ -670,6 +813,9 @@ module hs_miss_tracker
   } answer_fixed_t;
 
   answer_fixed_t                 answer_fixed;
+  logic          [  INDEX_W-1:0] new_join_index;
+  logic          [  INDEX_W-1:0] retry_join_index;
+  logic                          answer_first;
   logic          [MAX_PORTS-1:0] answer_waiters_now;
   logic          [MAX_PORTS-1:0] answer_waiters_q;
   logic                          waiter_lost;
@@ -688,8 +834,8 @@ module hs_miss_tracker
   assign answer_fixed.tag    = o_walk_ans.tag;
   assign answer_fixed.result = o_walk_ans.result;
   assign answer_waiters_now  = o_walk_ans.waiters.valid;
-  assign new_rejoin          = waiters_r[entry_index(new_join)].valid[new_miss_r.port];
-  assign retry_rejoin        = waiters_r[entry_index(retry_join)].valid[retry_miss.port];
+  assign new_rejoin          = waiters_r[new_join_index].valid[new_miss_r.port];
+  assign retry_rejoin        = waiters_r[retry_join_index].valid[retry_miss.port];
   assign same_port           = (new_miss_r.port == retry_miss.port);
   assign miss_hold           = i_miss_valid & ~o_miss_ready;
   assign request_hold        = o_walk_req_valid && !i_walk_req_ready;
@@ -697,9 +843,24 @@ module hs_miss_tracker
   assign requesting_entries  = $countones(requesting);
   assign waiter_lost         = (answer_waiters_q & ~answer_waiters_now) != '0;
 
+  hs_onehot_index #(
+      .WIDTH(ENTRIES)
+  ) u_new_join_index (
+      .i_one_hot(new_join),
+      .o_index  (new_join_index)
+  );
+
+  hs_onehot_index #(
+      .WIDTH(ENTRIES)
+  ) u_retry_join_index (
+      .i_one_hot(retry_join),
+      .o_index  (retry_join_index)
+  );
+
   always_ff @(posedge i_clk) begin
     answer_waiters_q <= answer_waiters_now;
     miss_q           <= i_miss;
+    answer_first     <= !answer_hold;
   end
 
   always_comb begin
@@ -788,6 +949,42 @@ module hs_miss_tracker
   a_answer_waiters_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);
+
+  // answer age
+  a_age_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |=> age_r[$past(
+      i_walk_done.entry
+  )] == ANSWER_AGE_W'($past(
+      i_inv_valid
+  )));
+  a_answer_age_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid |-> o_walk_ans.age == age_r[answer_entry_r]);
+  a_answer_age_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    answer_hold |=> o_walk_ans.age == age_step(
+      $past(o_walk_ans.age), $past(i_inv_valid)
+  ));
+  a_answer_age_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_ans_valid && answer_first |-> o_walk_ans.age < AGE_LIMIT);
+  a_enqueue_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_any || requeue_any |-> enqueue_first == (enqueue & (~enqueue + ENTRIES'(1))));
+  a_alloc_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
+  a_free_pick_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_pick_r == '0 && report_free_any |=> free_pick_r != '0);
+  a_expired_not_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & expired) == '0);
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age_checks
+    a_age_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !walk_done_onehot[entry] |=> age_r[entry] == age_step(
+        $past(age_r[entry]), $past(i_inv_valid)
+    ));
+  end
 `endif
 
 endmodule

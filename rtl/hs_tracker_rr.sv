@@ -23,53 +23,108 @@ module hs_tracker_rr #(
     return seen;
   endfunction
 
-  function automatic logic [WIDTH-1:0] first_one(logic [WIDTH-1:0] bits);
-    return bits & ~bits_above(bits);
-  endfunction
-
-  function automatic logic [WIDTH-1:0] arbitrate(logic [WIDTH-1:0] request, logic [WIDTH-1:0] mask,
-                                                 logic [WIDTH-1:0] fallback);
-    logic [WIDTH-1:0] masked;
-    masked = request & mask;
-    if (|masked) begin
-      return first_one(masked);
-    end else if (|request) begin
-      return first_one(request);
-    end
-    return fallback;
-  endfunction
-
   // GRANT
   if (REGISTERED) begin : g_registered
     // The grant in use leaves the requests and moves the pointer before the
     // next grant is chosen, so the order is that of the combinational arbiter.
     // Both outcomes are prepared, which keeps the advance off the arbitration.
+    // The requesters above each outcome are registered with it, so the move
+    // starts from a register and not from a prefix OR of the grant.
     logic [WIDTH-1:0] grant_r;
-    logic [WIDTH-1:0] grant_stay;
-    logic [WIDTH-1:0] grant_move;
-    logic             move;
+    logic [WIDTH-1:0] grant_above_r;  // requesters after grant_r
+    logic [1:0][WIDTH-1:0] request;  // [move]
+    logic [1:0][WIDTH-1:0] masked;
+    logic [1:0][WIDTH-1:0] first_masked;
+    logic [1:0][WIDTH-1:0] first_request;
+    logic [1:0] any_masked;
+    logic [1:0] any_request;
+    logic [1:0][WIDTH-1:0] grant_next;
+    logic [1:0][WIDTH-1:0] above_next;
+    logic move;
 
     assign move       = i_advance && (|grant_r);
-    assign grant_stay = arbitrate(i_request, above_mask_r, i_fallback);
-    assign grant_move = arbitrate(i_request & ~grant_r, bits_above(grant_r), i_fallback);
+    assign request[0] = i_request;
+    assign masked[0]  = i_request & above_mask_r;
+    assign request[1] = i_request & ~grant_r;
+    assign masked[1]  = i_request & grant_above_r;
+
+    for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
+      hs_first_one #(
+          .WIDTH(WIDTH)
+      ) u_first_masked (
+          .i_bits (masked[outcome]),
+          .o_first(first_masked[outcome]),
+          .o_any  (any_masked[outcome])
+      );
+
+      hs_first_one #(
+          .WIDTH(WIDTH)
+      ) u_first_request (
+          .i_bits (request[outcome]),
+          .o_first(first_request[outcome]),
+          .o_any  (any_request[outcome])
+      );
+
+      always_comb begin
+        if (any_masked[outcome]) begin
+          grant_next[outcome] = first_masked[outcome];
+          above_next[outcome] = bits_above(masked[outcome]);
+        end else if (any_request[outcome]) begin
+          grant_next[outcome] = first_request[outcome];
+          above_next[outcome] = bits_above(request[outcome]);
+        end else begin
+          grant_next[outcome] = i_fallback;
+          above_next[outcome] = bits_above(i_fallback);
+        end
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        above_mask_r <= '0;
-        grant_r      <= '0;
+        above_mask_r  <= '0;
+        grant_r       <= '0;
+        grant_above_r <= '0;
       end else begin
         if (move) begin
-          above_mask_r <= bits_above(grant_r);
+          above_mask_r <= grant_above_r;
         end
-        grant_r <= move ? grant_move : grant_stay;
+        grant_r       <= grant_next[move];
+        grant_above_r <= above_next[move];
       end
     end
 
     assign o_grant = grant_r;
   end else begin : g_direct
     logic [WIDTH-1:0] grant;
+    logic [WIDTH-1:0] masked;
+    logic [WIDTH-1:0] first_masked;
+    logic [WIDTH-1:0] first_request;
+    logic             any_masked;
+    logic             any_request;
 
-    assign grant = arbitrate(i_request, above_mask_r, i_fallback);
+    assign masked = i_request & above_mask_r;
+
+    hs_first_one #(
+        .WIDTH(WIDTH)
+    ) u_first_masked (
+        .i_bits (masked),
+        .o_first(first_masked),
+        .o_any  (any_masked)
+    );
+
+    hs_first_one #(
+        .WIDTH(WIDTH)
+    ) u_first_request (
+        .i_bits (i_request),
+        .o_first(first_request),
+        .o_any  (any_request)
+    );
+
+    always_comb begin
+      if (any_masked) grant = first_masked;
+      else if (any_request) grant = first_request;
+      else grant = i_fallback;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -1,5 +1,7 @@
 rtl/hs_pkg.sv
 rtl/hs_ram_2p.sv
+rtl/hs_first_one.sv
+rtl/hs_onehot_index.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv

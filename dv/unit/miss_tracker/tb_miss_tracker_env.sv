@@ -4,7 +4,7 @@ module tb_miss_tracker_env
   import hs_pkg::MSHR_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::TRACKER_W, hs_pkg::EPOCH_W;
   import hs_pkg::mode_e, hs_pkg::MODE_BARE, hs_pkg::ctx_t, hs_pkg::entry_tag_t, hs_pkg::bank_req_t;
   import hs_pkg::waiters_t, hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t;
-  import hs_pkg::walk_result_t, hs_pkg::fill_report_t;
+  import hs_pkg::walk_result_t, hs_pkg::fill_report_t, hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
 #(
     parameter int unsigned NUM_BANKS     = 4,
     parameter int unsigned ENTRIES       = 32,
@@ -41,6 +41,7 @@ module tb_miss_tracker_env
   walk_ans_t                    walk_ans;
   logic         [NUM_BANKS-1:0] report_valid;
   fill_report_t [NUM_BANKS-1:0] report;
+  logic                         inv_valid;
 
   hs_miss_tracker #(
       .NUM_BANKS    (NUM_BANKS),
@@ -61,7 +62,8 @@ module tb_miss_tracker_env
       .i_walk_ans_ready   (walk_ans_ready),
       .o_walk_ans         (walk_ans),
       .i_fill_report_valid(report_valid),
-      .i_fill_report      (report)
+      .i_fill_report      (report),
+      .i_inv_valid        (inv_valid)
   );
 
   initial clk = 1'b0;
@@ -170,6 +172,8 @@ module tb_miss_tracker_env
   waiters_t entry_waiters[ENTRIES];  // waiters of the answer in flight, or of the dropped one
   bit entry_has_dropped[ENTRIES];
   int unsigned entry_drop_cycle[ENTRIES];
+  int unsigned entry_age[ENTRIES];  // broadcasts since the walk-done, saturating
+  bit answer_held;  // the answer on offer was not taken in the last cycle
 
   bit context_busy[MAX_CONTEXTS];
   int unsigned context_entry[MAX_CONTEXTS];
@@ -184,7 +188,7 @@ module tb_miss_tracker_env
     bit          dropped;
   } report_plan_t;
 
-  report_plan_t report_plans        [    $];
+  report_plan_t report_plans            [    $];
 
   // RANDOM KNOBS
   int unsigned  miss_rate;
@@ -196,6 +200,7 @@ module tb_miss_tracker_env
   int unsigned  report_slack;
   int unsigned  raw_ctx_rate;
   int unsigned  hot_key_rate;
+  int unsigned  broadcast_rate;
 
   // COVERAGE COUNTS
   int unsigned  misses_taken;
@@ -212,11 +217,15 @@ module tb_miss_tracker_env
   int unsigned  rewalk_order_checks;
   int unsigned  resets_seen;
   int unsigned  first_cycle_takes;
+  int unsigned  ages_grown_on_offer;
+  int unsigned  ages_grown_before_offer;
+  int unsigned  offers_at_limit;
+  int unsigned  expiries;
   int unsigned  reset_left;
   int unsigned  next_reset;
   bit           first_after_reset;
   bit           draining;
-  int unsigned  last_take           [PORTS] [MSHRS];
+  int unsigned  last_take               [PORTS] [MSHRS];
 
   // PHASES
   task automatic new_key_set();
@@ -249,6 +258,14 @@ module tb_miss_tracker_env
     report_slack      = $urandom_range(4);
     raw_ctx_rate      = $urandom_range(50);
     hot_key_rate      = ($urandom_range(2) == 0) ? $urandom_range(50, 10) : 0;
+    case ($urandom_range(
+        3
+    ))
+      0: broadcast_rate = 0;
+      1: broadcast_rate = $urandom_range(3, 1);
+      2: broadcast_rate = $urandom_range(15, 5);
+      default: broadcast_rate = $urandom_range(50, 20);
+    endcase
     new_key_set();
   endtask
 
@@ -266,7 +283,9 @@ module tb_miss_tracker_env
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_state[entry]       = ENTRY_IDLE;
       entry_has_dropped[entry] = 1'b0;
+      entry_age[entry]         = 0;
     end
+    answer_held = 1'b0;
     for (int index = 0; index < MAX_CONTEXTS; index++) begin
       context_busy[index] = 1'b0;
     end
@@ -528,37 +547,42 @@ module tb_miss_tracker_env
 
   // START
   initial begin
-    o_done              = 1'b0;
-    passed              = 0;
-    failed              = 0;
-    cycle               = 0;
-    misses_taken        = 0;
-    misses_answered     = 0;
-    coalesced_answers   = 0;
-    drops               = 0;
-    multi_report_cycles = 0;
-    full_cycles         = 0;
-    pending_cycles      = 0;
-    pending_max         = 0;
-    same_cycle_races    = 0;
-    both_lanes_free     = 0;
-    retry_joins_offered = 0;
-    rewalk_order_checks = 0;
-    resets_seen         = 0;
-    first_cycle_takes   = 0;
-    reset_left          = 3;
-    next_reset          = $urandom_range(8000, 3000);
-    first_after_reset   = 1'b0;
-    draining            = 1'b0;
-    rst_n               = 1'b0;
-    miss_valid          = '0;
-    miss                = '0;
-    walk_req_ready      = 1'b0;
-    walk_done_valid     = 1'b0;
-    walk_done           = '0;
-    walk_ans_ready      = 1'b0;
-    report_valid        = '0;
-    report              = '0;
+    o_done                  = 1'b0;
+    passed                  = 0;
+    failed                  = 0;
+    cycle                   = 0;
+    misses_taken            = 0;
+    misses_answered         = 0;
+    coalesced_answers       = 0;
+    drops                   = 0;
+    multi_report_cycles     = 0;
+    full_cycles             = 0;
+    pending_cycles          = 0;
+    pending_max             = 0;
+    same_cycle_races        = 0;
+    both_lanes_free         = 0;
+    retry_joins_offered     = 0;
+    rewalk_order_checks     = 0;
+    resets_seen             = 0;
+    first_cycle_takes       = 0;
+    reset_left              = 3;
+    next_reset              = $urandom_range(8000, 3000);
+    first_after_reset       = 1'b0;
+    draining                = 1'b0;
+    rst_n                   = 1'b0;
+    miss_valid              = '0;
+    miss                    = '0;
+    walk_req_ready          = 1'b0;
+    walk_done_valid         = 1'b0;
+    walk_done               = '0;
+    walk_ans_ready          = 1'b0;
+    report_valid            = '0;
+    report                  = '0;
+    inv_valid               = 1'b0;
+    ages_grown_on_offer     = 0;
+    ages_grown_before_offer = 0;
+    offers_at_limit         = 0;
+    expiries                = 0;
     reset_models();
     new_phase();
   end
@@ -595,6 +619,36 @@ module tb_miss_tracker_env
         entry_done[walk_done.entry]  = walk_done;
       end
 
+      // AGE OF THE ANSWERS
+      // An answer shows the broadcasts since its walk-done and is first
+      // offered under the limit. A done entry that reaches the limit before it
+      // is offered is walked again, like one whose fill was dropped.
+      if (walk_ans_valid && 32'(walk_ans.entry) < ENTRIES) begin
+        check(32'(walk_ans.age) == entry_age[walk_ans.entry], $sformatf(
+              "answer age %0d, expected %0d", walk_ans.age, entry_age[walk_ans.entry]));
+        if (!answer_held) begin
+          check(32'(walk_ans.age) < ANSWER_AGE_LIMIT, $sformatf(
+                "answer first offered at age %0d", walk_ans.age));
+        end else if (32'(walk_ans.age) >= ANSWER_AGE_LIMIT) begin
+          offers_at_limit++;
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (entry_state[entry] == ENTRY_DONE && !(walk_ans_valid && 32'(walk_ans.entry) == entry)
+            && !(walk_done_valid && 32'(walk_done.entry) == entry)) begin
+          if (entry_age[entry] >= ANSWER_AGE_LIMIT) begin
+            entry_state[entry]      = ENTRY_REQUEUED;
+            entry_drop_cycle[entry] = cycle;
+            expiries++;
+          end else if (inv_valid) begin
+            ages_grown_before_offer++;
+          end
+        end
+      end
+      if (walk_ans_valid && answer_held && inv_valid) begin
+        ages_grown_on_offer++;
+      end
+
       if (walk_ans_valid && walk_ans_ready) begin
         check_answer();
       end
@@ -609,6 +663,15 @@ module tb_miss_tracker_env
       end
 
       release_mshrs();
+
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (walk_done_valid && 32'(walk_done.entry) == entry) begin
+          entry_age[entry] = 32'(inv_valid);
+        end else if (inv_valid && entry_age[entry] < (1 << ANSWER_AGE_W) - 1) begin
+          entry_age[entry]++;
+        end
+      end
+      answer_held = walk_ans_valid && !walk_ans_ready;
 
       // AGE BOUND
       if (cycle % 256 == 0) begin
@@ -678,6 +741,7 @@ module tb_miss_tracker_env
       walk_done_valid <= 1'b0;
       walk_ans_ready  <= 1'b0;
       report_valid    <= '0;
+      inv_valid       <= 1'b0;
       miss            <= {NUM_BANKS{bank_req_t'({6{$urandom()}})}};
     end else begin
       int free_contexts;
@@ -722,6 +786,9 @@ module tb_miss_tracker_env
         walk_done       <= walk_done_t'({5{$urandom()}});
       end
 
+      // BROADCASTS, at least two cycles apart
+      inv_valid <= !inv_valid && ($urandom_range(99) < broadcast_rate);
+
       // SCHEDULER
       walk_ans_ready <= ($urandom_range(99) < answer_ready_rate);
       begin
@@ -758,6 +825,10 @@ module tb_miss_tracker_env
       check(resets_seen >= 3, "resets in mid-traffic");
       check(first_cycle_takes == resets_seen + 1,
             "a miss taken in the first cycle after each reset");
+      check(ages_grown_on_offer > 20, "broadcasts while an answer waits on offer");
+      check(ages_grown_before_offer > 20, "broadcasts while an answer waits to be offered");
+      check(offers_at_limit > 5, "an answer on offer reaching the age limit");
+      check(expiries > 20, "done entries walked again at the age limit");
       $display("miss_tracker: %m: %0d misses, %0d coalesced answers, %0d drops, %0d full cycles",
                misses_answered, coalesced_answers, drops, full_cycles);
       $display(
@@ -766,6 +837,9 @@ module tb_miss_tracker_env
       $display(
           "miss_tracker: %0d cycles with both lanes missing and a free entry, %0d pending joins to an offered answer",
           both_lanes_free, retry_joins_offered);
+      $display(
+          "miss_tracker: ages grown %0d times on offer and %0d before, %0d offers at the limit, %0d walked again at the limit",
+          ages_grown_on_offer, ages_grown_before_offer, offers_at_limit, expiries);
       o_done = 1'b1;
     end
   end

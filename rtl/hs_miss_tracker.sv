@@ -181,8 +181,8 @@ module hs_miss_tracker
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_r;
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_nxt;
   logic [ENTRIES-1:0] expired;  // done entries at the age limit
-  logic [ENTRIES-1:0] at_limit;  // would reach the limit at an offer without a broadcast
-  logic [ENTRIES-1:0] near_limit;  // would reach it with one
+  logic [ENTRIES-1:0] at_limit_r;  // would reach the limit at an offer without a broadcast
+  logic [ENTRIES-1:0] near_limit_r;  // would reach it with one
   logic answer_load;
   logic answer_take;
   logic answer_valid_r;
@@ -485,16 +485,6 @@ module hs_miss_tracker
   // than every other, so they are picked only when no other entry is queued.
   assign queued_behind = queued & ~walk_pick_r;
 
-  hs_tracker_age #(
-      .ENTRIES(ENTRIES)
-  ) u_age (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_enqueue(enqueue),
-      .i_queued (queued_behind),
-      .o_oldest (oldest_behind)
-  );
-
   assign walk_req_fire = o_walk_req_valid && i_walk_req_ready;
   assign walk_req_load = (!walk_req_valid_r || walk_req_fire) && (|walk_pick_r);
 
@@ -527,6 +517,23 @@ module hs_miss_tracker
 
   assign alloc_lowest  = (requeue & below_free_pick) == '0;
   assign enqueue_first = (alloc_any && alloc_lowest) ? free_pick_r : requeue_first;
+
+  // The age matrix takes the entry to allocate next as queued whenever a miss
+  // is present. It is free until then, and it rewrites its row and column when
+  // it is really queued, so the late allocate decision stays off the matrix.
+  logic [ENTRIES-1:0] age_enqueue;
+
+  assign age_enqueue = requeue | (alloc_write ? free_pick_r : '0);
+
+  hs_tracker_age #(
+      .ENTRIES(ENTRIES)
+  ) u_age (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enqueue(age_enqueue),
+      .i_queued (queued_behind),
+      .o_oldest (oldest_behind)
+  );
 
   always_comb begin
     walk_pick_nxt = walk_pick_r;
@@ -650,20 +657,25 @@ module hs_miss_tracker
     for (int entry = 0; entry < ENTRIES; entry++) begin
       age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) :
           age_step(age_r[entry], i_inv_valid);
-      at_limit[entry] = age_r[entry] >= AGE_LIMIT;
-      near_limit[entry] = age_step(age_r[entry], 1'b1) >= AGE_LIMIT;
-      expired[entry] = done[entry] && at_limit[entry];
+      expired[entry] = done[entry] && at_limit_r[entry];
     end
   end
 
   // Both outcomes are found from registers, so the broadcast only selects.
-  assign answer_pick_over = i_inv_valid ? |(answer_pick & near_limit) : |(answer_pick & at_limit);
+  assign answer_pick_over = i_inv_valid ? |(answer_pick & near_limit_r) : |(answer_pick & at_limit_r);
 
+  // The limit compares are registered with the counts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_r <= '0;
+      age_r        <= '0;
+      at_limit_r   <= '0;
+      near_limit_r <= '0;
     end else begin
       age_r <= age_nxt;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        at_limit_r[entry]   <= age_nxt[entry] >= AGE_LIMIT;
+        near_limit_r[entry] <= age_step(age_nxt[entry], 1'b1) >= AGE_LIMIT;
+      end
     end
   end
 
@@ -816,6 +828,8 @@ module hs_miss_tracker
   logic          [  INDEX_W-1:0] new_join_index;
   logic          [  INDEX_W-1:0] retry_join_index;
   logic                          answer_first;
+  logic          [  ENTRIES-1:0] expired_all;
+  logic          [  ENTRIES-1:0] near_all;
   logic          [MAX_PORTS-1:0] answer_waiters_now;
   logic          [MAX_PORTS-1:0] answer_waiters_q;
   logic                          waiter_lost;
@@ -856,6 +870,13 @@ module hs_miss_tracker
       .i_one_hot(retry_join),
       .o_index  (retry_join_index)
   );
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      expired_all[entry] = age_r[entry] >= AGE_LIMIT;
+      near_all[entry]    = age_step(age_r[entry], 1'b1) >= AGE_LIMIT;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     answer_waiters_q <= answer_waiters_now;
@@ -971,6 +992,9 @@ module hs_miss_tracker
   a_enqueue_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc_any || requeue_any |-> enqueue_first == (enqueue & (~enqueue + ENTRIES'(1))));
+  a_age_limit_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    at_limit_r == expired_all && near_limit_r == near_all);
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
   a_free_pick_refill :

@@ -604,6 +604,15 @@ module tb_miss_tracker_env
       reset_models();
     end else begin
       first_after_reset = check_first;
+      // Started from unknown register values, every control output is known
+      // once reset has ended.
+      check(!$isunknown(miss_ready) && !$isunknown(walk_req_valid) && !$isunknown(walk_ans_valid),
+            $sformatf(
+            "unknown control output after reset: miss ready %b, walk request %b, answer %b",
+            miss_ready,
+            walk_req_valid,
+            walk_ans_valid
+            ));
       check_intake();
       if (check_first) begin
         check(miss_ready != '0, "no miss taken in the first cycle after reset");

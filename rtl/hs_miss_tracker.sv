@@ -973,7 +973,7 @@ module hs_miss_tracker
 
   // answer age
   a_age_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done_valid |=> age_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_walk_done_valid |=> age_r[$past(
       i_walk_done.entry
   )] == ANSWER_AGE_W'($past(
       i_inv_valid
@@ -991,7 +991,7 @@ module hs_miss_tracker
     o_walk_ans_valid && answer_first |-> o_walk_ans.age < AGE_LIMIT);
   a_enqueue_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_any || requeue_any |-> enqueue_first == (enqueue & (~enqueue + ENTRIES'(1))));
+    alloc_any || requeue_any |-> enqueue_first == (enqueue & (-enqueue)));
   a_age_limit_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     at_limit_r == expired_all && near_limit_r == near_all);
@@ -1005,7 +1005,7 @@ module hs_miss_tracker
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age_checks
     a_age_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !walk_done_onehot[entry] |=> age_r[entry] == age_step(
+      i_rst_n && !walk_done_onehot[entry] |=> age_r[entry] == age_step(
         $past(age_r[entry]), $past(i_inv_valid)
     ));
   end

@@ -65,18 +65,16 @@ module hs_tracker_rr #(
           .o_any  (any_request[outcome])
       );
 
-      always_comb begin
-        if (any_masked[outcome]) begin
-          grant_next[outcome] = first_masked[outcome];
-          above_next[outcome] = bits_above(masked[outcome]);
-        end else if (any_request[outcome]) begin
-          grant_next[outcome] = first_request[outcome];
-          above_next[outcome] = bits_above(request[outcome]);
-        end else begin
-          grant_next[outcome] = i_fallback;
-          above_next[outcome] = bits_above(i_fallback);
-        end
-      end
+      // Selects rather than branches, so that an unknown mask shows on the grant
+      assign grant_next[outcome] = any_masked[outcome] ? first_masked[outcome] :
+          any_request[outcome] ? first_request[outcome] : i_fallback;
+      assign above_next[outcome] = any_masked[outcome] ? bits_above(
+          masked[outcome]
+      ) : any_request[outcome] ? bits_above(
+          request[outcome]
+      ) : bits_above(
+          i_fallback
+      );
     end
 
     always_ff @(posedge i_clk) begin
@@ -120,11 +118,8 @@ module hs_tracker_rr #(
         .o_any  (any_request)
     );
 
-    always_comb begin
-      if (any_masked) grant = first_masked;
-      else if (any_request) grant = first_request;
-      else grant = i_fallback;
-    end
+    // A select rather than a branch, so that an unknown mask shows on the grant
+    assign grant = any_masked ? first_masked : any_request ? first_request : i_fallback;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -181,9 +181,11 @@ module hs_miss_tracker
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_r;
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_nxt;
   logic [ENTRIES-1:0] expired;  // done entries at the age limit
+  logic [ENTRIES-1:0] offerable_r;  // done and under the age limit
   logic [ENTRIES-1:0] at_limit_r;  // would reach the limit at an offer without a broadcast
   logic [ENTRIES-1:0] near_limit_r;  // would reach it with one
   logic answer_load;
+  logic answer_fetch;  // answer_load before the age check, for the payload
   logic answer_take;
   logic answer_valid_r;
   logic [TRACKER_W-1:0] answer_entry_r;
@@ -574,8 +576,10 @@ module hs_miss_tracker
     answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
   end
 
+  // The payload follows the pick whenever the register is free, valid or not,
+  // which keeps the pick test off its enables.
   always_ff @(posedge i_clk) begin
-    if (walk_req_load) begin
+    if (!walk_req_valid_r || i_walk_req_ready) begin
       walk_req_entry_r <= walk_pick_entry;
       walk_req_key_r   <= key_r[walk_pick_index];
     end
@@ -597,7 +601,7 @@ module hs_miss_tracker
       .WIDTH(RESULT_BITS)
   ) u_results (
       .i_clk  (i_clk),
-      .i_re   (answer_load),
+      .i_re   (answer_fetch),
       .i_raddr(answer_pick_index),
       .o_rdata(result_read_bits),
       .i_we   (|walk_done_onehot),
@@ -618,9 +622,9 @@ module hs_miss_tracker
   ) u_answer_rr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_request (done & ~expired),
+      .i_request (offerable_r),
       .i_fallback(walk_done_onehot),
-      .i_advance (answer_load),
+      .i_advance (answer_fetch),
       .o_grant   (answer_pick)
   );
 
@@ -631,8 +635,12 @@ module hs_miss_tracker
       .o_index  (answer_pick_index)
   );
 
-  assign answer_take = o_walk_ans_valid && i_walk_ans_ready;
-  assign answer_load = (!answer_valid_r || answer_take) && (|answer_pick) && !answer_pick_over && i_rst_n;
+  assign answer_take  = o_walk_ans_valid && i_walk_ans_ready;
+  // The payload is loaded and the round robin moved without the age check,
+  // which keeps the broadcast off their wide enables. A pick at the limit is
+  // loaded but never shown as valid, and it leaves the requests anyway.
+  assign answer_fetch = (!answer_valid_r || answer_take) && (|answer_pick) && i_rst_n;
+  assign answer_load  = answer_fetch && !answer_pick_over;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -664,24 +672,27 @@ module hs_miss_tracker
   // Both outcomes are found from registers, so the broadcast only selects.
   assign answer_pick_over = i_inv_valid ? |(answer_pick & near_limit_r) : |(answer_pick & at_limit_r);
 
-  // The limit compares are registered with the counts.
+  // The limit compares are registered with the counts, and so are the
+  // requests of the answer arbiter, which keeps the state decode off it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       age_r        <= '0;
       at_limit_r   <= '0;
       near_limit_r <= '0;
+      offerable_r  <= '0;
     end else begin
       age_r <= age_nxt;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         at_limit_r[entry]   <= age_nxt[entry] >= AGE_LIMIT;
         near_limit_r[entry] <= age_step(age_nxt[entry], 1'b1) >= AGE_LIMIT;
+        offerable_r[entry]  <= state_nxt[entry] == ENTRY_DONE && age_nxt[entry] < AGE_LIMIT;
       end
     end
   end
 
   always_comb begin
     answer_age_nxt = age_step(answer_age_r, i_inv_valid);
-    if (answer_load) begin
+    if (answer_fetch) begin
       answer_age_nxt = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (answer_pick[entry]) answer_age_nxt = answer_age_nxt | age_nxt[entry];
@@ -695,15 +706,27 @@ module hs_miss_tracker
 
   // The offered waiters follow every join until the scheduler takes the answer.
   // Joins are merged here directly, which keeps the entry waiter mux off the
-  // path from the key compare.
+  // path from the key compare. Both outcomes of the scheduler's ready are
+  // prepared, so that the ready only selects.
+  logic [1:0][ENTRIES-1:0] answer_target;  // [taken]
+  logic [1:0]              answer_new_hit;
+  logic [1:0]              answer_retry_hit;
+
   always_comb begin
-    logic [ENTRIES-1:0] target;
-    logic               new_hit;
-    logic               retry_hit;
-    target             = answer_load ? answer_pick : answer_onehot_r;
-    new_hit            = |(new_join & target);
-    retry_hit          = |(retry_join & target);
-    answer_waiters_nxt = answer_load ? waiters_r[answer_pick_index] : answer_waiters_r;
+    answer_target[0] = (!answer_valid_r && (|answer_pick)) ? answer_pick : answer_onehot_r;
+    answer_target[1] = (|answer_pick) ? answer_pick : answer_onehot_r;
+    for (int taken = 0; taken < 2; taken++) begin
+      answer_new_hit[taken]   = |(decide_case[taken].new_join & answer_target[taken]);
+      answer_retry_hit[taken] = |(decide_case[taken].retry_join & answer_target[taken]);
+    end
+  end
+
+  always_comb begin
+    logic new_hit;
+    logic retry_hit;
+    new_hit            = answer_take ? answer_new_hit[1] : answer_new_hit[0];
+    retry_hit          = answer_take ? answer_retry_hit[1] : answer_retry_hit[0];
+    answer_waiters_nxt = answer_fetch ? waiters_r[answer_pick_index] : answer_waiters_r;
     if (new_hit) begin
       answer_waiters_nxt.valid[new_miss_r.port] = 1'b1;
       answer_waiters_nxt.mshr[new_miss_r.port]  = new_miss_r.mshr;
@@ -716,7 +739,7 @@ module hs_miss_tracker
 
   always_ff @(posedge i_clk) begin
     answer_waiters_r <= answer_waiters_nxt;
-    if (answer_load) begin
+    if (answer_fetch) begin
       answer_entry_r <= answer_pick_entry;
       answer_onehot_r <= answer_pick;
       answer_tag_r <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
@@ -965,8 +988,11 @@ module hs_miss_tracker
     o_walk_ans_valid |-> answer_onehot_r == entry_onehot(
       answer_entry_r
   ));
+  // Done entries at the age limit leave the arbitration, so only those under
+  // it must find a pick.
   a_answer_pick_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((answer_pick & ~done) == '0) && ((|done) == (|answer_pick)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((answer_pick & ~done) == '0) && ((|(done & ~at_limit_r)) -> (|answer_pick)));
   a_answer_waiters_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);
@@ -994,7 +1020,7 @@ module hs_miss_tracker
     alloc_any || requeue_any |-> enqueue_first == (enqueue & (-enqueue)));
   a_age_limit_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    at_limit_r == expired_all && near_limit_r == near_all);
+    at_limit_r == expired_all && near_limit_r == near_all && offerable_r == (done & ~expired_all));
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
   a_free_pick_refill :

@@ -304,12 +304,10 @@ module hs_sched_resolve #(
     end
   end
 
-  // The fill payload follows the offered answer and counts only with its
-  // valid, which keeps the late placement off its enables.
   always_ff @(posedge i_clk) begin
     o_lookup     <= lookup_nxt;
     o_grant_slot <= grant_slot_nxt;
-    if (i_walk_ans_valid) o_fill <= i_walk_ans;
+    if (place) o_fill <= i_walk_ans;
   end
 
   // ASSERTIONS

@@ -7,6 +7,21 @@ requirements added cases S1 to S6, and the protocol models added M1. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that covers it. A row whose test does not exist yet says so.
 
+The later changes to the bank slot (``o_slot_open`` from a register, the
+scheduler's own mask after a fill), the epoch limits (the walk answer's
+``age``, the bank and L1 broadcast histories), the home bank's set read and
+the engine's turn after reset were reviewed the same way, from the
+specification and the architecture only, and added R11 to R13. We worked
+these cases cycle by cycle and found them to hold: a walk-done or a take of a
+walk answer in the cycle of a broadcast, a closed slot while answers queue,
+the transit bound of four broadcasts at the bank's check, a fill as old as
+the oldest broadcast in the history, epoch wrap at sixteen, an answer held
+across a reset, an address fence whose home bank is not where a superpage
+or splintered entry sits, and two resets within 20 cycles with a far end that
+acknowledges the first resync after the second reset. The budget of the
+combinational walk-answer ready was not reviewed, because its text is not
+written yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -175,3 +190,49 @@ test or run that covers it. A row whose test does not exist yet says so.
        ``epoch_xc`` passes with the rule) and the top-level test
        ``xc_duplicate_ack``, whose far end is reset on its own with a link
        shorter than the block's reset pulse.
+   * - R11
+     - A fill and a cleanup read want one RAM cycle. Bank 0 registers
+       ``o_slot_open`` high for cycle B before it sees the broadcast of an
+       address fence homed on it (or of an ASID-wide fence) in B. The
+       scheduler places a 4 KiB fill that the fence does not cover in B+1.
+       The fill reads its set in B+1 and writes in B+2, and the set read or
+       first sweep read also takes B+2. During a sweep every open slot is
+       followed by a sweep read, so every cacheable fill collides. Either
+       the write is lost or the set is never checked.
+     - high
+     - The bank moves its set read or next sweep read to the first slot
+       from B+2 on that is not a fill's write slot. It sees the fill one
+       cycle before the write, in time to close the following slot. The
+       specification must state the rule and the cycle it adds to a fence.
+     - The top-level test ``epoch_age_storm`` places fills during sweeps
+       and address fences. No bank unit test of the collision exists yet,
+       and the bank pipeline model has one-slot fills.
+   * - R12
+     - A fill checked in the cycle before a broadcast is written in the
+       broadcast cycle. A V=0 fill reaches bank 0 in cycle N and is kept
+       with the current epoch. In N+1 it is written while SFENCE.VMA
+       without address and ASID clears every V=0 entry through the V copy,
+       which does not yet hold the new way. The fence completes and a later
+       lookup hits the old mapping. The same holds for a splintered fill
+       under a V=1 address fence, and for an L1 fill installed in the
+       broadcast cycle.
+     - high
+     - A bank drops the write of a fill that the broadcast of its write
+       cycle covers, and an L1 drops such an install. The specification
+       states it beside the rule for a fill in the broadcast cycle.
+     - The top-level test ``fill_write_broadcast``, which moves the fence
+       one cycle at a time across the fill.
+   * - R13
+     - Two broadcasts can land in a bank answer's flight. A hit compared in
+       cycle 5 of the latency table carries the old epoch while a broadcast
+       lands, and a second broadcast lands in cycle 7 when the fill reaches
+       the L1. The architecture says at most one. If the L1 does not count
+       the broadcast of the arrival cycle among its two, an answer that
+       neither broadcast covers is dropped and the lookup is sent again.
+     - low
+     - Correct the sentence to at most two, and state that the L1 judges
+       the broadcast of the arrival cycle together with the ones it holds.
+       Dropping is safe, so no translation is wrong.
+     - The top-level tests ``epoch_l1_storm`` and ``epoch_l1_storm_xc``
+       bound the latency of lookups under a stream of unrelated address
+       fences, though their fences are further apart than two cycles.

@@ -1638,6 +1638,8 @@
     drain(40000);
   endtask
 
+`include "tb_top_epoch_tests.svh"
+
   // TEST SELECTION
   initial begin
     mem = new();
@@ -1703,6 +1705,13 @@
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();
       "measure_sync": test_measure_sync();
+      "epoch_age_storm": test_epoch_age_storm();
+      "epoch_l1_storm": test_epoch_l1_storm();
+      "epoch_l1_storm_xc": test_epoch_l1_storm_xc();
+      "reset_twice_late_resync": test_reset_twice_late_resync();
+      "fill_write_broadcast": test_fill_write_broadcast();
+      "sweep_fill_collision": test_sweep_fill_collision();
+      "age_dense_broadcasts": test_age_dense_broadcasts();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

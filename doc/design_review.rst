@@ -11,7 +11,7 @@ The later changes to the bank slot (``o_slot_open`` from a register, the
 scheduler's own mask after a fill), the epoch limits (the walk answer's
 ``age``, the bank and L1 broadcast histories), the home bank's set read and
 the engine's turn after reset were reviewed the same way, from the
-specification and the architecture only, and added R11 to R13. We worked
+specification and the architecture only, and added R11 to R14. We worked
 these cases cycle by cycle and found them to hold: a walk-done or a take of a
 walk answer in the cycle of a broadcast, a closed slot while answers queue,
 the transit bound of four broadcasts at the bank's check, a fill as old as
@@ -204,9 +204,10 @@ written yet.
        from B+2 on that is not a fill's write slot. It sees the fill one
        cycle before the write, in time to close the following slot. The
        specification must state the rule and the cycle it adds to a fence.
-     - The top-level test ``epoch_age_storm`` places fills during sweeps
-       and address fences. No bank unit test of the collision exists yet,
-       and the bank pipeline model has one-slot fills.
+     - The top-level tests ``sweep_fill_collision`` (fills of one context
+       during the sweep of another whose every set holds a changed entry)
+       and ``epoch_age_storm`` pass. No bank unit test of the collision
+       exists yet, and the bank pipeline model has one-slot fills.
    * - R12
      - A fill checked in the cycle before a broadcast is written in the
        broadcast cycle. A V=0 fill reaches bank 0 in cycle N and is kept
@@ -221,7 +222,9 @@ written yet.
        cycle covers, and an L1 drops such an install. The specification
        states it beside the rule for a fill in the broadcast cycle.
      - The top-level test ``fill_write_broadcast``, which moves the fence
-       one cycle at a time across the fill.
+       one cycle at a time across the fill for all three cleanups. It
+       passes, so the design already drops or clears such a write, but the
+       specification does not require it.
    * - R13
      - Two broadcasts can land in a bank answer's flight. A hit compared in
        cycle 5 of the latency table carries the old epoch while a broadcast
@@ -236,3 +239,19 @@ written yet.
      - The top-level tests ``epoch_l1_storm`` and ``epoch_l1_storm_xc``
        bound the latency of lookups under a stream of unrelated address
        fences, though their fences are further apart than two cycles.
+   * - R14
+     - Walk answers age out with no broadcast that covers them. Cores 1 to
+       7 loop HFENCE.GVMA without operands, which covers no V=0 translation
+       and cleans up in one cycle, so broadcasts come two or three cycles
+       apart. Sixteen V=0 walks end together. Three broadcasts pass a few
+       cycles after each walk-done, before most answers of the group are
+       placed, so they are walked again and end together again. No V=0
+       lookup of the group is answered while the loop lasts.
+     - high
+     - The tracker snoops every broadcast for the answers it holds, as the
+       walker pool does for walks. A covering broadcast makes the entry
+       walk again and any other moves the answer's epoch forward, so an
+       answer no broadcast covers never ages out.
+     - The top-level test ``age_dense_broadcasts`` fails and is listed as
+       a known failure. ``epoch_age_storm`` shows the same effect as one
+       lookup of 3,460 cycles with 120-cycle memory.

@@ -223,8 +223,8 @@ written yet.
        states it beside the rule for a fill in the broadcast cycle.
      - The top-level test ``fill_write_broadcast``, which moves the fence
        one cycle at a time across the fill for all three cleanups. It
-       passes, so the design already drops or clears such a write, but the
-       specification does not require it.
+       passes, so the design does not show the fault, but the
+       specification does not yet require the fix.
    * - R13
      - Two broadcasts can land in a bank answer's flight. A hit compared in
        cycle 5 of the latency table carries the old epoch while a broadcast

@@ -126,7 +126,7 @@
     if (age_wide_pending && fencers[age_wide_core].idle()) begin
       age_wide_pending = 0;
       age_wide_core = age_wide_core == 6 ? 7 : 6;
-      age_next_wide = cycle + AGE_WIDE_REST + longint'($urandom_range(AGE_WIDE_REST));
+      age_next_wide = cycle + longint'(AGE_WIDE_REST) + longint'($urandom_range(AGE_WIDE_REST));
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       if (!fencers[c].idle()) continue;

@@ -21,8 +21,11 @@ module hs_onehot_index #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Unknown bits are skipped, since a select whose result is not used may see them.
   always_comb begin
-    assert ($onehot0(i_one_hot));
+    if (!$isunknown(i_one_hot)) begin
+      assert ($onehot0(i_one_hot));
+    end
   end
 `endif
 

@@ -238,7 +238,9 @@ written yet.
        Dropping is safe, so no translation is wrong.
      - The top-level tests ``epoch_l1_storm`` and ``epoch_l1_storm_xc``
        bound the latency of lookups under a stream of unrelated address
-       fences, though their fences are further apart than two cycles.
+       fences, though their fences are further apart than two cycles. Both
+       fail and are listed as known failures, because L2 hits take 19
+       cycles against the bound of 17.
    * - R14
      - Walk answers age out with no broadcast that covers them. Cores 1 to
        7 loop HFENCE.GVMA without operands, which covers no V=0 translation
@@ -253,5 +255,6 @@ written yet.
        walk again and any other moves the answer's epoch forward, so an
        answer no broadcast covers never ages out.
      - The top-level test ``age_dense_broadcasts`` fails and is listed as
-       a known failure. ``epoch_age_storm`` shows the same effect as one
-       lookup of 3,460 cycles with 120-cycle memory.
+       a known failure. ``epoch_age_storm`` passes, but its longest lookup
+       takes 3,460 cycles with 120-cycle memory, which fits the same
+       cause.

@@ -253,12 +253,17 @@
   localparam bit [63:0] STORM_FENCE_VA = 64'h0000_0000_6000_0000;
 
   bit storm_fencing;
+  bit storm_dense;  // fences that clean up in one cycle, so broadcasts come two or three cycles apart
 
   function automatic void storm_feed_fences();
     if (!storm_fencing) return;
     for (int c = 1; c < NUM_CORES; c++) begin
       bit [63:0] vaddr;
       if (!fencers[c].idle()) continue;
+      if (storm_dense) begin
+        void'(fencers[c].items.try_put(make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0)));
+        continue;
+      end
       vaddr = STORM_FENCE_VA + (64'($urandom_range(16383)) << 12) + 64'($urandom_range(4095));
       case ($urandom_range(2))
         0: void'(fencers[c].items.try_put(make_fence(FENCE_SFENCE_VMA, 1, vaddr, 0, 0, 0, 0)));
@@ -269,8 +274,9 @@
     end
   endfunction
 
-  task automatic epoch_l1_storm(bit cross_cluster, bit [ASID_W-1:0] asid);
+  task automatic epoch_l1_storm(bit cross_cluster, bit dense, bit [ASID_W-1:0] asid);
     ctx_t ctx;
+    int walks;
     bit [63:0] hit_pages[$];
     bit [63:0] walk_pages[$];
     int next_hit[2];
@@ -283,6 +289,10 @@
     int fences_before;
     longint unsigned start;
     ctx = world.new_ctx(0, MODE_SV39, asid, null);
+    // Dense broadcasts leave walk answers to the answer age limit, so that
+    // run has L2 hits only
+    walks = dense ? 0 : STORM_WALKS;
+    storm_dense = dense;
     for (int i = 0; i < 2 * STORM_HITS; i++) begin
       hit_pages.push_back(STORM_HIT_VA + (64'(i) << 12));
       void'(world.map_leaf(ctx, null, hit_pages[i], 0, make_pte(44'h00_0620_0000 + 44'(i), PTE_LEAF_ALL)));
@@ -315,8 +325,8 @@
     busy = '{0, 0};
     worst = '{0, 0};
     late = 0;
-    while (next_hit[0] < STORM_HITS || next_hit[1] < STORM_HITS || next_walk[0] < STORM_WALKS ||
-           next_walk[1] < STORM_WALKS || busy[0] || busy[1]) begin
+    while (next_hit[0] < STORM_HITS || next_hit[1] < STORM_HITS || next_walk[0] < walks ||
+           next_walk[1] < walks || busy[0] || busy[1]) begin
       for (int port = 0; port < 2; port++) begin
         if (busy[port] && port_free(port)) begin
           int latency;
@@ -335,7 +345,7 @@
         if (!busy[port] && port_free(port)) begin
           access_e access;
           access = port ? ACCESS_FETCH : ACCESS_LOAD;
-          if (next_walk[port] < STORM_WALKS &&
+          if (next_walk[port] < walks &&
               (next_hit[port] >= STORM_HITS || next_hit[port] > next_walk[port])) begin
             send(port, make_req(ctx, walk_pages[2 * next_walk[port] + port] + 64'h40, access));
             next_walk[port]++;
@@ -360,21 +370,25 @@
     wait_fences(3000);
     drain(5000);
 
-    sb.check(axi.ar_count - reads_before <= STORM_WALK_READS * 2 * STORM_WALKS,
-             $sformatf("%0d reads for %0d walks", axi.ar_count - reads_before, 2 * STORM_WALKS));
+    sb.check(axi.ar_count - reads_before <= STORM_WALK_READS * 2 * walks,
+             $sformatf("%0d reads for %0d walks", axi.ar_count - reads_before, 2 * walks));
     sb.check(fences_completed() - fences_before >= 100,
              $sformatf("only %0d fences during the storm", fences_completed() - fences_before));
-    $display("epoch_l1_storm%s: %0d fences in %0d cycles, longest L2 hit %0d (bound %0d), longest walk %0d (bound %0d), %0d reads, %0d late",
-             cross_cluster ? "_xc" : "", fences_completed() - fences_before, int'(cycle - start),
+    $display("epoch_l1_storm%s%s: %0d fences in %0d cycles, longest L2 hit %0d (bound %0d), longest walk %0d (bound %0d), %0d reads, %0d late",
+             cross_cluster ? "_xc" : "", dense ? "_dense" : "", fences_completed() - fences_before, int'(cycle - start),
              worst[0], STORM_L2_BOUND, worst[1], STORM_WALK_BOUND, axi.ar_count - reads_before, late);
   endtask
 
   task automatic test_epoch_l1_storm();
-    epoch_l1_storm(0, 16'h00F1);
+    epoch_l1_storm(0, 0, 16'h00F1);
   endtask
 
   task automatic test_epoch_l1_storm_xc();
-    epoch_l1_storm(1, 16'h00F2);
+    epoch_l1_storm(1, 0, 16'h00F2);
+  endtask
+
+  task automatic test_epoch_l1_storm_dense();
+    epoch_l1_storm(0, 1, 16'h00F3);
   endtask
 
   // TWO RESETS, LATE RESYNC

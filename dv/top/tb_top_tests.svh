@@ -1708,6 +1708,7 @@
       "epoch_age_storm": test_epoch_age_storm();
       "epoch_l1_storm": test_epoch_l1_storm();
       "epoch_l1_storm_xc": test_epoch_l1_storm_xc();
+      "epoch_l1_storm_dense": test_epoch_l1_storm_dense();
       "reset_twice_late_resync": test_reset_twice_late_resync();
       "fill_write_broadcast": test_fill_write_broadcast();
       "sweep_fill_collision": test_sweep_fill_collision();

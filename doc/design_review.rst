@@ -232,15 +232,20 @@ written yet.
        the L1. The architecture says at most one. If the L1 does not count
        the broadcast of the arrival cycle among its two, an answer that
        neither broadcast covers is dropped and the lookup is sent again.
-     - low
+       Under fences that clean up in one cycle, broadcasts come every two
+       cycles, so every new answer can be dropped in the same way.
+     - medium
      - Correct the sentence to at most two, and state that the L1 judges
        the broadcast of the arrival cycle together with the ones it holds.
-       Dropping is safe, so no translation is wrong.
-     - The top-level tests ``epoch_l1_storm`` and ``epoch_l1_storm_xc``
-       bound the latency of lookups under a stream of unrelated address
-       fences, though their fences are further apart than two cycles. Both
-       fail and are listed as known failures, because L2 hits take 19
-       cycles against the bound of 17.
+       Dropping is safe, so no translation is wrong, but the lookup can
+       wait as long as the broadcasts go on.
+     - The top-level test ``epoch_l1_storm_dense`` (L2 hits of core 0 while
+       the other cores loop HFENCE.GVMA without operands) fails, with both
+       ports' first L2 hits unanswered for 4,220 cycles until the loop
+       stops. ``epoch_l1_storm`` and ``epoch_l1_storm_xc`` use address
+       fences further apart than two cycles and fail too, with L2 hits at
+       19 cycles against the bound of 17. All three are listed as known
+       failures.
    * - R14
      - Walk answers age out with no broadcast that covers them. Cores 1 to
        7 loop HFENCE.GVMA without operands, which covers no V=0 translation

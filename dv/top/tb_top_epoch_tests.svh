@@ -284,6 +284,7 @@
     bit sent_walk[2];
     bit busy[2];
     int worst[2];
+    longint unsigned sent[2];
     int late;
     int reads_before;
     int fences_before;
@@ -348,15 +349,26 @@
           if (next_walk[port] < walks &&
               (next_hit[port] >= STORM_HITS || next_hit[port] > next_walk[port])) begin
             send(port, make_req(ctx, walk_pages[2 * next_walk[port] + port] + 64'h40, access));
+            sent[port] = cycle;
             next_walk[port]++;
             sent_walk[port] = 1;
             busy[port] = 1;
           end else if (next_hit[port] < STORM_HITS) begin
             send(port, make_req(ctx, hit_pages[2 * next_hit[port] + port] + 64'h80, access));
+            sent[port] = cycle;
             next_hit[port]++;
             sent_walk[port] = 0;
             busy[port] = 1;
           end
+        end
+      end
+
+      // A lookup stuck far past its bound ends the fences, to show whether it finishes without them
+      for (int port = 0; port < 2; port++) begin
+        if (storm_fencing && busy[port] && cycle - sent[port] > 10 * STORM_WALK_BOUND) begin
+          sb.fail($sformatf("port %0d: lookup unanswered %0d cycles after it was sent, fences stopped",
+                            port, 10 * STORM_WALK_BOUND));
+          storm_fencing = 0;
         end
       end
       storm_feed_fences();

@@ -14,30 +14,20 @@ module hs_l1_array
 
     // INSTALL
     input logic       i_install_valid,
+    input logic       i_install_drop,   // replace, but write nothing valid
     input entry_tag_t i_install_tag,
     input xlate_t     i_install_xlate,
 
     // INVALIDATION
-    input logic i_inv_valid,
-    input fence_t i_inv_fence,
-    output logic   [ENTRIES-1:0] o_covered,    // entries the invalidation drops at the end of this cycle
+    input  logic                 i_inv_valid,  // arrival cycle of the broadcast
+    input  fence_t               i_inv_fence,
+    output logic   [ENTRIES-1:0] o_covered,    // entries a hit must not use in this cycle
 
     // READ PORT
     input  logic   [ENTRIES-1:0] i_read_match,
     output logic                 o_read_hit,
-    output logic                 o_read_covered,
     output xlate_t               o_read_xlate
 );
-
-  // Lowest set bit as a one-hot vector, built from a log-depth prefix OR.
-  function automatic logic [ENTRIES-1:0] first_one(logic [ENTRIES-1:0] vector);
-    logic [ENTRIES-1:0] below;
-    below = vector << 1;
-    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
-  endfunction
 
   // ENTRY STATE
   logic       [ENTRIES-1:0] valid_r;
@@ -47,9 +37,10 @@ module hs_l1_array
   logic       [INDEX_W-1:0] rotate_r;
   logic       [INDEX_W-1:0] rotate_nxt;
 
-  logic       [ENTRIES-1:0] covered;
+  logic       [ENTRIES-1:0] covered_r;  // cleared at the end of this cycle
+  logic       [ENTRIES-1:0] covered_nxt;
   logic       [ENTRIES-1:0] replaced;
-  logic       [ENTRIES-1:0] free_first;
+  logic                     free_any;
   logic       [ENTRIES-1:0] read_first;
   logic       [INDEX_W-1:0] free_index;
   logic       [INDEX_W-1:0] victim;
@@ -66,8 +57,14 @@ module hs_l1_array
   end
 
   // INVALIDATION COVERAGE
+  // The broadcast is compared in its arrival cycle and clears the entries in
+  // the next one. Hits compared in either cycle skip the covered entries. The
+  // entry written in the arrival cycle is compared apart, because its slot
+  // still holds the entry it replaces.
+  logic [ENTRIES-1:0] hit;
+  logic               install_hit;
+
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_cover
-    logic hit;
 
     hs_l1_cover u_cover (
         .i_fence      (i_inv_fence),
@@ -78,13 +75,38 @@ module hs_l1_array
         .i_level      (xlate_r[entry].level),
         .i_guest_level(xlate_r[entry].guest_level),
         .i_global     (xlate_r[entry].is_global),
-        .o_covered    (hit)
+        .o_covered    (hit[entry])
     );
+  end
 
-    assign covered[entry] = i_inv_valid && hit;
+  hs_l1_cover u_install_cover (
+      .i_fence      (i_inv_fence),
+      .i_vpn        (i_install_tag.vpn),
+      .i_v          (i_install_tag.v),
+      .i_asid       (i_install_tag.asid),
+      .i_vmid       (i_install_tag.vmid),
+      .i_level      (i_install_xlate.level),
+      .i_guest_level(i_install_xlate.guest_level),
+      .i_global     (i_install_xlate.is_global),
+      .o_covered    (install_hit)
+  );
+
+  always_comb begin
+    covered_nxt = i_inv_valid ? hit : '0;
+    if (i_inv_valid && i_install_valid) begin
+      covered_nxt[victim] = install_hit;
+    end
   end
 
   // VICTIM
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_free (
+      .i_bits (~valid_r),
+      .o_index(free_index),
+      .o_any  (free_any)
+  );
+
   // An install overwrites nothing in place: it drops every matching entry of
   // its own size and writes a free entry, or the rotating victim when full.
   always_comb begin
@@ -93,37 +115,31 @@ module hs_l1_array
                         (xlate_r[entry].level == i_install_xlate.level);
     end
 
-    free_first = first_one(~valid_r);
-    free_index = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (free_first[entry]) begin
-        free_index = free_index | INDEX_W'(entry);
-      end
-    end
-
-    victim     = (|free_first) ? free_index : rotate_r;
+    victim     = free_any ? free_index : rotate_r;
     rotate_nxt = rotate_r;
-    if (i_install_valid && !(|free_first)) begin
+    if (i_install_valid && !free_any) begin
       rotate_nxt = (rotate_r == INDEX_W'(ENTRIES - 1)) ? '0 : rotate_r + 1'b1;
     end
   end
 
-  assign o_covered = covered;
+  assign o_covered = covered_r | covered_nxt;
 
   always_comb begin
-    valid_nxt = valid_r & ~(covered | replaced);
-    if (i_install_valid) begin
+    valid_nxt = valid_r & ~(covered_r | replaced);
+    if (i_install_valid && !i_install_drop) begin
       valid_nxt[victim] = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      rotate_r <= '0;
+      valid_r   <= '0;
+      rotate_r  <= '0;
+      covered_r <= '0;
     end else begin
-      valid_r  <= valid_nxt;
-      rotate_r <= rotate_nxt;
+      valid_r   <= valid_nxt;
+      rotate_r  <= rotate_nxt;
+      covered_r <= covered_nxt;
     end
   end
 
@@ -135,16 +151,21 @@ module hs_l1_array
   end
 
   // READ
+  hs_first_one #(
+      .WIDTH(ENTRIES)
+  ) u_read (
+      .i_bits (i_read_match),
+      .o_first(read_first),
+      .o_any  (o_read_hit)
+  );
+
   always_comb begin
-    read_first   = first_one(i_read_match);
-    o_read_hit   = |i_read_match;
     o_read_xlate = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (read_first[entry]) begin
         o_read_xlate = o_read_xlate | xlate_r[entry];
       end
     end
-    o_read_covered = |(read_first & covered);
   end
 
   // ASSERTIONS

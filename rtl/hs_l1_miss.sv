@@ -24,13 +24,13 @@ module hs_l1_miss
     output logic               o_drain_busy,
 
     // FILL
-    input logic                   i_fill_valid,
-    input l1_fill_t               i_fill,
-    input logic     [EPOCH_W-1:0] i_epoch,
+    input logic     i_fill_valid,
+    input l1_fill_t i_fill,
 
     // INVALIDATION
-    input logic   i_inv_valid,
-    input fence_t i_inv_fence,
+    input logic i_broadcast_valid,  // arrival cycle
+    input inv_t i_broadcast,
+    input logic i_inv_valid,        // cycle after the arrival, when it is applied
 
     // FILL ANSWERS
     output logic        o_drain_valid,
@@ -39,6 +39,7 @@ module hs_l1_miss
 
     // INSTALL
     output logic       o_install_valid,
+    output logic       o_install_drop,   // covered by the invalidation applied now
     output entry_tag_t o_install_tag,
     output xlate_t     o_install_xlate,
 
@@ -62,46 +63,6 @@ module hs_l1_miss
     MSHR_WAIT  = 2'd2,  // miss sent, waiting for the fill
     MSHR_DRAIN = 2'd3   // fill held, answering waiters
   } mshr_state_e;
-
-  function automatic logic [MSHRS-1:0] first_mshr(logic [MSHRS-1:0] vector);
-    logic [MSHRS-1:0] below;
-    below = vector << 1;
-    for (int shift = 1; shift < MSHRS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
-  endfunction
-
-  function automatic logic [WAITERS-1:0] first_waiter(logic [WAITERS-1:0] vector);
-    logic [WAITERS-1:0] below;
-    below = vector << 1;
-    for (int shift = 1; shift < WAITERS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return vector & ~below;
-  endfunction
-
-  function automatic logic [MSHR_W-1:0] mshr_index(logic [MSHRS-1:0] one_hot);
-    logic [MSHR_W-1:0] index;
-    index = '0;
-    for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (one_hot[mshr]) begin
-        index = index | MSHR_W'(mshr);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [WAITER_W-1:0] waiter_index(logic [WAITERS-1:0] one_hot);
-    logic [WAITER_W-1:0] index;
-    index = '0;
-    for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      if (one_hot[waiter]) begin
-        index = index | WAITER_W'(waiter);
-      end
-    end
-    return index;
-  endfunction
 
   // MSHR STATE
   mshr_state_e  [   MSHRS-1:0]                    state_r;
@@ -147,14 +108,15 @@ module hs_l1_miss
   ctx_t                                           s1_ctx;
   logic         [   MSHRS-1:0]                    key_hit;
   logic         [   MSHRS-1:0]                    free_vector;
-  logic         [   MSHRS-1:0]                    free_first;
+  logic                                           free_any;
   logic                                           s1_join;
   logic                                           s1_allocate;
   logic                                           s1_take;
   logic         [  MSHR_W-1:0]                    s1_mshr;
   logic         [  MSHR_W-1:0]                    alloc_mshr;
-  logic         [ WAITERS-1:0]                    slot_first;
+  logic         [  MSHR_W-1:0]                    key_mshr;
   logic         [WAITER_W-1:0]                    slot;
+  logic                                           slot_any;
 
   assign s1_vpn = i_s1_req.vaddr[VPN_MSB:VPN_LSB];
   assign s1_ctx = ctx_normalize(i_s1_req.ctx);
@@ -167,17 +129,35 @@ module hs_l1_miss
     end
   end
 
-  assign free_first  = first_mshr(free_vector);
-  assign alloc_mshr  = mshr_index(free_first);
-  assign s1_join     = i_s1_miss && (|key_hit);
-  assign s1_allocate = i_s1_miss && !(|key_hit) && (|free_vector);
-  assign s1_take     = s1_join || s1_allocate;
-  assign s1_mshr     = (|key_hit) ? mshr_index(key_hit) : alloc_mshr;
-  assign o_s1_park   = i_s1_miss && !(|key_hit) && !(|free_vector);
-  assign o_mshr_free = |free_vector;
+  hs_first_index #(
+      .WIDTH(MSHRS)
+  ) u_alloc (
+      .i_bits (free_vector),
+      .o_index(alloc_mshr),
+      .o_any  (free_any)
+  );
 
-  assign slot_first  = first_waiter(~waiter_valid_r);
-  assign slot        = waiter_index(slot_first);
+  hs_onehot_index #(
+      .WIDTH(MSHRS)
+  ) u_key_index (
+      .i_one_hot(key_hit),
+      .o_index  (key_mshr)
+  );
+
+  assign s1_join     = i_s1_miss && (|key_hit);
+  assign s1_allocate = i_s1_miss && !(|key_hit) && free_any;
+  assign s1_take     = s1_join || s1_allocate;
+  assign s1_mshr     = (|key_hit) ? key_mshr : alloc_mshr;
+  assign o_s1_park   = i_s1_miss && !(|key_hit) && !free_any;
+  assign o_mshr_free = free_any;
+
+  hs_first_index #(
+      .WIDTH(WAITERS)
+  ) u_slot (
+      .i_bits (~waiter_valid_r),
+      .o_index(slot),
+      .o_any  (slot_any)
+  );
 
   always_comb begin
     o_waiters_free = '0;
@@ -187,158 +167,175 @@ module hs_l1_miss
   end
 
   // FILL
-  logic fill_ok;
-  logic fill_stale;
+  // A fill of the L1's epoch is kept, and an older one only when the history
+  // shows that no broadcast since its epoch covers it.
+  fence_t               last_fence;
+  logic   [  MSHRS-1:0] keep;
+  logic   [  MSHRS-1:0] fill_for;  // the fill names this MSHR
+  logic   [  MSHRS-1:0] fill_kept;
+  logic                 fill_ok;
+  logic                 fill_stale;
 
-  assign fill_ok    = i_fill_valid && (i_fill.epoch == i_epoch);
-  assign fill_stale = i_fill_valid && (i_fill.epoch != i_epoch);
-
-  // WAITER REFETCH
-  // Every waiter checks the G-stage permission of both the arriving fill and
-  // its held fill beside the pick, to keep the pick and the fill's MSHR number
-  // off the path to the refetch decision.
-  logic [WAITERS-1:0] waiter_fill;  // its MSHR takes the fill in this cycle
-  logic [WAITERS-1:0] refetch_fill;
-  logic [WAITERS-1:0] refetch_held;
-  logic [WAITERS-1:0] waiter_refetch;
-
-  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
-    logic [MSHR_W-1:0] mshr;
-    logic              fill_s1_deny;
-    logic              fill_g_deny;
-    logic              held_s1_deny;
-    logic              held_g_deny;
-
-    assign mshr = waiter_mshr_r[waiter];
-
-    hs_l1_perm u_fill_perm (
-        .i_access  (waiter_access_r[waiter]),
-        .i_priv_s  (waiter_priv_s_r[waiter]),
-        .i_sum     (waiter_sum_r[waiter]),
-        .i_mxr     (waiter_mxr_r[waiter]),
-        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
-        .i_hlvx    (waiter_hlvx_r[waiter]),
-        .i_v       (ctx_r[mshr].v),
-        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
-        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
-        .i_s1_perm (i_fill.result.xlate.s1_perm),
-        .i_g_perm  (i_fill.result.xlate.g_perm),
-        .o_s1_deny (fill_s1_deny),
-        .o_g_deny  (fill_g_deny)
-    );
-
-    hs_l1_perm u_held_perm (
-        .i_access  (waiter_access_r[waiter]),
-        .i_priv_s  (waiter_priv_s_r[waiter]),
-        .i_sum     (waiter_sum_r[waiter]),
-        .i_mxr     (waiter_mxr_r[waiter]),
-        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
-        .i_hlvx    (waiter_hlvx_r[waiter]),
-        .i_v       (ctx_r[mshr].v),
-        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
-        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
-        .i_s1_perm (result_r[mshr].xlate.s1_perm),
-        .i_g_perm  (result_r[mshr].xlate.g_perm),
-        .o_s1_deny (held_s1_deny),
-        .o_g_deny  (held_g_deny)
-    );
-
-    assign refetch_fill[waiter] = (i_fill.result.fault == FAULT_NONE) && !i_fill.from_walk &&
-                                  !fill_s1_deny && fill_g_deny;
-    assign refetch_held[waiter] = (result_r[mshr].fault == FAULT_NONE) && !from_walk_r[mshr] &&
-                                  !held_s1_deny && held_g_deny;
-    assign waiter_fill[waiter] = i_fill_valid && (mshr == i_fill.mshr);
-    assign waiter_refetch[waiter] = waiter_fill[waiter] ? refetch_fill[waiter] : refetch_held[waiter];
-  end
-
-  // DRAIN SELECT
-  // Answers are held back in the cycle an invalidation is applied, because the
-  // held fill may be one that the invalidation sends again.
-  logic         [      WAITERS-1:0] drain_ready;
-  logic         [      WAITERS-1:0] drain_pick;
-  logic                             drain_any;
-  logic         [       MSHR_W-1:0] drain_mshr;
-  logic         [        TAG_W-1:0] drain_tag;
-  logic         [PAGE_OFFSET_W-1:0] drain_offset;
-  logic         [              1:0] drain_access;
-  logic                             drain_priv_s;
-  logic                             drain_sum;
-  logic                             drain_mxr;
-  logic                             drain_vs_mxr;
-  logic                             drain_hlvx;
-  logic                             drain_use_fill;
-  walk_result_t                     drain_result;
-  logic                             drain_from_walk;
-  logic                             drain_refetch;
-  logic                             answer_refetch;
-  logic                             drain_blocked;  // picked a fill that turns out stale
-  logic                             drain_fire;
-  logic         [      WAITERS-1:0] drain_answered;
-  logic         [      WAITERS-1:0] drain_flagged;
+  hs_l1_history #(
+      .MSHRS(MSHRS)
+  ) u_history (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_inv_valid (i_broadcast_valid),
+      .i_inv       (i_broadcast),
+      .o_last_fence(last_fence),
+      .i_vpn       (vpn_r),
+      .i_ctx       (ctx_r),
+      .i_fill_valid(i_fill_valid),
+      .i_fill      (i_fill),
+      .o_keep      (keep)
+  );
 
   always_comb begin
-    for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      drain_ready[waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] && !i_inv_valid &&
-                            ((state_r[waiter_mshr_r[waiter]] == MSHR_DRAIN) || waiter_fill[waiter]);
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      fill_for[mshr] = i_fill_valid && (i_fill.mshr == MSHR_W'(mshr));
     end
   end
 
-  assign drain_pick     = first_waiter(drain_ready);
-  assign drain_any      = |drain_ready;
-  assign drain_use_fill = |(drain_pick & waiter_fill);
-  assign drain_refetch  = |(drain_pick & waiter_refetch);
+  assign fill_kept  = fill_for & keep;
+  assign fill_ok    = |fill_kept;
+  assign fill_stale = i_fill_valid && !fill_ok;
 
-  // Picked waiter
+  // ANSWER OF EACH MSHR
+  // Each MSHR picks its first waiter and answers it from the held fill, or
+  // from the arriving fill while it waits for one, so that the fill's MSHR
+  // number only steers the last select.
+  logic        [MSHRS-1:0][WAITERS-1:0] own_ready;
+  logic        [MSHRS-1:0][WAITERS-1:0] own_pick;
+  logic        [MSHRS-1:0]              own_any;
+  lookup_rsp_t [MSHRS-1:0]              own_answer;
+  logic        [MSHRS-1:0]              own_refetch;
+
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_answer
+    logic         [        TAG_W-1:0] tag;
+    logic         [PAGE_OFFSET_W-1:0] offset;
+    logic         [              1:0] access;
+    logic                             priv_s;
+    logic                             sum;
+    logic                             mxr;
+    logic                             vs_mxr;
+    logic                             hlvx;
+    walk_result_t                     result;
+    logic                             from_walk;
+
+    always_comb begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        own_ready[mshr][waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
+                                  (waiter_mshr_r[waiter] == MSHR_W'(mshr));
+      end
+    end
+
+    hs_first_one #(
+        .WIDTH(WAITERS)
+    ) u_pick (
+        .i_bits (own_ready[mshr]),
+        .o_first(own_pick[mshr]),
+        .o_any  (own_any[mshr])
+    );
+
+    // Picked waiter
+    always_comb begin
+      tag    = '0;
+      offset = '0;
+      access = '0;
+      priv_s = 1'b0;
+      sum    = 1'b0;
+      mxr    = 1'b0;
+      vs_mxr = 1'b0;
+      hlvx   = 1'b0;
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        if (own_pick[mshr][waiter]) begin
+          tag    = tag | waiter_tag_r[waiter];
+          offset = offset | waiter_offset_r[waiter];
+          access = access | waiter_access_r[waiter];
+          priv_s = priv_s | waiter_priv_s_r[waiter];
+          sum    = sum | waiter_sum_r[waiter];
+          mxr    = mxr | waiter_mxr_r[waiter];
+          vs_mxr = vs_mxr | waiter_vs_mxr_r[waiter];
+          hlvx   = hlvx | waiter_hlvx_r[waiter];
+        end
+      end
+    end
+
+    assign result    = (state_r[mshr] == MSHR_WAIT) ? i_fill.result : result_r[mshr];
+    assign from_walk = (state_r[mshr] == MSHR_WAIT) ? i_fill.from_walk : from_walk_r[mshr];
+
+    hs_l1_answer u_answer (
+        .i_tag      (tag),
+        .i_access   (access_e'(access)),
+        .i_priv_s   (priv_s),
+        .i_sum      (sum),
+        .i_mxr      (mxr),
+        .i_vs_mxr   (vs_mxr),
+        .i_hlvx     (hlvx),
+        .i_v        (ctx_r[mshr].v),
+        .i_s1_mode  (ctx_r[mshr].s1_mode),
+        .i_g_mode   (ctx_r[mshr].g_mode),
+        .i_vpn      (vpn_r[mshr]),
+        .i_offset   (offset),
+        .i_result   (result),
+        .i_from_walk(from_walk),
+        .o_answer   (own_answer[mshr]),
+        .o_refetch  (own_refetch[mshr])
+    );
+  end
+
+  // DRAIN SELECT
+  // Held fills answer first, and a kept fill takes the cycles they leave. The
+  // source is chosen before the fill is known to be kept, which then only
+  // gates the valid and the state update. Nothing is answered in the cycle an
+  // invalidation is applied, because the held fill may be one that it sends
+  // again.
+  logic [  MSHRS-1:0] held_vector;
+  logic [  MSHRS-1:0] held_first;
+  logic               held_any;
+  logic [  MSHRS-1:0] fill_vector;
+  logic [  MSHRS-1:0] drain_source;
+  logic [WAITERS-1:0] drain_pick;
+  logic               drain_any;
+  logic               drain_refetch;
+  logic               drain_fire;
+  logic [WAITERS-1:0] drain_answered;
+  logic [WAITERS-1:0] drain_flagged;
+
   always_comb begin
-    drain_mshr   = '0;
-    drain_tag    = '0;
-    drain_offset = '0;
-    drain_access = '0;
-    drain_priv_s = 1'b0;
-    drain_sum    = 1'b0;
-    drain_mxr    = 1'b0;
-    drain_vs_mxr = 1'b0;
-    drain_hlvx   = 1'b0;
-    for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      if (drain_pick[waiter]) begin
-        drain_mshr   = drain_mshr | waiter_mshr_r[waiter];
-        drain_tag    = drain_tag | waiter_tag_r[waiter];
-        drain_offset = drain_offset | waiter_offset_r[waiter];
-        drain_access = drain_access | waiter_access_r[waiter];
-        drain_priv_s = drain_priv_s | waiter_priv_s_r[waiter];
-        drain_sum    = drain_sum | waiter_sum_r[waiter];
-        drain_mxr    = drain_mxr | waiter_mxr_r[waiter];
-        drain_vs_mxr = drain_vs_mxr | waiter_vs_mxr_r[waiter];
-        drain_hlvx   = drain_hlvx | waiter_hlvx_r[waiter];
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      held_vector[mshr] = (state_r[mshr] == MSHR_DRAIN) && own_any[mshr];
+    end
+  end
+
+  hs_first_one #(
+      .WIDTH(MSHRS)
+  ) u_held (
+      .i_bits (held_vector),
+      .o_first(held_first),
+      .o_any  (held_any)
+  );
+
+  assign fill_vector  = fill_for & own_any;
+  assign drain_source = held_any ? held_first : fill_vector;
+  assign drain_any    = !i_inv_valid && (held_any || (fill_ok && (|fill_vector)));
+
+  always_comb begin
+    drain_pick     = '0;
+    drain_refetch  = 1'b0;
+    o_drain_answer = '0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (drain_source[mshr]) begin
+        drain_pick     = drain_pick | own_pick[mshr];
+        drain_refetch  = drain_refetch | own_refetch[mshr];
+        o_drain_answer = o_drain_answer | own_answer[mshr];
       end
     end
   end
 
-  assign drain_result    = drain_use_fill ? i_fill.result : result_r[drain_mshr];
-  assign drain_from_walk = drain_use_fill ? i_fill.from_walk : from_walk_r[drain_mshr];
-
-  hs_l1_answer u_answer (
-      .i_tag      (drain_tag),
-      .i_access   (access_e'(drain_access)),
-      .i_priv_s   (drain_priv_s),
-      .i_sum      (drain_sum),
-      .i_mxr      (drain_mxr),
-      .i_vs_mxr   (drain_vs_mxr),
-      .i_hlvx     (drain_hlvx),
-      .i_v        (ctx_r[drain_mshr].v),
-      .i_s1_mode  (ctx_r[drain_mshr].s1_mode),
-      .i_g_mode   (ctx_r[drain_mshr].g_mode),
-      .i_vpn      (vpn_r[drain_mshr]),
-      .i_offset   (drain_offset),
-      .i_result   (drain_result),
-      .i_from_walk(drain_from_walk),
-      .o_answer   (o_drain_answer),
-      .o_refetch  (answer_refetch)
-  );
-
-  assign drain_blocked  = drain_use_fill && fill_stale;
-  assign o_drain_valid  = drain_any && !drain_blocked && !drain_refetch;
-  assign drain_fire     = drain_any && !drain_blocked && (drain_refetch || i_drain_grant);
+  assign o_drain_valid  = drain_any && !drain_refetch;
+  assign drain_fire     = drain_any && (drain_refetch || i_drain_grant);
   assign drain_answered = (drain_fire && !drain_refetch) ? drain_pick : '0;
   assign drain_flagged  = (drain_fire && drain_refetch) ? drain_pick : '0;
 
@@ -362,7 +359,7 @@ module hs_l1_miss
   // Held keys are normalized, so ASID and VMID are already zero where unused.
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_cover
     hs_l1_cover u_cover (
-        .i_fence      (i_inv_fence),
+        .i_fence      (last_fence),
         .i_vpn        (vpn_r[mshr]),
         .i_v          (ctx_r[mshr].v),
         .i_asid       (ctx_r[mshr].asid),
@@ -377,6 +374,7 @@ module hs_l1_miss
   // SEND SELECT
   logic [ MSHRS-1:0] send_vector;
   logic [ MSHRS-1:0] send_first;
+  logic              send_any;
   logic              send_mshr;
   logic              send_s1;
   logic [MSHR_W-1:0] send_index;
@@ -388,10 +386,23 @@ module hs_l1_miss
     end
   end
 
-  assign send_first = first_mshr(send_vector);
-  assign send_index = mshr_index(send_first);
-  assign send_mshr  = (credit_r != '0) && (|send_vector);
-  assign send_s1    = (credit_r != '0) && !(|send_vector) && s1_allocate;
+  hs_first_one #(
+      .WIDTH(MSHRS)
+  ) u_send (
+      .i_bits (send_vector),
+      .o_first(send_first),
+      .o_any  (send_any)
+  );
+
+  hs_onehot_index #(
+      .WIDTH(MSHRS)
+  ) u_send_index (
+      .i_one_hot(send_first),
+      .o_index  (send_index)
+  );
+
+  assign send_mshr  = (credit_r != '0) && send_any;
+  assign send_s1    = (credit_r != '0) && !send_any && s1_allocate;
   assign send_join  = i_s1_miss && (|(key_hit & send_first));
 
   always_comb begin
@@ -573,7 +584,24 @@ module hs_l1_miss
     install_xlate_r <= i_fill.result.xlate;
   end
 
+  // A fill kept in the arrival cycle of a broadcast was not judged against
+  // it, so its install is checked when the broadcast is applied.
+  logic install_covered;
+
+  hs_l1_cover u_install_cover (
+      .i_fence      (last_fence),
+      .i_vpn        (install_tag_r.vpn),
+      .i_v          (install_tag_r.v),
+      .i_asid       (install_tag_r.asid),
+      .i_vmid       (install_tag_r.vmid),
+      .i_level      (install_xlate_r.level),
+      .i_guest_level(install_xlate_r.guest_level),
+      .i_global     (install_xlate_r.is_global),
+      .o_covered    (install_covered)
+  );
+
   assign o_install_valid = install_valid_r;
+  assign o_install_drop  = i_inv_valid && install_covered;
   assign o_install_tag   = install_tag_r;
   assign o_install_xlate = install_xlate_r;
   assign o_miss_valid    = miss_valid_r && i_rst_n;
@@ -623,8 +651,12 @@ module hs_l1_miss
   a_send_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_mshr |->
     (miss_nxt.prefetch == prefetch_nxt[send_index]) && (miss_nxt.refetch == refetch_nxt[send_index]));
-  a_drain_refetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_any |-> (drain_refetch == answer_refetch));
+  a_drain_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drain_source));
+  a_slot_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_take |-> slot_any);
+  a_held_not_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_vector & fill_for) == '0);
 `endif
 
 endmodule

@@ -45,32 +45,21 @@ module hs_l1_tlb
   localparam int unsigned GROUPS = (ENTRIES + GROUP - 1) / GROUP;
 
   // INVALIDATION
-  // The broadcast is applied one cycle after it arrives: entries are cleared,
-  // the lookup stage filters its hit, and held fills that it covers, and held
-  // faults, are asked for again. The acknowledge follows one cycle later. The
-  // epoch is adopted at once, so a fill that arrives with the broadcast is dropped.
-  logic                 inv_valid_r;
-  fence_t               inv_fence_r;
-  logic   [EPOCH_W-1:0] epoch_r;
-  logic   [EPOCH_W-1:0] epoch;
-  logic                 ack_r;
-
-  assign epoch = i_inv_valid ? i_inv.epoch : epoch_r;
+  // The broadcast is compared in its arrival cycle and applied in the next:
+  // entries and the install of that cycle are cleared, and held fills that it
+  // covers, and held faults, are asked for again. Hits compared in either
+  // cycle skip the covered entries. The acknowledge follows one cycle later.
+  logic inv_valid_r;
+  logic ack_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inv_valid_r <= 1'b0;
-      epoch_r     <= '0;
       ack_r       <= 1'b0;
     end else begin
       inv_valid_r <= i_inv_valid;
-      epoch_r     <= epoch;
       ack_r       <= inv_valid_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    inv_fence_r <= i_inv.fence;
   end
 
   assign o_inv_ack = ack_r && i_rst_n;
@@ -86,6 +75,7 @@ module hs_l1_tlb
   lookup_rsp_t               drain_answer;
   logic                      drain_grant;
   logic                      install_valid;
+  logic                      install_drop;
   entry_tag_t                install_tag;
   xlate_t                    install_xlate;
   lookup_req_t               s1_req_r;
@@ -104,15 +94,16 @@ module hs_l1_tlb
       .o_mshr_free    (mshr_free),
       .o_waiters_free (waiters_free),
       .o_drain_busy   (drain_busy),
-      .i_fill_valid   (i_fill_valid),
-      .i_fill         (i_fill),
-      .i_epoch        (epoch),
-      .i_inv_valid    (inv_valid_r),
-      .i_inv_fence    (inv_fence_r),
+      .i_fill_valid     (i_fill_valid),
+      .i_fill           (i_fill),
+      .i_broadcast_valid(i_inv_valid),
+      .i_broadcast      (i_inv),
+      .i_inv_valid      (inv_valid_r),
       .o_drain_valid  (drain_valid),
       .o_drain_answer (drain_answer),
       .i_drain_grant  (drain_grant),
       .o_install_valid(install_valid),
+      .o_install_drop (install_drop),
       .o_install_tag  (install_tag),
       .o_install_xlate(install_xlate),
       .o_miss_valid   (o_miss_valid),
@@ -135,14 +126,13 @@ module hs_l1_tlb
   entry_tag_t  probe;
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
-  // an entry that no G-stage denial or invalidation can take from it.
+  // an entry that no G-stage denial can take from it. Its hit already skips
+  // the entries that an invalidation covers.
   logic        s1_may_miss;
-  logic        s1_may_wait;
 
-  assign s1_may_wait = s1_may_miss || (s1_valid_r && inv_valid_r);
   assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
-                          !(s1_may_wait && !mshr_free) &&
-                          (waiters_free > COUNT_W'(s1_may_wait));
+                          !(s1_may_miss && !mshr_free) &&
+                          (waiters_free > COUNT_W'(s1_may_miss));
 
   assign replay_go = replay_valid_r && !install_valid && !s1_valid_r && mshr_free &&
                      (waiters_free != '0);
@@ -189,7 +179,6 @@ module hs_l1_tlb
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
   logic                 read_hit;
-  logic                 read_covered;
   xlate_t               read_xlate;
 
   hs_l1_array #(
@@ -200,14 +189,14 @@ module hs_l1_tlb
       .i_probe        (probe),
       .o_match        (match),
       .i_install_valid(install_valid),
+      .i_install_drop (install_drop),
       .i_install_tag  (install_tag),
       .i_install_xlate(install_xlate),
-      .i_inv_valid    (inv_valid_r),
-      .i_inv_fence    (inv_fence_r),
+      .i_inv_valid    (i_inv_valid),
+      .i_inv_fence    (i_inv.fence),
       .o_covered      (covered),
       .i_read_match   (s1_match_r),
       .o_read_hit     (read_hit),
-      .o_read_covered (read_covered),
       .o_read_xlate   (read_xlate)
   );
 
@@ -298,7 +287,7 @@ module hs_l1_tlb
   assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
   assign s1_may_miss = s1_valid_r && !s1_local &&
                        ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
-  assign s1_hit = read_hit && !read_covered;
+  assign s1_hit = read_hit;
   assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
   assign s1_miss = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
   assign s1_refetch = s1_hit && hit_refetch;

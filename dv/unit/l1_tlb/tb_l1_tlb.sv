@@ -868,7 +868,7 @@ module tb_l1_tlb
       count_park           += dut.s1_park ? 1 : 0;
       count_cached_refetch += (dut.s1_miss && dut.s1_refetch) ? 1 : 0;
       count_fill_refetch   += (dut.u_miss.drain_flagged != '0) ? 1 : 0;
-      count_filtered_hit   += (dut.s1_valid_r && dut.read_hit && dut.read_covered) ? 1 : 0;
+      count_filtered_hit   += (dut.s0_valid && ((dut.match & dut.covered) != 0)) ? 1 : 0;
       count_inv_in_drain   += (dut.inv_valid_r && dut.drain_busy) ? 1 : 0;
       count_replaced       += (dut.u_array.replaced != '0) ? 1 : 0;
     end

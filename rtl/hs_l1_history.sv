@@ -1,0 +1,137 @@
+// L1 epoch and broadcast history, and the decision to keep a fill of an older epoch.
+module hs_l1_history
+  import hs_pkg::*;
+#(
+    parameter int unsigned MSHRS = L1_MSHRS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // BROADCAST
+    input  logic                 i_inv_valid,  // arrival cycle
+    input  inv_t                 i_inv,
+    output fence_t o_last_fence,  // latest broadcast, valid after its arrival cycle
+
+    // MSHR KEYS
+    input logic [MSHRS-1:0][VPN_W-1:0] i_vpn,
+    input ctx_t [MSHRS-1:0]            i_ctx,
+
+    // FILL
+    input  logic                 i_fill_valid,
+    input  l1_fill_t             i_fill,
+    output logic     [MSHRS-1:0] o_keep  // a fill for this MSHR would be kept
+);
+
+  localparam int unsigned HISTORY = L1_HISTORY;
+
+  if (HISTORY < 2) begin : g_history_limit
+    $error("the history shift needs L1_HISTORY of two or more");
+  end
+
+  // HISTORY
+  // Entry 0 is the latest broadcast. Epochs step by one per broadcast, so
+  // entry h brought the epoch that is h below the current one.
+  logic   [EPOCH_W-1:0]              epoch_r;
+  logic   [HISTORY-1:0]              history_valid_r;
+  fence_t [HISTORY-1:0]              history_fence_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r         <= '0;
+      history_valid_r <= '0;
+    end else if (i_inv_valid) begin
+      epoch_r         <= i_inv.epoch;
+      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_inv_valid) begin
+      history_fence_r <= {history_fence_r[HISTORY-2:0], i_inv.fence};
+    end
+  end
+
+  assign o_last_fence = history_fence_r[0];
+
+  // BROADCASTS SINCE THE FILL
+  // A fill in the arrival cycle is judged by the history before the arriving
+  // broadcast, which reaches its entry and its held answers when it is
+  // applied in the next cycle.
+  logic   [EPOCH_W-1:0] age;
+  fence_t [HISTORY-1:0] history_context;  // the same fences without their address
+
+  assign age = epoch_r - i_fill.epoch;
+
+  always_comb begin
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      history_context[slot]          = history_fence_r[slot];
+      history_context[slot].has_addr = 1'b0;
+    end
+  end
+
+  // COVERAGE PER MSHR
+  // Every MSHR is compared with the fill's size and global bit, so the fill's
+  // MSHR number only selects among the results. A fault is covered by every
+  // fence of its context.
+  logic [MSHRS-1:0][HISTORY-1:0] safe;
+
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
+    for (genvar slot = 0; slot < HISTORY; slot++) begin : g_slot
+      logic translation_covered;
+      logic context_covered;
+
+      hs_l1_cover u_translation (
+          .i_fence      (history_fence_r[slot]),
+          .i_vpn        (i_vpn[mshr]),
+          .i_v          (i_ctx[mshr].v),
+          .i_asid       (i_ctx[mshr].asid),
+          .i_vmid       (i_ctx[mshr].vmid),
+          .i_level      (i_fill.result.xlate.level),
+          .i_guest_level(i_fill.result.xlate.guest_level),
+          .i_global     (i_fill.result.xlate.is_global),
+          .o_covered    (translation_covered)
+      );
+
+      hs_l1_cover u_context (
+          .i_fence      (history_context[slot]),
+          .i_vpn        (i_vpn[mshr]),
+          .i_v          (i_ctx[mshr].v),
+          .i_asid       (i_ctx[mshr].asid),
+          .i_vmid       (i_ctx[mshr].vmid),
+          .i_level      (LEVEL_4K),
+          .i_guest_level(LEVEL_4K),
+          .i_global     (1'b0),
+          .o_covered    (context_covered)
+      );
+
+      assign safe[mshr][slot] = history_valid_r[slot] &&
+          !((i_fill.result.fault == FAULT_NONE) ? translation_covered : context_covered);
+    end
+  end
+
+  // KEEP DECISION
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      o_keep[mshr] = (32'(age) <= HISTORY);
+      for (int slot = 0; slot < HISTORY; slot++) begin
+        if ((32'(age) > slot) && !safe[mshr][slot]) begin
+          o_keep[mshr] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_epoch_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inv_valid |-> (i_inv.epoch == epoch_r + EPOCH_W'(1)));
+  a_kept_within_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid && o_keep[i_fill.mshr] |-> (32'(age) <= HISTORY));
+  a_kept_history_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid && o_keep[i_fill.mshr] && (age != '0) |-> history_valid_r[age-EPOCH_W'(1)]);
+`endif
+
+endmodule

@@ -23,6 +23,7 @@ module hs_l1_history
 );
 
   localparam int unsigned HISTORY = L1_HISTORY;
+  localparam int unsigned NUM_LEVELS = 4;
 
   if (HISTORY < 2) begin : g_history_limit
     $error("the history shift needs L1_HISTORY of two or more");
@@ -70,27 +71,35 @@ module hs_l1_history
   end
 
   // COVERAGE PER MSHR
-  // Every MSHR is compared with the fill's size and global bit, so the fill's
-  // MSHR number only selects among the results. A fault is covered by every
-  // fence of its context.
+  // Every MSHR and history entry is compared at each size from registers, so
+  // the fill's size and MSHR number only select among the results. A V=1
+  // translation is compared at its guest leaf size. A fault is covered by
+  // every fence of its context.
   logic [MSHRS-1:0][HISTORY-1:0] safe;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
-    for (genvar slot = 0; slot < HISTORY; slot++) begin : g_slot
-      logic translation_covered;
-      logic context_covered;
+    level_e compare_level;
 
-      hs_l1_cover u_translation (
-          .i_fence      (history_fence_r[slot]),
-          .i_vpn        (i_vpn[mshr]),
-          .i_v          (i_ctx[mshr].v),
-          .i_asid       (i_ctx[mshr].asid),
-          .i_vmid       (i_ctx[mshr].vmid),
-          .i_level      (i_fill.result.xlate.level),
-          .i_guest_level(i_fill.result.xlate.guest_level),
-          .i_global     (i_fill.result.xlate.is_global),
-          .o_covered    (translation_covered)
-      );
+    assign compare_level = i_ctx[mshr].v ? i_fill.result.xlate.guest_level :
+                                           i_fill.result.xlate.level;
+
+    for (genvar slot = 0; slot < HISTORY; slot++) begin : g_slot
+      logic [NUM_LEVELS-1:0] level_covered;
+      logic                  context_covered;
+
+      for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+        hs_l1_cover u_translation (
+            .i_fence      (history_fence_r[slot]),
+            .i_vpn        (i_vpn[mshr]),
+            .i_v          (i_ctx[mshr].v),
+            .i_asid       (i_ctx[mshr].asid),
+            .i_vmid       (i_ctx[mshr].vmid),
+            .i_level      (level_e'(level)),
+            .i_guest_level(level_e'(level)),
+            .i_global     (i_fill.result.xlate.is_global),
+            .o_covered    (level_covered[level])
+        );
+      end
 
       hs_l1_cover u_context (
           .i_fence      (history_context[slot]),
@@ -105,7 +114,7 @@ module hs_l1_history
       );
 
       assign safe[mshr][slot] = history_valid_r[slot] &&
-          !((i_fill.result.fault == FAULT_NONE) ? translation_covered : context_covered);
+          !((i_fill.result.fault == FAULT_NONE) ? level_covered[compare_level] : context_covered);
     end
   end
 

@@ -82,6 +82,7 @@ module hs_l1_miss
   logic         [ WAITERS-1:0]                    waiter_flag_r;  // waits for a refetch
   logic         [ WAITERS-1:0]                    waiter_flag_nxt;
   logic         [ WAITERS-1:0][       MSHR_W-1:0] waiter_mshr_r;
+  logic         [ WAITERS-1:0][        MSHRS-1:0] waiter_owner_r;  // waiter_mshr_r as one-hot
   logic         [ WAITERS-1:0][        TAG_W-1:0] waiter_tag_r;
   logic         [ WAITERS-1:0][PAGE_OFFSET_W-1:0] waiter_offset_r;
   access_e      [ WAITERS-1:0]                    waiter_access_r;
@@ -174,7 +175,6 @@ module hs_l1_miss
   logic   [  MSHRS-1:0] fill_for;  // the fill names this MSHR
   logic   [  MSHRS-1:0] fill_kept;
   logic                 fill_ok;
-  logic                 fill_stale;
 
   hs_l1_history #(
       .MSHRS(MSHRS)
@@ -197,14 +197,23 @@ module hs_l1_miss
     end
   end
 
-  assign fill_kept  = fill_for & keep;
-  assign fill_ok    = |fill_kept;
-  assign fill_stale = i_fill_valid && !fill_ok;
+  assign fill_kept = fill_for & keep;
+  assign fill_ok   = |fill_kept;
 
   // ANSWER OF EACH MSHR
   // Each MSHR picks its first waiter and answers it from the held fill, or
   // from the arriving fill while it waits for one, so that the fill's MSHR
   // number only steers the last select.
+  walk_result_t [MSHRS-1:0] mshr_result;
+  logic         [MSHRS-1:0] mshr_from_walk;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      mshr_result[mshr]    = (state_r[mshr] == MSHR_WAIT) ? i_fill.result : result_r[mshr];
+      mshr_from_walk[mshr] = (state_r[mshr] == MSHR_WAIT) ? i_fill.from_walk : from_walk_r[mshr];
+    end
+  end
+
   logic        [MSHRS-1:0][WAITERS-1:0] own_ready;
   logic        [MSHRS-1:0][WAITERS-1:0] own_pick;
   logic        [MSHRS-1:0]              own_any;
@@ -226,7 +235,7 @@ module hs_l1_miss
     always_comb begin
       for (int waiter = 0; waiter < WAITERS; waiter++) begin
         own_ready[mshr][waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
-                                  (waiter_mshr_r[waiter] == MSHR_W'(mshr));
+                                  waiter_owner_r[waiter][mshr];
       end
     end
 
@@ -262,8 +271,8 @@ module hs_l1_miss
       end
     end
 
-    assign result    = (state_r[mshr] == MSHR_WAIT) ? i_fill.result : result_r[mshr];
-    assign from_walk = (state_r[mshr] == MSHR_WAIT) ? i_fill.from_walk : from_walk_r[mshr];
+    assign result    = mshr_result[mshr];
+    assign from_walk = mshr_from_walk[mshr];
 
     hs_l1_answer u_answer (
         .i_tag      (tag),
@@ -285,19 +294,54 @@ module hs_l1_miss
     );
   end
 
+  // WAITER REFETCH
+  // Every waiter checks the G-stage permission of its MSHR's fill beside the
+  // pick, to keep the pick off the path to the refetch decision.
+  logic [WAITERS-1:0] waiter_refetch;
+
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
+    logic [MSHR_W-1:0] mshr;
+    logic              s1_deny;
+    logic              g_deny;
+
+    assign mshr = waiter_mshr_r[waiter];
+
+    hs_l1_perm u_perm (
+        .i_access  (waiter_access_r[waiter]),
+        .i_priv_s  (waiter_priv_s_r[waiter]),
+        .i_sum     (waiter_sum_r[waiter]),
+        .i_mxr     (waiter_mxr_r[waiter]),
+        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
+        .i_hlvx    (waiter_hlvx_r[waiter]),
+        .i_v       (ctx_r[mshr].v),
+        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
+        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
+        .i_s1_perm (mshr_result[mshr].xlate.s1_perm),
+        .i_g_perm  (mshr_result[mshr].xlate.g_perm),
+        .o_s1_deny (s1_deny),
+        .o_g_deny  (g_deny)
+    );
+
+    assign waiter_refetch[waiter] = (mshr_result[mshr].fault == FAULT_NONE) && !mshr_from_walk[mshr] &&
+                                    !s1_deny && g_deny;
+  end
+
   // DRAIN SELECT
-  // Held fills answer first, and a kept fill takes the cycles they leave. The
-  // source is chosen before the fill is known to be kept, which then only
-  // gates the valid and the state update. Nothing is answered in the cycle an
-  // invalidation is applied, because the held fill may be one that it sends
-  // again.
+  // Held fills answer first, and a kept fill takes the cycles they leave.
+  // The answer is selected before the fill is known to be kept, and the
+  // outcome of each MSHR is worked out beside the others, so that the keep
+  // decision and the fill's MSHR number only gate the last terms. Nothing is
+  // answered in the cycle an invalidation is applied, because the held fill
+  // may be one that it sends again.
   logic [  MSHRS-1:0] held_vector;
   logic [  MSHRS-1:0] held_first;
   logic               held_any;
-  logic [  MSHRS-1:0] fill_vector;
-  logic [  MSHRS-1:0] drain_source;
-  logic [WAITERS-1:0] drain_pick;
-  logic               drain_any;
+  logic [  MSHRS-1:0] drain_source;  // answer select
+  logic [  MSHRS-1:0] rest_any;  // ready waiters beside the pick
+  logic [  MSHRS-1:0] pick_refetch;
+  logic [  MSHRS-1:0] pick_fire;  // the pick leaves if its MSHR drains
+  logic [  MSHRS-1:0] drains;
+  logic [  MSHRS-1:0] fired;
   logic               drain_refetch;
   logic               drain_fire;
   logic [WAITERS-1:0] drain_answered;
@@ -305,7 +349,10 @@ module hs_l1_miss
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      held_vector[mshr] = (state_r[mshr] == MSHR_DRAIN) && own_any[mshr];
+      held_vector[mshr]  = (state_r[mshr] == MSHR_DRAIN) && own_any[mshr];
+      rest_any[mshr]     = |(own_ready[mshr] & ~own_pick[mshr]);
+      pick_refetch[mshr] = |(own_pick[mshr] & waiter_refetch);
+      pick_fire[mshr]    = own_any[mshr] && (pick_refetch[mshr] || i_drain_grant);
     end
   end
 
@@ -317,27 +364,30 @@ module hs_l1_miss
       .o_any  (held_any)
   );
 
-  assign fill_vector  = fill_for & own_any;
-  assign drain_source = held_any ? held_first : fill_vector;
-  assign drain_any    = !i_inv_valid && (held_any || (fill_ok && (|fill_vector)));
+  assign drain_source = held_any ? held_first : (fill_for & own_any);
+  assign drains       = i_inv_valid ? '0 : held_any ? held_first : (fill_kept & own_any);
+  assign fired        = drains & pick_fire;
 
   always_comb begin
-    drain_pick     = '0;
-    drain_refetch  = 1'b0;
     o_drain_answer = '0;
+    drain_answered = '0;
+    drain_flagged  = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       if (drain_source[mshr]) begin
-        drain_pick     = drain_pick | own_pick[mshr];
-        drain_refetch  = drain_refetch | own_refetch[mshr];
         o_drain_answer = o_drain_answer | own_answer[mshr];
+      end
+      if (fired[mshr] && !pick_refetch[mshr]) begin
+        drain_answered = drain_answered | own_pick[mshr];
+      end
+      if (fired[mshr] && pick_refetch[mshr]) begin
+        drain_flagged = drain_flagged | own_pick[mshr];
       end
     end
   end
 
-  assign o_drain_valid  = drain_any && !drain_refetch;
-  assign drain_fire     = drain_any && (drain_refetch || i_drain_grant);
-  assign drain_answered = (drain_fire && !drain_refetch) ? drain_pick : '0;
-  assign drain_flagged  = (drain_fire && drain_refetch) ? drain_pick : '0;
+  assign o_drain_valid = |(drains & ~pick_refetch);
+  assign drain_refetch = |(drains & pick_refetch);
+  assign drain_fire    = |fired;
 
   // An MSHR drains only while it has a valid unflagged waiter, so its state
   // alone tells that fill answers are due.
@@ -431,21 +481,20 @@ module hs_l1_miss
   logic [MSHRS-1:0] flag_clear;
   logic [MSHRS-1:0] flag_clear_r;
 
-  // The picked waiter enters last, so that the drain decision, which waits
-  // for the lookup stage's answer, stays near the end of the path.
+  // Whether the MSHR drains enters last, so that the drain decision, which
+  // waits for the lookup stage's answer and the keep decision, stays near the
+  // end of the path.
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       logic [WAITERS-1:0] owned;
-      logic               picked;
 
       for (int waiter = 0; waiter < WAITERS; waiter++) begin
-        owned[waiter] = waiter_valid_r[waiter] && (waiter_mshr_r[waiter] == MSHR_W'(mshr));
+        owned[waiter] = waiter_valid_r[waiter] && waiter_owner_r[waiter][mshr];
       end
-      picked = |(owned & drain_pick);
 
       mshr_pending[mshr] = (s1_take && (s1_mshr == MSHR_W'(mshr))) ||
-                           |(owned & ~waiter_flag_r & ~drain_pick) || (picked && !drain_fire);
-      mshr_flagged[mshr] = |(owned & waiter_flag_r) || (picked && drain_fire && drain_refetch);
+                           (drains[mshr] ? (rest_any[mshr] || !pick_fire[mshr]) : own_any[mshr]);
+      mshr_flagged[mshr] = |(owned & waiter_flag_r) || (fired[mshr] && pick_refetch[mshr]);
     end
   end
 
@@ -472,9 +521,9 @@ module hs_l1_miss
         end
 
         MSHR_WAIT: begin
-          if (fill_stale && (i_fill.mshr == MSHR_W'(mshr))) begin
+          if (fill_for[mshr] && !keep[mshr]) begin
             state_nxt[mshr] = MSHR_SEND;
-          end else if (fill_ok && (i_fill.mshr == MSHR_W'(mshr))) begin
+          end else if (fill_kept[mshr]) begin
             if (mshr_pending[mshr]) begin
               state_nxt[mshr] = MSHR_DRAIN;
             end else if (mshr_flagged[mshr]) begin
@@ -563,13 +612,20 @@ module hs_l1_miss
       ctx_r[alloc_mshr] <= s1_ctx;
     end
 
-    if (fill_ok) begin
-      result_r[i_fill.mshr]    <= i_fill.result;
-      from_walk_r[i_fill.mshr] <= i_fill.from_walk;
+    // Every waiting MSHR takes the fill bus each cycle, to keep the fill's
+    // MSHR number and keep decision off the enables. A waiting MSHR reads the
+    // bus itself, and it leaves the wait state only in the cycle that its own
+    // fill arrives.
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (state_r[mshr] == MSHR_WAIT) begin
+        result_r[mshr]    <= i_fill.result;
+        from_walk_r[mshr] <= i_fill.from_walk;
+      end
     end
 
     if (s1_take) begin
       waiter_mshr_r[slot]   <= s1_mshr;
+      waiter_owner_r[slot]  <= MSHRS'(1) << s1_mshr;
       waiter_tag_r[slot]    <= i_s1_req.tag;
       waiter_offset_r[slot] <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
       waiter_access_r[slot] <= i_s1_req.access;
@@ -651,6 +707,16 @@ module hs_l1_miss
   a_send_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_mshr |->
     (miss_nxt.prefetch == prefetch_nxt[send_index]) && (miss_nxt.refetch == refetch_nxt[send_index]));
+  a_drain_refetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drains != '0) |-> (drain_refetch == |(drains & own_refetch)));
+  a_drains_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drains & ~drain_source) == '0);
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_owner_check
+    a_owner_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiter_valid_r[waiter] |-> (waiter_owner_r[waiter] == (MSHRS'(1) << waiter_mshr_r[waiter])));
+  end
   a_drain_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drain_source));
   a_slot_left :

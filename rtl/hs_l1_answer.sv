@@ -1,17 +1,10 @@
-// Answer of one lookup from a cached entry or a fill: permission checks, fault selection and frame.
+// Answer of one lookup from a cached entry or a fill: fault selection and frame, after the permission check.
 module hs_l1_answer
   import hs_pkg::*;
 (
     input logic [TAG_W-1:0] i_tag,
-    input access_e i_access,
-    input logic i_priv_s,
-    input logic i_sum,
-    input logic i_mxr,
-    input logic i_vs_mxr,
-    input logic i_hlvx,
-    input logic i_v,
-    input mode_e i_s1_mode,
-    input mode_e i_g_mode,
+    input logic i_s1_deny,  // from hs_l1_perm
+    input logic i_g_deny,
     input logic [VPN_W-1:0] i_vpn,
     input logic [PAGE_OFFSET_W-1:0] i_offset,
     input walk_result_t i_result,
@@ -20,26 +13,8 @@ module hs_l1_answer
     output logic o_refetch  // G-stage denial that only a walk can report
 );
 
-  logic             s1_deny;
-  logic             g_deny;
   logic [PPN_W-1:0] low_mask;
   logic [GPA_W-1:0] access_gpa;
-
-  hs_l1_perm u_perm (
-      .i_access  (i_access),
-      .i_priv_s  (i_priv_s),
-      .i_sum     (i_sum),
-      .i_mxr     (i_mxr),
-      .i_vs_mxr  (i_vs_mxr),
-      .i_hlvx    (i_hlvx),
-      .i_v       (i_v),
-      .i_s1_paged(i_s1_mode != MODE_BARE),
-      .i_g_paged (i_v && (i_g_mode != MODE_BARE)),
-      .i_s1_perm (i_result.xlate.s1_perm),
-      .i_g_perm  (i_result.xlate.g_perm),
-      .o_s1_deny (s1_deny),
-      .o_g_deny  (g_deny)
-  );
 
   assign low_mask   = PPN_W'(~level_vpn_mask(i_result.xlate.level));
   assign access_gpa = {i_result.gpa[GPA_W-1:PAGE_OFFSET_W], i_offset};
@@ -51,7 +26,7 @@ module hs_l1_answer
     o_refetch    = 1'b0;
 
     if (i_result.fault != FAULT_NONE) begin
-      if (i_result.s1_perm_valid && s1_deny) begin
+      if (i_result.s1_perm_valid && i_s1_deny) begin
         o_answer.fault = FAULT_PAGE;
       end else begin
         o_answer.fault = i_result.fault;
@@ -60,9 +35,9 @@ module hs_l1_answer
           o_answer.gpa      = i_result.implicit ? i_result.gpa : access_gpa;
         end
       end
-    end else if (s1_deny) begin
+    end else if (i_s1_deny) begin
       o_answer.fault = FAULT_PAGE;
-    end else if (g_deny) begin
+    end else if (i_g_deny) begin
       if (i_from_walk) begin
         o_answer.fault = FAULT_GUEST_PAGE;
         o_answer.gpa   = access_gpa;

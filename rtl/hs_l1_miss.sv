@@ -214,6 +214,38 @@ module hs_l1_miss
     end
   end
 
+  // WAITER PERMISSIONS
+  // Every waiter checks its own access against its MSHR's fill beside the
+  // pick, to keep the pick off the path to the permission check.
+  logic [WAITERS-1:0] waiter_s1_deny;
+  logic [WAITERS-1:0] waiter_g_deny;
+  logic [WAITERS-1:0] waiter_refetch;
+
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
+    logic [MSHR_W-1:0] mshr;
+
+    assign mshr = waiter_mshr_r[waiter];
+
+    hs_l1_perm u_perm (
+        .i_access  (waiter_access_r[waiter]),
+        .i_priv_s  (waiter_priv_s_r[waiter]),
+        .i_sum     (waiter_sum_r[waiter]),
+        .i_mxr     (waiter_mxr_r[waiter]),
+        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
+        .i_hlvx    (waiter_hlvx_r[waiter]),
+        .i_v       (ctx_r[mshr].v),
+        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
+        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
+        .i_s1_perm (mshr_result[mshr].xlate.s1_perm),
+        .i_g_perm  (mshr_result[mshr].xlate.g_perm),
+        .o_s1_deny (waiter_s1_deny[waiter]),
+        .o_g_deny  (waiter_g_deny[waiter])
+    );
+
+    assign waiter_refetch[waiter] = (mshr_result[mshr].fault == FAULT_NONE) && !mshr_from_walk[mshr] &&
+                                    !waiter_s1_deny[waiter] && waiter_g_deny[waiter];
+  end
+
   logic        [MSHRS-1:0][WAITERS-1:0] own_ready;
   logic        [MSHRS-1:0][WAITERS-1:0] own_pick;
   logic        [MSHRS-1:0]              own_any;
@@ -221,16 +253,10 @@ module hs_l1_miss
   logic        [MSHRS-1:0]              own_refetch;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_answer
-    logic         [        TAG_W-1:0] tag;
-    logic         [PAGE_OFFSET_W-1:0] offset;
-    logic         [              1:0] access;
-    logic                             priv_s;
-    logic                             sum;
-    logic                             mxr;
-    logic                             vs_mxr;
-    logic                             hlvx;
-    walk_result_t                     result;
-    logic                             from_walk;
+    logic [        TAG_W-1:0] tag;
+    logic [PAGE_OFFSET_W-1:0] offset;
+    logic                     s1_deny;
+    logic                     g_deny;
 
     always_comb begin
       for (int waiter = 0; waiter < WAITERS; waiter++) begin
@@ -251,79 +277,28 @@ module hs_l1_miss
     always_comb begin
       tag    = '0;
       offset = '0;
-      access = '0;
-      priv_s = 1'b0;
-      sum    = 1'b0;
-      mxr    = 1'b0;
-      vs_mxr = 1'b0;
-      hlvx   = 1'b0;
       for (int waiter = 0; waiter < WAITERS; waiter++) begin
         if (own_pick[mshr][waiter]) begin
           tag    = tag | waiter_tag_r[waiter];
           offset = offset | waiter_offset_r[waiter];
-          access = access | waiter_access_r[waiter];
-          priv_s = priv_s | waiter_priv_s_r[waiter];
-          sum    = sum | waiter_sum_r[waiter];
-          mxr    = mxr | waiter_mxr_r[waiter];
-          vs_mxr = vs_mxr | waiter_vs_mxr_r[waiter];
-          hlvx   = hlvx | waiter_hlvx_r[waiter];
         end
       end
     end
 
-    assign result    = mshr_result[mshr];
-    assign from_walk = mshr_from_walk[mshr];
+    assign s1_deny = |(own_pick[mshr] & waiter_s1_deny);
+    assign g_deny  = |(own_pick[mshr] & waiter_g_deny);
 
     hs_l1_answer u_answer (
         .i_tag      (tag),
-        .i_access   (access_e'(access)),
-        .i_priv_s   (priv_s),
-        .i_sum      (sum),
-        .i_mxr      (mxr),
-        .i_vs_mxr   (vs_mxr),
-        .i_hlvx     (hlvx),
-        .i_v        (ctx_r[mshr].v),
-        .i_s1_mode  (ctx_r[mshr].s1_mode),
-        .i_g_mode   (ctx_r[mshr].g_mode),
+        .i_s1_deny  (s1_deny),
+        .i_g_deny   (g_deny),
         .i_vpn      (vpn_r[mshr]),
         .i_offset   (offset),
-        .i_result   (result),
-        .i_from_walk(from_walk),
+        .i_result   (mshr_result[mshr]),
+        .i_from_walk(mshr_from_walk[mshr]),
         .o_answer   (own_answer[mshr]),
         .o_refetch  (own_refetch[mshr])
     );
-  end
-
-  // WAITER REFETCH
-  // Every waiter checks the G-stage permission of its MSHR's fill beside the
-  // pick, to keep the pick off the path to the refetch decision.
-  logic [WAITERS-1:0] waiter_refetch;
-
-  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
-    logic [MSHR_W-1:0] mshr;
-    logic              s1_deny;
-    logic              g_deny;
-
-    assign mshr = waiter_mshr_r[waiter];
-
-    hs_l1_perm u_perm (
-        .i_access  (waiter_access_r[waiter]),
-        .i_priv_s  (waiter_priv_s_r[waiter]),
-        .i_sum     (waiter_sum_r[waiter]),
-        .i_mxr     (waiter_mxr_r[waiter]),
-        .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
-        .i_hlvx    (waiter_hlvx_r[waiter]),
-        .i_v       (ctx_r[mshr].v),
-        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
-        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
-        .i_s1_perm (mshr_result[mshr].xlate.s1_perm),
-        .i_g_perm  (mshr_result[mshr].xlate.g_perm),
-        .o_s1_deny (s1_deny),
-        .o_g_deny  (g_deny)
-    );
-
-    assign waiter_refetch[waiter] = (mshr_result[mshr].fault == FAULT_NONE) && !mshr_from_walk[mshr] &&
-                                    !s1_deny && g_deny;
   end
 
   // DRAIN SELECT
@@ -612,12 +587,12 @@ module hs_l1_miss
       ctx_r[alloc_mshr] <= s1_ctx;
     end
 
-    // Every waiting MSHR takes the fill bus each cycle, to keep the fill's
-    // MSHR number and keep decision off the enables. A waiting MSHR reads the
-    // bus itself, and it leaves the wait state only in the cycle that its own
-    // fill arrives.
+    // Every MSHR that holds no fill takes the fill bus each cycle, to keep
+    // the fill's MSHR number and keep decision off the enables. A waiting
+    // MSHR reads the bus itself, and it leaves the wait state only in the
+    // cycle that its own fill arrives.
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (state_r[mshr] == MSHR_WAIT) begin
+      if (state_r[mshr] != MSHR_DRAIN) begin
         result_r[mshr]    <= i_fill.result;
         from_walk_r[mshr] <= i_fill.from_walk;
       end

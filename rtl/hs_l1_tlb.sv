@@ -265,17 +265,29 @@ module hs_l1_tlb
     hit_result.xlate = read_xlate;
   end
 
+  logic hit_s1_deny;
+  logic hit_g_deny;
+
+  hs_l1_perm u_hit_perm (
+      .i_access  (s1_req_r.access),
+      .i_priv_s  (s1_req_r.priv_s),
+      .i_sum     (s1_req_r.sum),
+      .i_mxr     (s1_req_r.mxr),
+      .i_vs_mxr  (s1_req_r.vs_mxr),
+      .i_hlvx    (s1_req_r.hlvx),
+      .i_v       (s1_req_r.ctx.v),
+      .i_s1_paged(s1_req_r.ctx.s1_mode != MODE_BARE),
+      .i_g_paged (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)),
+      .i_s1_perm (read_xlate.s1_perm),
+      .i_g_perm  (read_xlate.g_perm),
+      .o_s1_deny (hit_s1_deny),
+      .o_g_deny  (hit_g_deny)
+  );
+
   hs_l1_answer u_hit_answer (
       .i_tag      (s1_req_r.tag),
-      .i_access   (s1_req_r.access),
-      .i_priv_s   (s1_req_r.priv_s),
-      .i_sum      (s1_req_r.sum),
-      .i_mxr      (s1_req_r.mxr),
-      .i_vs_mxr   (s1_req_r.vs_mxr),
-      .i_hlvx     (s1_req_r.hlvx),
-      .i_v        (s1_req_r.ctx.v),
-      .i_s1_mode  (s1_req_r.ctx.s1_mode),
-      .i_g_mode   (s1_req_r.ctx.g_mode),
+      .i_s1_deny  (hit_s1_deny),
+      .i_g_deny   (hit_g_deny),
       .i_vpn      (s1_req_r.vaddr[VPN_MSB:VPN_LSB]),
       .i_offset   (s1_req_r.vaddr[PAGE_OFFSET_W-1:0]),
       .i_result   (hit_result),

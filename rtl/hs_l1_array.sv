@@ -21,11 +21,12 @@ module hs_l1_array
     // INVALIDATION
     input  logic                 i_inv_valid,  // arrival cycle of the broadcast
     input  fence_t               i_inv_fence,
-    output logic   [ENTRIES-1:0] o_covered,    // entries a hit must not use in this cycle
+    output logic   [ENTRIES-1:0] o_covered,    // entries the invalidation drops at the end of this cycle
 
     // READ PORT
     input  logic   [ENTRIES-1:0] i_read_match,
     output logic                 o_read_hit,
+    output logic                 o_read_covered,
     output xlate_t               o_read_xlate
 );
 
@@ -58,9 +59,9 @@ module hs_l1_array
 
   // INVALIDATION COVERAGE
   // The broadcast is compared in its arrival cycle and clears the entries in
-  // the next one. Hits compared in either cycle skip the covered entries. The
-  // entry written in the arrival cycle is compared apart, because its slot
-  // still holds the entry it replaces.
+  // the next one, where compares skip them and reads report them. The entry
+  // written in the arrival cycle is compared apart, because its slot still
+  // holds the entry it replaces.
   logic [ENTRIES-1:0] hit;
   logic               install_hit;
 
@@ -122,7 +123,7 @@ module hs_l1_array
     end
   end
 
-  assign o_covered = covered_r | covered_nxt;
+  assign o_covered = covered_r;
 
   always_comb begin
     valid_nxt = valid_r & ~(covered_r | replaced);
@@ -166,6 +167,7 @@ module hs_l1_array
         o_read_xlate = o_read_xlate | xlate_r[entry];
       end
     end
+    o_read_covered = |(read_first & covered_r);
   end
 
   // ASSERTIONS

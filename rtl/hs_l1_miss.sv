@@ -430,6 +430,13 @@ module hs_l1_miss
   assign send_s1    = (credit_r != '0) && !send_any && s1_allocate;
   assign send_join  = i_s1_miss && (|(key_hit & send_first));
 
+  // Both credit counts are ready before the late send decision.
+  logic [CREDIT_W-1:0] credit_spent;
+  logic [CREDIT_W-1:0] credit_kept;
+
+  assign credit_kept  = credit_r + CREDIT_W'(i_miss_credit);
+  assign credit_spent = credit_r - CREDIT_W'(!i_miss_credit);
+
   always_comb begin
     miss_valid_nxt = send_mshr || send_s1;
     miss_nxt       = miss_r;
@@ -447,7 +454,7 @@ module hs_l1_miss
       miss_nxt.ctx      = s1_ctx;
     end
 
-    credit_nxt = credit_r - CREDIT_W'(miss_valid_nxt) + CREDIT_W'(i_miss_credit);
+    credit_nxt = miss_valid_nxt ? credit_spent : credit_kept;
   end
 
   // MSHR NEXT STATE

@@ -46,9 +46,9 @@ module hs_l1_tlb
 
   // INVALIDATION
   // The broadcast is compared in its arrival cycle and applied in the next:
-  // entries and the install of that cycle are cleared, and held fills that it
-  // covers, and held faults, are asked for again. Hits compared in either
-  // cycle skip the covered entries. The acknowledge follows one cycle later.
+  // entries and the install of that cycle are cleared, the lookup stage
+  // filters its hit, and held fills that it covers, and held faults, are
+  // asked for again. The acknowledge follows one cycle later.
   logic inv_valid_r;
   logic ack_r;
 
@@ -126,13 +126,14 @@ module hs_l1_tlb
   entry_tag_t  probe;
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
-  // an entry that no G-stage denial can take from it. Its hit already skips
-  // the entries that an invalidation covers.
+  // an entry that no G-stage denial or invalidation can take from it.
   logic        s1_may_miss;
+  logic        s1_may_wait;
 
+  assign s1_may_wait = s1_may_miss || (s1_valid_r && inv_valid_r);
   assign o_lookup_ready = i_rst_n && !install_valid && !replay_valid_r && !drain_busy &&
-                          !(s1_may_miss && !mshr_free) &&
-                          (waiters_free > COUNT_W'(s1_may_miss));
+                          !(s1_may_wait && !mshr_free) &&
+                          (waiters_free > COUNT_W'(s1_may_wait));
 
   assign replay_go = replay_valid_r && !install_valid && !s1_valid_r && mshr_free &&
                      (waiters_free != '0);
@@ -179,6 +180,7 @@ module hs_l1_tlb
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
   logic                 read_hit;
+  logic                 read_covered;
   xlate_t               read_xlate;
 
   hs_l1_array #(
@@ -197,6 +199,7 @@ module hs_l1_tlb
       .o_covered      (covered),
       .i_read_match   (s1_match_r),
       .o_read_hit     (read_hit),
+      .o_read_covered (read_covered),
       .o_read_xlate   (read_xlate)
   );
 
@@ -299,7 +302,7 @@ module hs_l1_tlb
   assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
   assign s1_may_miss = s1_valid_r && !s1_local &&
                        ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
-  assign s1_hit = read_hit;
+  assign s1_hit = read_hit && !read_covered;
   assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
   assign s1_miss = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
   assign s1_refetch = s1_hit && hit_refetch;

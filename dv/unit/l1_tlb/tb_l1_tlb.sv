@@ -674,6 +674,7 @@ module tb_l1_tlb
   int                 force_stale;      // fills left to send with a stale epoch
   bit                 exact_latency;
   bit                 random_stale;     // some fills carry a stale epoch
+  bit                 force_snapshot;   // fills carry the translation and epoch of the miss's arrival
 
   function automatic int current_version(int index);
     return (index < 0) ? 0 : regions[index].versions.size() - 1;
@@ -714,7 +715,7 @@ module tb_l1_tlb
                       cycle + fill_delay_min + random_below(fill_delay_max - fill_delay_min + 1);
     entry.from_walk = request.refetch ? 1'b1 :
                       (force_from_walk >= 0) ? logic'(force_from_walk) : logic'(chance(50));
-    entry.snapshot  = !exact_latency && chance(40);
+    entry.snapshot  = force_snapshot || (!exact_latency && chance(40));
     entry.epoch     = epoch;
     index           = find_region(request.ctx, request.vpn);
     entry.result    = walk_answer(request.ctx, request.vpn, index, current_version(index), entry.from_walk);
@@ -868,7 +869,7 @@ module tb_l1_tlb
       count_park           += dut.s1_park ? 1 : 0;
       count_cached_refetch += (dut.s1_miss && dut.s1_refetch) ? 1 : 0;
       count_fill_refetch   += (dut.u_miss.drain_flagged != '0) ? 1 : 0;
-      count_filtered_hit   += (dut.s0_valid && ((dut.match & dut.covered) != 0)) ? 1 : 0;
+      count_filtered_hit   += (dut.s1_valid_r && dut.read_hit && dut.read_covered) ? 1 : 0;
       count_inv_in_drain   += (dut.inv_valid_r && dut.drain_busy) ? 1 : 0;
       count_replaced       += (dut.u_array.replaced != '0) ? 1 : 0;
     end
@@ -916,9 +917,16 @@ module tb_l1_tlb
                                   entry.from_walk);
         fill.epoch  = epoch;
       end
+      // A forced epoch is older than the one the translation was read in,
+      // and stays within the sixteen that the L1 can tell apart, so that a
+      // fill which the L1 keeps by its history is still a legal answer.
       if (force_stale > 0 || (random_stale && chance(3))) begin
-        if (force_stale > 0) force_stale--;
-        fill.epoch = epoch + EPOCH_W'(1 + random_below(15));
+        int unsigned behind;
+        behind = int'(EPOCH_W'(epoch - fill.epoch));
+        if (behind < 14) begin
+          if (force_stale > 0) force_stale--;
+          fill.epoch = fill.epoch - EPOCH_W'(1 + random_below(14 - behind));
+        end
       end
       if (fill.epoch != epoch) stale_fills++;
       if (fence_on_fill) begin
@@ -1418,6 +1426,159 @@ module tb_l1_tlb
     random_stale = stale_before;
   endtask
 
+  // EPOCH HISTORY CASES
+  // The miss is answered 60 cycles late with the translation and epoch of its
+  // arrival, after the given broadcasts, which change no page. The L1 keeps
+  // the answer when it holds every broadcast since the answer's epoch and
+  // none covers it, and otherwise drops it and sends the miss again.
+  int unsigned history_cases;
+
+  function automatic fence_t make_fence(fence_e kind, bit has_addr, logic [XLEN-1:0] addr, bit has_asid,
+                                        logic [ASID_W-1:0] asid, bit has_vmid, logic [VMID_W-1:0] vmid);
+    fence_t fence;
+    fence          = '0;
+    fence.kind     = kind;
+    fence.has_addr = has_addr;
+    fence.addr     = addr;
+    fence.has_asid = has_asid;
+    fence.asid     = asid;
+    fence.has_vmid = has_vmid;
+    fence.vmid     = vmid;
+    return fence;
+  endfunction
+
+  task automatic history_case(string label, lookup_req_t request, fence_t fences[$], bit expect_keep);
+    int unsigned misses;
+    int unsigned answers;
+    int          waited;
+    wait_idle(3000);
+    flush_all();
+    fill_delay_min = 60;
+    fill_delay_max = 60;
+    force_snapshot = 1;
+    misses         = misses_seen;
+    answers        = answered_later;
+    issue(request, 1);
+    waited = 0;
+    while (misses_seen == misses && waited < 50) begin
+      step(1);
+      waited++;
+    end
+    check(misses_seen == misses + 1, $sformatf("history case %s: no miss sent", label));
+    foreach (fences[index]) send_fence(fences[index]);
+    wait_idle(1000);
+    check(answered_later == answers + 1, $sformatf("history case %s: lookup not answered once", label));
+    check(misses_seen == misses + (expect_keep ? 1 : 2),
+          $sformatf("history case %s: %0d misses, expected %0d (answer %s)", label, misses_seen - misses,
+                    expect_keep ? 1 : 2, expect_keep ? "kept" : "dropped"));
+    force_snapshot = 0;
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+    history_cases++;
+  endtask
+
+  // A load of a page that no region maps, which faults in the walk.
+  function automatic bit unmapped_load(int owner, output lookup_req_t request);
+    lookup_rsp_t      expected;
+    logic [VPN_W-1:0] vpn;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      request          = random_lookup(owner, -1);
+      vpn              = random_vpn(contexts[owner], LEVEL_4K);
+      request.vaddr    = vaddr_of(contexts[owner], vpn, 12'($urandom));
+      request.access   = ACCESS_LOAD;
+      request.priv_s   = 1'b0;
+      request.hlvx     = 1'b0;
+      request.prefetch = 1'b0;
+      if (!local_answer(request, expected) && find_region(request.ctx, vpn) < 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic directed_history();
+    localparam int BARE_OWNER  = 2;  // V=0, Sv48, ASID 0x22
+    localparam int OTHER_OWNER = 3;  // V=0, Sv48, ASID 0x33
+    localparam int GUEST_OWNER = 4;  // V=1, VMID 5, ASID 0x11
+    localparam int OTHER_GUEST = 6;  // V=1, VMID 6
+    int               index[3];
+    lookup_req_t      plain;
+    lookup_req_t      global_load;
+    lookup_req_t      guest;
+    lookup_req_t      fault;
+    logic [XLEN-1:0]  away;
+    logic [ASID_W-1:0] asid;
+    logic [ASID_W-1:0] other_asid;
+    logic [VMID_W-1:0] vmid;
+    logic [VMID_W-1:0] other_vmid;
+    bit               stale_before;
+
+    stale_before = random_stale;
+    random_stale = 0;
+    index[0] = add_directed_region(BARE_OWNER, 1'b0);
+    index[1] = add_directed_region(BARE_OWNER, 1'b1);
+    index[2] = add_directed_region(GUEST_OWNER, 1'b0);
+    if (index[0] < 0 || index[1] < 0 || index[2] < 0 || !directed_load(BARE_OWNER, index[0], plain) ||
+        !directed_load(BARE_OWNER, index[1], global_load) || !directed_load(GUEST_OWNER, index[2], guest) ||
+        !unmapped_load(BARE_OWNER, fault)) begin
+      check(0, "no pages for the history cases");
+      random_stale = stale_before;
+      return;
+    end
+    asid       = contexts[BARE_OWNER].asid;
+    other_asid = contexts[OTHER_OWNER].asid;
+    vmid       = contexts[GUEST_OWNER].vmid;
+    other_vmid = contexts[OTHER_GUEST].vmid;
+    away       = plain.vaddr ^ (XLEN'(1) << (PAGE_OFFSET_W + 3));
+
+    // one broadcast late
+    history_case("address of another page", plain,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0)}, 1);
+    history_case("address of the page", plain,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, plain.vaddr, 1, asid, 0, 0)}, 0);
+    history_case("other ASID", plain, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
+    history_case("own ASID", plain, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, asid, 0, 0)}, 0);
+    history_case("global page, own ASID", global_load,
+                 '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, asid, 0, 0)}, 1);
+    history_case("global page, address and ASID", global_load,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, global_load.vaddr, 1, asid, 0, 0)}, 1);
+    history_case("global page, address", global_load,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, global_load.vaddr, 0, 0, 0, 0)}, 0);
+    history_case("V=0 page, GVMA", plain, '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0)}, 1);
+    history_case("guest page, other VMID", guest,
+                 '{make_fence(FENCE_HFENCE_VVMA, 1, guest.vaddr, 0, 0, 1, other_vmid)}, 1);
+    history_case("guest page, own VMID", guest,
+                 '{make_fence(FENCE_HFENCE_VVMA, 1, guest.vaddr, 0, 0, 1, vmid)}, 0);
+    history_case("guest page, GVMA of its VMID", guest,
+                 '{make_fence(FENCE_HFENCE_GVMA, 1, away, 0, 0, 1, vmid)}, 0);
+    history_case("guest page, GVMA of another VMID", guest,
+                 '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, other_vmid)}, 1);
+    history_case("guest page, SFENCE", guest, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)}, 1);
+    history_case("fault, address of another page", fault,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0)}, 0);
+    history_case("fault, other ASID", fault, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
+    history_case("fault, guest fence", fault, '{make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, vmid)}, 1);
+
+    // two broadcasts late
+    history_case("two, neither covers", plain,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0),
+                   make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
+    history_case("two, the older covers", plain,
+                 '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, asid, 0, 0),
+                   make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0)}, 0);
+    history_case("two, the newer covers", guest,
+                 '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, other_vmid),
+                   make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, vmid)}, 0);
+    history_case("two, fault of another context", fault,
+                 '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0),
+                   make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
+
+    // older than the history
+    history_case("three, none covers", plain,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0),
+                   make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0),
+                   make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 0, 0)}, 0);
+    random_stale = stale_before;
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -1435,6 +1596,7 @@ module tb_l1_tlb
     fill_delay_max    = 30;
     force_from_walk   = -1;
     force_stale       = 0;
+    force_snapshot    = 0;
     exact_latency     = 0;
     random_stale      = 0;
     inv_pending       = 0;
@@ -1442,6 +1604,7 @@ module tb_l1_tlb
     inv_rate_on       = 0;
     in_reset          = 1;
     after_reset       = 0;
+    history_cases     = 0;
     lookup_valid      = 1'b0;
     lookup            = '0;
     miss_credit       = 1'b0;
@@ -1498,6 +1661,7 @@ module tb_l1_tlb
 
     // after the random traffic, so that it draws nothing that the cases above use
     directed_asid_fence();
+    directed_history();
 
     $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);
@@ -1506,6 +1670,7 @@ module tb_l1_tlb
     $display("tb_l1_tlb: events: %0d hits, %0d parked, %0d cached refetches, %0d fill refetches, %0d filtered hits, %0d invalidations during fill answers, %0d same-size replacements",
              count_hit, count_park, count_cached_refetch, count_fill_refetch, count_filtered_hit,
              count_inv_in_drain, count_replaced);
+    $display("tb_l1_tlb: %0d epoch history cases", history_cases);
     $display("l1_tlb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

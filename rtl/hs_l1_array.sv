@@ -19,8 +19,8 @@ module hs_l1_array
     input xlate_t     i_install_xlate,
 
     // INVALIDATION
-    input  logic                 i_inv_valid,  // arrival cycle of the broadcast
-    input  fence_t               i_inv_fence,
+    input logic i_inv_valid,  // arrival cycle of the broadcast
+    input fence_t i_inv_fence,
     output logic   [ENTRIES-1:0] o_covered,    // entries the invalidation drops at the end of this cycle
 
     // READ PORT

@@ -8,9 +8,9 @@ module hs_l1_history
     input logic i_rst_n,
 
     // BROADCAST
-    input  logic                 i_inv_valid,  // arrival cycle
-    input  inv_t                 i_inv,
-    output fence_t o_last_fence,  // latest broadcast, valid after its arrival cycle
+    input  logic   i_inv_valid,  // arrival cycle
+    input  inv_t   i_inv,
+    output fence_t o_last_fence, // latest broadcast, valid after its arrival cycle
 
     // MSHR KEYS
     input logic [MSHRS-1:0][VPN_W-1:0] i_vpn,
@@ -18,8 +18,13 @@ module hs_l1_history
 
     // FILL
     input  logic                 i_fill_valid,
-    input  l1_fill_t             i_fill,
-    output logic     [MSHRS-1:0] o_keep  // a fill for this MSHR would be kept
+    input  logic   [ MSHR_W-1:0] i_fill_mshr,
+    input  logic   [EPOCH_W-1:0] i_fill_epoch,
+    input  fault_e               i_fill_fault,
+    input  level_e               i_fill_level,
+    input  level_e               i_fill_guest_level,
+    input  logic                 i_fill_global,
+    output logic   [  MSHRS-1:0] o_keep               // a fill for this MSHR would be kept
 );
 
   localparam int unsigned HISTORY = L1_HISTORY;
@@ -32,9 +37,9 @@ module hs_l1_history
   // HISTORY
   // Entry 0 is the latest broadcast. Epochs step by one per broadcast, so
   // entry h brought the epoch that is h below the current one.
-  logic   [EPOCH_W-1:0]              epoch_r;
-  logic   [HISTORY-1:0]              history_valid_r;
-  fence_t [HISTORY-1:0]              history_fence_r;
+  logic   [EPOCH_W-1:0] epoch_r;
+  logic   [HISTORY-1:0] history_valid_r;
+  fence_t [HISTORY-1:0] history_fence_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,7 +66,7 @@ module hs_l1_history
   logic   [EPOCH_W-1:0] age;
   fence_t [HISTORY-1:0] history_context;  // the same fences without their address
 
-  assign age = epoch_r - i_fill.epoch;
+  assign age = epoch_r - i_fill_epoch;
 
   always_comb begin
     for (int slot = 0; slot < HISTORY; slot++) begin
@@ -80,8 +85,7 @@ module hs_l1_history
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
     level_e compare_level;
 
-    assign compare_level = i_ctx[mshr].v ? i_fill.result.xlate.guest_level :
-                                           i_fill.result.xlate.level;
+    assign compare_level = i_ctx[mshr].v ? i_fill_guest_level : i_fill_level;
 
     for (genvar slot = 0; slot < HISTORY; slot++) begin : g_slot
       logic [NUM_LEVELS-1:0] level_covered;
@@ -96,7 +100,7 @@ module hs_l1_history
             .i_vmid       (i_ctx[mshr].vmid),
             .i_level      (level_e'(level)),
             .i_guest_level(level_e'(level)),
-            .i_global     (i_fill.result.xlate.is_global),
+            .i_global     (i_fill_global),
             .o_covered    (level_covered[level])
         );
       end
@@ -114,7 +118,7 @@ module hs_l1_history
       );
 
       assign safe[mshr][slot] = history_valid_r[slot] &&
-          !((i_fill.result.fault == FAULT_NONE) ? level_covered[compare_level] : context_covered);
+          !((i_fill_fault == FAULT_NONE) ? level_covered[compare_level] : context_covered);
     end
   end
 
@@ -135,12 +139,20 @@ module hs_l1_history
   a_epoch_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_inv_valid |-> (i_inv.epoch == epoch_r + EPOCH_W'(1)));
+  logic history_holds;  // every broadcast since the fill's epoch is in the history
+
+  always_comb begin
+    history_holds = 1'b1;
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      if ((32'(age) > slot) && !history_valid_r[slot]) begin
+        history_holds = 1'b0;
+      end
+    end
+  end
+
   a_kept_within_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && o_keep[i_fill.mshr] |-> (32'(age) <= HISTORY));
-  a_kept_history_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_valid && o_keep[i_fill.mshr] && (age != '0) |-> history_valid_r[age-EPOCH_W'(1)]);
+    i_fill_valid && o_keep[i_fill_mshr] |-> (32'(age) <= HISTORY) && history_holds);
 `endif
 
 endmodule

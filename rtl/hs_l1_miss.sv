@@ -170,25 +170,30 @@ module hs_l1_miss
   // FILL
   // A fill of the L1's epoch is kept, and an older one only when the history
   // shows that no broadcast since its epoch covers it.
-  fence_t               last_fence;
-  logic   [  MSHRS-1:0] keep;
-  logic   [  MSHRS-1:0] fill_for;  // the fill names this MSHR
-  logic   [  MSHRS-1:0] fill_kept;
-  logic                 fill_ok;
+  fence_t             last_fence;
+  logic   [MSHRS-1:0] keep;
+  logic   [MSHRS-1:0] fill_for;  // the fill names this MSHR
+  logic   [MSHRS-1:0] fill_kept;
+  logic               fill_ok;
 
   hs_l1_history #(
       .MSHRS(MSHRS)
   ) u_history (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_inv_valid (i_broadcast_valid),
-      .i_inv       (i_broadcast),
-      .o_last_fence(last_fence),
-      .i_vpn       (vpn_r),
-      .i_ctx       (ctx_r),
-      .i_fill_valid(i_fill_valid),
-      .i_fill      (i_fill),
-      .o_keep      (keep)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_inv_valid       (i_broadcast_valid),
+      .i_inv             (i_broadcast),
+      .o_last_fence      (last_fence),
+      .i_vpn             (vpn_r),
+      .i_ctx             (ctx_r),
+      .i_fill_valid      (i_fill_valid),
+      .i_fill_mshr       (i_fill.mshr),
+      .i_fill_epoch      (i_fill.epoch),
+      .i_fill_fault      (i_fill.result.fault),
+      .i_fill_level      (i_fill.result.xlate.level),
+      .i_fill_guest_level(i_fill.result.xlate.guest_level),
+      .i_fill_global     (i_fill.result.xlate.is_global),
+      .o_keep            (keep)
   );
 
   always_comb begin
@@ -318,7 +323,6 @@ module hs_l1_miss
   logic [  MSHRS-1:0] drains;
   logic [  MSHRS-1:0] fired;
   logic               drain_refetch;
-  logic               drain_fire;
   logic [WAITERS-1:0] drain_answered;
   logic [WAITERS-1:0] drain_flagged;
 
@@ -362,7 +366,6 @@ module hs_l1_miss
 
   assign o_drain_valid = |(drains & ~pick_refetch);
   assign drain_refetch = |(drains & pick_refetch);
-  assign drain_fire    = |fired;
 
   // An MSHR drains only while it has a valid unflagged waiter, so its state
   // alone tells that fill answers are due.
@@ -426,9 +429,9 @@ module hs_l1_miss
       .o_index  (send_index)
   );
 
-  assign send_mshr  = (credit_r != '0) && send_any;
-  assign send_s1    = (credit_r != '0) && !send_any && s1_allocate;
-  assign send_join  = i_s1_miss && (|(key_hit & send_first));
+  assign send_mshr = (credit_r != '0) && send_any;
+  assign send_s1   = (credit_r != '0) && !send_any && s1_allocate;
+  assign send_join = i_s1_miss && (|(key_hit & send_first));
 
   // Both credit counts are ready before the late send decision.
   logic [CREDIT_W-1:0] credit_spent;

@@ -16,8 +16,9 @@ module hs_first_index #(
   logic [PADDED-1:0][INDEX_W-1:0] index;
 
   always_comb begin
-    any   = PADDED'(i_bits);
-    index = '0;
+    any            = '0;
+    any[WIDTH-1:0] = i_bits;
+    index          = '0;
     for (int level = 0; level < INDEX_W; level++) begin
       for (int node = 0; node < (PADDED >> (level + 1)); node++) begin
         index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
@@ -35,7 +36,11 @@ module hs_first_index #(
   always_comb begin
     if (o_any) begin
       assert (i_bits[o_index]);
-      assert ((i_bits & ((WIDTH'(1) << o_index) - WIDTH'(1))) == '0);
+      for (int position = 0; position < WIDTH; position++) begin
+        if (position < int'(o_index)) begin
+          assert (!i_bits[position]);
+        end
+      end
     end
   end
 `endif

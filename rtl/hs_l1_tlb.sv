@@ -141,7 +141,19 @@ module hs_l1_tlb
   assign s0_valid = replay_go || lookup_fire;
   // A waiting replay holds the ready low, so it alone can select the request.
   assign s0_req = replay_valid_r ? replay_req_r : i_lookup;
-  assign probe = install_valid ? install_tag : ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
+  // The lookup's ASID and VMID reach the compare without the mode selects of
+  // ctx_tag, which would sit on the compare path. The compare ignores them
+  // wherever those selects would clear them, and a Bare pass-through lookup
+  // never uses its match.
+  entry_tag_t lookup_tag;
+
+  always_comb begin
+    lookup_tag      = ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
+    lookup_tag.asid = s0_req.ctx.asid;
+    lookup_tag.vmid = s0_req.ctx.vmid;
+  end
+
+  assign probe = install_valid ? install_tag : lookup_tag;
 
   // STAGE 0 ADDRESS CHECKS
   logic s0_passthrough;

@@ -45,32 +45,21 @@ module hs_l1_tlb
   localparam int unsigned GROUPS = (ENTRIES + GROUP - 1) / GROUP;
 
   // INVALIDATION
-  // The broadcast is applied one cycle after it arrives: entries are cleared,
-  // the lookup stage filters its hit, and held fills that it covers, and held
-  // faults, are asked for again. The acknowledge follows one cycle later. The
-  // epoch is adopted at once, so a fill that arrives with the broadcast is dropped.
-  logic                 inv_valid_r;
-  fence_t               inv_fence_r;
-  logic   [EPOCH_W-1:0] epoch_r;
-  logic   [EPOCH_W-1:0] epoch;
-  logic                 ack_r;
-
-  assign epoch = i_inv_valid ? i_inv.epoch : epoch_r;
+  // The broadcast is compared in its arrival cycle and applied in the next:
+  // entries and the install of that cycle are cleared, the lookup stage
+  // filters its hit, and held fills that it covers, and held faults, are
+  // asked for again. The acknowledge follows one cycle later.
+  logic inv_valid_r;
+  logic ack_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inv_valid_r <= 1'b0;
-      epoch_r     <= '0;
       ack_r       <= 1'b0;
     end else begin
       inv_valid_r <= i_inv_valid;
-      epoch_r     <= epoch;
       ack_r       <= inv_valid_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    inv_fence_r <= i_inv.fence;
   end
 
   assign o_inv_ack = ack_r && i_rst_n;
@@ -86,6 +75,7 @@ module hs_l1_tlb
   lookup_rsp_t               drain_answer;
   logic                      drain_grant;
   logic                      install_valid;
+  logic                      install_drop;
   entry_tag_t                install_tag;
   xlate_t                    install_xlate;
   lookup_req_t               s1_req_r;
@@ -95,29 +85,30 @@ module hs_l1_tlb
       .WAITERS(WAITERS),
       .CREDITS(CREDITS)
   ) u_miss (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_s1_miss      (s1_miss),
-      .i_s1_refetch   (s1_refetch),
-      .i_s1_req       (s1_req_r),
-      .o_s1_park      (s1_park),
-      .o_mshr_free    (mshr_free),
-      .o_waiters_free (waiters_free),
-      .o_drain_busy   (drain_busy),
-      .i_fill_valid   (i_fill_valid),
-      .i_fill         (i_fill),
-      .i_epoch        (epoch),
-      .i_inv_valid    (inv_valid_r),
-      .i_inv_fence    (inv_fence_r),
-      .o_drain_valid  (drain_valid),
-      .o_drain_answer (drain_answer),
-      .i_drain_grant  (drain_grant),
-      .o_install_valid(install_valid),
-      .o_install_tag  (install_tag),
-      .o_install_xlate(install_xlate),
-      .o_miss_valid   (o_miss_valid),
-      .o_miss         (o_miss),
-      .i_miss_credit  (i_miss_credit)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_s1_miss        (s1_miss),
+      .i_s1_refetch     (s1_refetch),
+      .i_s1_req         (s1_req_r),
+      .o_s1_park        (s1_park),
+      .o_mshr_free      (mshr_free),
+      .o_waiters_free   (waiters_free),
+      .o_drain_busy     (drain_busy),
+      .i_fill_valid     (i_fill_valid),
+      .i_fill           (i_fill),
+      .i_broadcast_valid(i_inv_valid),
+      .i_broadcast      (i_inv),
+      .i_inv_valid      (inv_valid_r),
+      .o_drain_valid    (drain_valid),
+      .o_drain_answer   (drain_answer),
+      .i_drain_grant    (drain_grant),
+      .o_install_valid  (install_valid),
+      .o_install_drop   (install_drop),
+      .o_install_tag    (install_tag),
+      .o_install_xlate  (install_xlate),
+      .o_miss_valid     (o_miss_valid),
+      .o_miss           (o_miss),
+      .i_miss_credit    (i_miss_credit)
   );
 
   // STAGE 0 ARBITRATION
@@ -150,7 +141,19 @@ module hs_l1_tlb
   assign s0_valid = replay_go || lookup_fire;
   // A waiting replay holds the ready low, so it alone can select the request.
   assign s0_req = replay_valid_r ? replay_req_r : i_lookup;
-  assign probe = install_valid ? install_tag : ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
+  // The lookup's ASID and VMID reach the compare without the mode selects of
+  // ctx_tag, which would sit on the compare path. The compare ignores them
+  // wherever those selects would clear them, and a Bare pass-through lookup
+  // never uses its match.
+  entry_tag_t lookup_tag;
+
+  always_comb begin
+    lookup_tag      = ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
+    lookup_tag.asid = s0_req.ctx.asid;
+    lookup_tag.vmid = s0_req.ctx.vmid;
+  end
+
+  assign probe = install_valid ? install_tag : lookup_tag;
 
   // STAGE 0 ADDRESS CHECKS
   logic s0_passthrough;
@@ -200,10 +203,11 @@ module hs_l1_tlb
       .i_probe        (probe),
       .o_match        (match),
       .i_install_valid(install_valid),
+      .i_install_drop (install_drop),
       .i_install_tag  (install_tag),
       .i_install_xlate(install_xlate),
-      .i_inv_valid    (inv_valid_r),
-      .i_inv_fence    (inv_fence_r),
+      .i_inv_valid    (i_inv_valid),
+      .i_inv_fence    (i_inv.fence),
       .o_covered      (covered),
       .i_read_match   (s1_match_r),
       .o_read_hit     (read_hit),
@@ -276,17 +280,29 @@ module hs_l1_tlb
     hit_result.xlate = read_xlate;
   end
 
+  logic hit_s1_deny;
+  logic hit_g_deny;
+
+  hs_l1_perm u_hit_perm (
+      .i_access  (s1_req_r.access),
+      .i_priv_s  (s1_req_r.priv_s),
+      .i_sum     (s1_req_r.sum),
+      .i_mxr     (s1_req_r.mxr),
+      .i_vs_mxr  (s1_req_r.vs_mxr),
+      .i_hlvx    (s1_req_r.hlvx),
+      .i_v       (s1_req_r.ctx.v),
+      .i_s1_paged(s1_req_r.ctx.s1_mode != MODE_BARE),
+      .i_g_paged (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)),
+      .i_s1_perm (read_xlate.s1_perm),
+      .i_g_perm  (read_xlate.g_perm),
+      .o_s1_deny (hit_s1_deny),
+      .o_g_deny  (hit_g_deny)
+  );
+
   hs_l1_answer u_hit_answer (
       .i_tag      (s1_req_r.tag),
-      .i_access   (s1_req_r.access),
-      .i_priv_s   (s1_req_r.priv_s),
-      .i_sum      (s1_req_r.sum),
-      .i_mxr      (s1_req_r.mxr),
-      .i_vs_mxr   (s1_req_r.vs_mxr),
-      .i_hlvx     (s1_req_r.hlvx),
-      .i_v        (s1_req_r.ctx.v),
-      .i_s1_mode  (s1_req_r.ctx.s1_mode),
-      .i_g_mode   (s1_req_r.ctx.g_mode),
+      .i_s1_deny  (hit_s1_deny),
+      .i_g_deny   (hit_g_deny),
       .i_vpn      (s1_req_r.vaddr[VPN_MSB:VPN_LSB]),
       .i_offset   (s1_req_r.vaddr[PAGE_OFFSET_W-1:0]),
       .i_result   (hit_result),

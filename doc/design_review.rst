@@ -218,13 +218,13 @@ written yet.
        under a V=1 address fence, and for an L1 fill installed in the
        broadcast cycle.
      - high
-     - A bank drops the write of a fill that the broadcast of its write
-       cycle covers, and an L1 drops such an install. The specification
-       states it beside the rule for a fill in the broadcast cycle.
+     - A fill that a bank writes, or an L1 installs, in the cycle of a
+       broadcast that covers it is removed by that broadcast. The
+       specification now states it beside the rule for a fill in the
+       broadcast cycle.
      - The top-level test ``fill_write_broadcast``, which moves the fence
        one cycle at a time across the fill for all three cleanups. It
-       passes, so the design does not show the fault, but the
-       specification does not yet require the fix.
+       passes, and no round returns the old mapping.
    * - R13
      - Two broadcasts can land in a bank answer's flight. A hit compared in
        cycle 5 of the latency table carries the old epoch while a broadcast
@@ -235,31 +235,32 @@ written yet.
        Under fences that clean up in one cycle, broadcasts come every two
        cycles, so every new answer can be dropped in the same way.
      - medium
-     - Correct the sentence to at most two, and state that the L1 judges
-       the broadcast of the arrival cycle together with the ones it holds.
-       Dropping is safe, so no translation is wrong, but the lookup can
-       wait as long as the broadcasts go on.
+     - The architecture now says that an answer can be two broadcasts old,
+       which the history covers, and the specification says how an L1
+       judges a fill that arrives in a broadcast cycle.
      - The top-level test ``epoch_l1_storm_dense`` (L2 hits of core 0 while
-       the other cores loop HFENCE.GVMA without operands) fails, with both
-       ports' first L2 hits unanswered for 4,220 cycles until the loop
-       stops. ``epoch_l1_storm`` and ``epoch_l1_storm_xc`` use address
-       fences further apart than two cycles and fail too, with L2 hits at
-       19 cycles against the bound of 17. All three are listed as known
-       failures.
+       the other cores loop HFENCE.GVMA without operands, a broadcast
+       every three cycles) and ``epoch_l1_storm`` and
+       ``epoch_l1_storm_xc`` (address fences) check every L2 hit against
+       17 cycles. Before the L1 kept older answers, the dense run left both
+       ports' first L2 hits unanswered for 4,220 cycles. All three pass
+       now.
    * - R14
      - Walk answers age out with no broadcast that covers them. Cores 1 to
        7 loop HFENCE.GVMA without operands, which covers no V=0 translation
        and cleans up in one cycle, so broadcasts come two or three cycles
-       apart. Sixteen V=0 walks end together. Three broadcasts pass a few
-       cycles after each walk-done, before most answers of the group are
-       placed, so they are walked again and end together again. No V=0
-       lookup of the group is answered while the loop lasts.
-     - high
+       apart. Sixteen V=0 walks end together. The tracker counts age from
+       each walk-done and places at most one answer per cycle, so most
+       answers of the group see three broadcasts before they are placed,
+       and are walked again, though no fence covers them. The rules bound
+       neither the offer delay nor the number of repeats.
+     - medium
      - The tracker snoops every broadcast for the answers it holds, as the
        walker pool does for walks. A covering broadcast makes the entry
        walk again and any other moves the answer's epoch forward, so an
        answer no broadcast covers never ages out.
-     - The top-level test ``age_dense_broadcasts`` fails and is listed as
-       a known failure. ``epoch_age_storm`` passes, but its longest lookup
-       takes 3,460 cycles with 120-cycle memory, which fits the same
-       cause.
+     - The top-level test ``age_dense_broadcasts`` passes its bound of
+       2,000 cycles, but makes three reads per walk where the same run
+       without the fences makes 1.1, and its longest lookup takes 779
+       cycles against 508. ``epoch_age_storm`` passes with its longest
+       lookup at 2,918 cycles with 120-cycle memory.

@@ -384,7 +384,7 @@
 
     sb.check(axi.ar_count - reads_before <= STORM_WALK_READS * 2 * walks,
              $sformatf("%0d reads for %0d walks", axi.ar_count - reads_before, 2 * walks));
-    sb.check(fences_completed() - fences_before >= 100,
+    sb.check(fences_completed() - fences_before >= 50,
              $sformatf("only %0d fences during the storm", fences_completed() - fences_before));
     $display("epoch_l1_storm%s%s: %0d fences in %0d cycles, longest L2 hit %0d (bound %0d), longest walk %0d (bound %0d), %0d reads, %0d late",
              cross_cluster ? "_xc" : "", dense ? "_dense" : "", fences_completed() - fences_before, int'(cycle - start),

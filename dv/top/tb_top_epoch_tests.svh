@@ -688,3 +688,84 @@
     $display("age_dense_broadcasts: %0d fences, %0d lookups, longest %0d cycles, %0d reads",
              fences_completed() - fences_before, epoch_lives.size(), longest, axi.ar_count);
   endtask
+
+  // ENGINE TURN AFTER RESET
+  // Every core holds an ASID-wide fence and the far end a single-address
+  // fence, queued behind a core's sweep. Resets come every 100 cycles, less
+  // than one sweep. The turn starts at the cross-cluster port after reset,
+  // so the incoming fence is taken first and is acknowledged within the
+  // single-address bound of 40 cycles after the first reset.
+  localparam int TURN_ROUNDS = 4;
+  localparam int TURN_RESETS = 3;
+  localparam int TURN_PERIOD = 100;
+  localparam int TURN_BOUND = 40;
+
+  task automatic test_reset_turn_incoming();
+    build_mixed_world(10);
+    xc_enable = 1'b1;
+    far.ack_delay = 16;
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+    wait_fences(1000);
+    for (int round = 0; round < TURN_ROUNDS; round++) begin
+      int done_before[NUM_CORES];
+      int incoming_before;
+      int resets;
+      longint unsigned acknowledged;
+      foreach (done_before[c]) done_before[c] = fencers[c].completed;
+      incoming_before = far.incoming_done;
+      foreach (fencers[c])
+        void'(fencers[c].items.try_put(make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0E00 + 16'(c), 0, 0)));
+      wait_cycles(3);
+      void'(far.to_send.try_put(make_fence(FENCE_SFENCE_VMA, 1, 64'h0000_0000_0001_0000 + (64'(round) << 12),
+                                           0, 0, 0, 0)));
+      wait_cycles(10 + round);
+
+      // Resets closer together than one sweep
+      acknowledged = 0;
+      resets = 0;
+      while (resets < TURN_RESETS) begin
+        int waited;
+        reset_block(2);
+        resets++;
+        waited = 0;
+        while (far.incoming_done == incoming_before && waited < TURN_PERIOD) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (far.incoming_done != incoming_before && acknowledged == 0) begin
+          acknowledged = cycle - last_reset_cycle;
+          break;
+        end
+      end
+      sb.check(resets == 1 && acknowledged != 0 && acknowledged <= TURN_BOUND + 2,
+               $sformatf("round %0d: incoming fence acknowledged %0d cycles after reset %0d of %0d (0 is never)",
+                         round, acknowledged, resets, TURN_RESETS));
+
+      // Every core's fence once the resets stop
+      if (acknowledged == 0) begin
+        int waited;
+        int cores_done;
+        waited = 0;
+        while (far.incoming_done == incoming_before && waited < 6000) begin
+          @(negedge clk);
+          waited++;
+        end
+        cores_done = 0;
+        foreach (fencers[c]) cores_done += fencers[c].completed - done_before[c];
+        $display("reset_turn_incoming round %0d: incoming fence acknowledged %0d cycles after the last reset, after %0d core fences",
+                 round, int'(cycle - last_reset_cycle), cores_done);
+      end
+      wait_fences(6000);
+      foreach (fencers[c])
+        sb.check(fencers[c].completed == done_before[c] + 1,
+                 $sformatf("round %0d: core %0d completed %0d fences of 1", round, c,
+                           fencers[c].completed - done_before[c]));
+      sb.check(far.incoming_done == incoming_before + 1,
+               $sformatf("round %0d: %0d incoming fences acknowledged of 1", round,
+                         far.incoming_done - incoming_before));
+      $display("reset_turn_incoming round %0d: incoming fence acknowledged %0d cycles after reset %0d",
+               round, acknowledged, resets);
+    end
+  endtask

@@ -1713,6 +1713,7 @@
       "fill_write_broadcast": test_fill_write_broadcast();
       "sweep_fill_collision": test_sweep_fill_collision();
       "age_dense_broadcasts": test_age_dense_broadcasts();
+      "reset_turn_incoming": test_reset_turn_incoming();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

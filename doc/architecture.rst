@@ -233,8 +233,12 @@ broadcasts itself.
   holds every broadcast since that epoch and none of them covers the answer,
   under the coverage rules of the L1's entries. A fault answer counts as
   covered by every fence of its context. A bank answer is stamped two cycles
-  before the L1 sees it, so at most one broadcast lands in its flight.
-  Otherwise the answer is dropped and the miss sent again. A lookup is
+  before the L1 sees it. A broadcast can land in the stamp cycle and another
+  in the arrival cycle, so an answer can be two broadcasts old, which the
+  history covers. A fill that arrives in a broadcast cycle is judged by the
+  history before that broadcast, and the broadcast then removes its entry and
+  held answers in the next cycle, as it removes cached entries. Any other
+  answer is dropped and the miss sent again. A lookup is
   therefore sent again only when a broadcast that covers its translation
   lands while its answer is in flight.
 * A bank knows its own index (``BANK_INDEX``), so only the home bank of an

@@ -520,15 +520,23 @@ Interfaces between units
 ------------------------
 
 Every transfer below is valid for exactly the cycles in which its valid is
-high. Only the home bank of an address fence (the bank of the fenced 4 KiB
-page, its VPN modulo ``NUM_BANKS``) reads the fenced set. Payloads are driven from registers unless a row says otherwise.
+high. Payloads are driven from registers unless a row says otherwise.
 Invalidation ports are ``i_inv_valid`` (one-cycle broadcast), ``i_inv``
 (``inv_t``) and ``o_inv_ack`` (one pulse per broadcast, at least one cycle
 after it) on every L1, bank and the walker pool. The engine never broadcasts
-before every agent has acknowledged the previous broadcast. A fill that
-reaches an agent in the broadcast cycle is checked against the incoming
-epoch. A hit compared in the broadcast cycle carries the old epoch, so the L1
-drops it. ``o_slot_open`` is low during reset.
+before every agent has acknowledged the previous broadcast, so broadcasts are
+at least two cycles apart. Only the home bank of an address fence (the bank
+of the fenced 4 KiB page, its VPN modulo ``NUM_BANKS``) reads the fenced set.
+``o_slot_open`` is low during reset.
+
+A fill that reaches a bank in the broadcast cycle is checked against the
+incoming epoch. A hit compared at a bank in the broadcast cycle carries the
+old epoch. An L1 judges a fill that arrives in the broadcast cycle by its
+epoch and history before the broadcast. Answers of that fill may leave in
+the arrival cycle, before the acknowledge, and in the next cycle the
+broadcast removes the fill's entry and held answers as it removes cached
+entries. A fill that a bank writes, or an L1 installs, in the cycle of a
+broadcast that covers it is removed by that broadcast.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +584,8 @@ drops it. ``o_slot_open`` is low during reset.
        N+1. At most one fill per L1 per cycle, checked by an assertion. The
        L1 keeps a fill of an older epoch when its last ``L1_HISTORY``
        broadcasts hold every broadcast since that epoch and none covers the
-       fill, else drops it and sends the miss again.
+       fill, else drops it and sends the miss again. A fault counts as
+       covered by every fence of its V, ASID and VMID.
    * - bank miss, bank to tracker
      - ``o_miss_valid``, ``i_miss_ready``, ``o_miss`` (``bank_req_t``)
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch

@@ -4,6 +4,7 @@ module hs_l2_bank
   import hs_pkg::bank_req_t, hs_pkg::walk_ans_t, hs_pkg::bank_rsp_t, hs_pkg::fill_report_t;
   import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::entry_tag_t, hs_pkg::xlate_t, hs_pkg::perm_t;
   import hs_pkg::level_e, hs_pkg::LEVEL_4K, hs_pkg::FAULT_NONE, hs_pkg::ctx_tag;
+  import hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
 #(
   parameter int unsigned NUM_BANKS  = hs_pkg::NUM_BANKS,
   parameter int unsigned BANK_INDEX = 0,
@@ -67,17 +68,6 @@ module hs_l2_bank
   // A way word keeps the VPN without its set index, which the address gives.
   localparam logic [VPN_W-1:0] BANK_MASK = ~({VPN_W{1'b1}} << BANK_W);
 
-  function automatic logic [WAY_W-1:0] first_way(logic [WAYS-1:0] vector);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int index = WAYS - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        way = WAY_W'(index);
-      end
-    end
-    return way;
-  endfunction
-
   // INPUTS
   logic                       lookup_in;
   logic                       fill_in;
@@ -94,7 +84,7 @@ module hs_l2_bank
   logic                       clear_v0;
   logic                       clear_v1;
   logic                       clear_splintered;
-  logic                       inv_read_want;
+  logic                       inv_read_plan;
   logic                       inv_read;
   logic         [  SET_W-1:0] inv_read_set;
   logic                       inv_compare;
@@ -126,6 +116,8 @@ module hs_l2_bank
   logic         [   WAYS-1:0] set_splintered_r;
   entry_tag_t                 s1_key;
   logic                       s1_fill_covered;
+  logic                       slot_open_r;
+  logic                       slot_open_nxt;
 
   // 4 KIB ARRAY
   logic         [   WAYS-1:0] valid_r                                               [SETS];
@@ -146,8 +138,11 @@ module hs_l2_bank
   logic         [   WAYS-1:0] way_covered;
   logic         [   WAYS-1:0] way_live;
   logic         [   WAYS-1:0] way_hit;
+  logic         [   WAYS-1:0] way_free;
   logic                       hit_4k;
+  logic                       free_4k;
   logic         [  WAY_W-1:0] hit_way;
+  logic         [  WAY_W-1:0] free_way;
   logic         [  WAY_W-1:0] write_way;
   logic         [  WAY_W-1:0] lru_victim;
   logic                       write_now;
@@ -183,9 +178,10 @@ module hs_l2_bank
 
   // INVALIDATION CONTROL
   hs_l2_inv_ctrl #(
-    .NUM_BANKS(NUM_BANKS),
-    .SETS     (SETS),
-    .HISTORY  (HISTORY)
+    .NUM_BANKS (NUM_BANKS),
+    .BANK_INDEX(BANK_INDEX),
+    .SETS      (SETS),
+    .HISTORY   (HISTORY)
   ) u_inv_ctrl (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -200,36 +196,57 @@ module hs_l2_bank
     .o_clear_v1        (clear_v1),
     .o_clear_splintered(clear_splintered),
     .i_write_next      (fill_write_next),
-    .o_read_want       (inv_read_want),
+    .o_read_plan       (inv_read_plan),
     .o_read            (inv_read),
     .o_read_set        (inv_read_set),
     .o_compare         (inv_compare),
     .o_compare_set     (inv_compare_set),
-    .i_fill_epoch      (s1_ans_r.epoch),
-    .i_fill_vpn        (s1_ans_r.tag.vpn),
-    .i_fill_v          (s1_ans_r.tag.v),
-    .i_fill_asid       (s1_ans_r.tag.asid),
-    .i_fill_vmid       (s1_ans_r.tag.vmid),
-    .i_fill_level      (s1_ans_r.result.xlate.level),
-    .i_fill_guest_level(s1_ans_r.result.xlate.guest_level),
-    .i_fill_global     (s1_ans_r.result.xlate.is_global),
-    .i_fill_fault      (s1_ans_r.result.fault != FAULT_NONE),
-    .o_fill_keep       (s1_history_keep),
-    .o_fill_keep_stored(s1_stored_keep)
+    .i_fill_epoch       (i_fill.epoch),
+    .i_fill_age         (i_fill.age),
+    .i_fill_vpn         (i_fill.tag.vpn),
+    .i_fill_v           (i_fill.tag.v),
+    .i_fill_asid        (i_fill.tag.asid),
+    .i_fill_vmid        (i_fill.tag.vmid),
+    .i_fill_level       (i_fill.result.xlate.level),
+    .i_fill_guest_level (i_fill.result.xlate.guest_level),
+    .i_fill_global      (i_fill.result.xlate.is_global),
+    .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
+    .i_check_vpn        (s1_ans_r.tag.vpn),
+    .i_check_v          (s1_ans_r.tag.v),
+    .i_check_asid       (s1_ans_r.tag.asid),
+    .i_check_vmid       (s1_ans_r.tag.vmid),
+    .i_check_level      (s1_ans_r.result.xlate.level),
+    .i_check_guest_level(s1_ans_r.result.xlate.guest_level),
+    .i_check_global     (s1_ans_r.result.xlate.is_global),
+    .i_check_fault      (s1_ans_r.result.fault != FAULT_NONE),
+    .o_fill_keep        (s1_history_keep),
+    .o_fill_keep_stored (s1_stored_keep),
+    .o_fill_covered     (s1_fill_covered)
   );
 
   // SLOT
-  // Close the next slot for a fill that can be cached, whose same-tag check
-  // reads the set in this slot and writes the chosen entry in the next one.
-  // Close it also for a set read, and while the lookups in flight could fill
-  // the miss queue.
+  // The slot after next is offered from a register. It is closed for a
+  // planned set read, and while the lookups that may still arrive could fill
+  // the miss queue, counting one in the slot already offered. The slot after
+  // a fill that can be cached is left open here, because the scheduler masks
+  // the bank in that cycle itself.
   always_comb begin
     int unsigned in_flight;
-    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + 1;
+    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + int'(slot_open_r) + 1;
     miss_room = in_flight <= MISS_DEPTH;
   end
 
-  assign o_slot_open = i_rst_n && !fill_write_next && !inv_read_want && miss_room;
+  assign slot_open_nxt = !inv_read_plan && miss_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_open_r <= 1'b0;
+    end else begin
+      slot_open_r <= slot_open_nxt;
+    end
+  end
+
+  assign o_slot_open = i_rst_n && slot_open_r;
 
   // COMPARE STAGE REGISTERS
   always_ff @(posedge i_clk) begin
@@ -389,32 +406,35 @@ module hs_l2_bank
       & (way_fence | ({WAYS{clear_splintered}} & set_splintered_r));
   assign way_live = set_valid_r & ~way_covered;
   assign way_hit = way_live & way_match;
-  assign hit_4k = |way_hit;
-  assign hit_way = first_way(way_hit);
+  assign way_free = ~way_live;
+
+  hs_first_index #(
+    .WIDTH(WAYS)
+  ) u_hit_way (
+    .i_bits (way_hit),
+    .o_index(hit_way),
+    .o_any  (hit_4k)
+  );
 
   // FILL WRITE
   // Same tag first, then the lowest empty way, then the pseudo-LRU victim.
-  assign write_way = hit_4k ? hit_way : ((|(~way_live)) ? first_way(~way_live) : lru_victim);
+  hs_first_index #(
+    .WIDTH(WAYS)
+  ) u_free_way (
+    .i_bits (way_free),
+    .o_index(free_way),
+    .o_any  (free_4k)
+  );
+
+  assign write_way = hit_4k ? hit_way : (free_4k ? free_way : lru_victim);
 
   // FILL CHECK
   // A fill of an older epoch is kept when no broadcast since covers it. It is
   // then answered with the current epoch, so the L1s take it. The write skips
   // the check of a broadcast in this cycle, because that broadcast blocks the
-  // write anyway.
-  assign s1_fill_keep = s1_fill_r && s1_history_keep;
+  // write anyway. A fill whose age has reached the limit is dropped.
+  assign s1_fill_keep  = s1_fill_r && s1_history_keep;
   assign s1_fill_cache = s1_fill_write_r && s1_stored_keep;
-
-  hs_l2_fence_match u_fill_fence (
-    .i_fence      (inv_fence),
-    .i_vpn        (s1_ans_r.tag.vpn),
-    .i_v          (s1_ans_r.tag.v),
-    .i_asid       (s1_ans_r.tag.asid),
-    .i_vmid       (s1_ans_r.tag.vmid),
-    .i_level      (s1_ans_r.result.xlate.level),
-    .i_guest_level(s1_ans_r.result.xlate.guest_level),
-    .i_global     (s1_ans_r.result.xlate.is_global),
-    .o_covered    (s1_fill_covered)
-  );
 
   // A kept fill covered by the invalidation still being cleaned up is answered
   // but not cached, so that the result never depends on how far a sweep has
@@ -511,10 +531,12 @@ module hs_l2_bank
   assign miss_push  = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
   assign hit_xlate  = hit_4k ? way_xlate[hit_way] : sp_hit_xlate;
 
+  // The answer word is taken for every lookup or fill, so that the late hit
+  // and keep decisions drive only the valid.
   always_comb begin
     rsp_valid_nxt = answer_hit || s1_fill_keep;
     rsp_nxt       = '0;
-    if (s1_fill_keep) begin
+    if (s1_fill_r) begin
       rsp_nxt.waiters   = s1_ans_r.waiters;
       rsp_nxt.epoch     = epoch_now;
       rsp_nxt.from_walk = 1'b1;
@@ -539,7 +561,7 @@ module hs_l2_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_valid_nxt) begin
+    if (s1_lookup_r || s1_fill_r) begin
       rsp_r <= rsp_nxt;
     end
     if (s1_fill_r) begin
@@ -629,6 +651,34 @@ module hs_l2_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_fill_write_r |-> !lookup_in && !fill_in && !inv_read)
   else $error("hs_l2_bank: the slot of a fill write was given away");
+
+  a_nothing_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_write_next |=> !i_lookup_valid && !i_fill_valid)
+  else $error("hs_l2_bank: lookup or fill in the cycle after a fill that can be cached");
+
+  a_slot_closed_for_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_read |-> $past(
+      !o_slot_open
+  ))
+  else $error("hs_l2_bank: set read in a slot that was offered");
+
+  // The distance is taken modulo the epoch range. A fill sixteen or more
+  // broadcasts old would pass here, which the age field rules out.
+  logic [EPOCH_W-1:0] check_distance;
+
+  assign check_distance = epoch - s1_ans_r.epoch;
+
+  a_fill_within_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_r && (s1_ans_r.age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) |-> (int'(check_distance) <= HISTORY))
+  else $error("hs_l2_bank: fill %0d broadcasts old with age %0d reached the epoch check",
+              check_distance, s1_ans_r.age);
+
+  a_old_fill_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_r && (s1_ans_r.age >= ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) |-> !s1_fill_keep && !s1_stored_keep)
+  else $error("hs_l2_bank: fill at the age limit kept");
 
   a_fill_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_in |-> ##2 o_fill_report_valid)

@@ -2,11 +2,13 @@
 module hs_l2_inv_ctrl
   import hs_pkg::EPOCH_W, hs_pkg::PAGE_OFFSET_W, hs_pkg::inv_t, hs_pkg::fence_t;
   import hs_pkg::VPN_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::level_e;
+  import hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
   import hs_pkg::FENCE_SFENCE_VMA, hs_pkg::FENCE_HFENCE_VVMA, hs_pkg::FENCE_HFENCE_GVMA;
 #(
-  parameter  int unsigned NUM_BANKS = hs_pkg::NUM_BANKS,
-  parameter  int unsigned SETS      = hs_pkg::L2_SETS,
-  parameter  int unsigned HISTORY   = 4,
+  parameter  int unsigned NUM_BANKS  = hs_pkg::NUM_BANKS,
+  parameter  int unsigned BANK_INDEX = 0,
+  parameter  int unsigned SETS       = hs_pkg::L2_SETS,
+  parameter  int unsigned HISTORY    = 4,
   localparam int unsigned BANK_W    = $clog2(NUM_BANKS),
   localparam int unsigned SET_W     = $clog2(SETS)
 ) (
@@ -31,31 +33,45 @@ module hs_l2_inv_ctrl
 
   // SET READS
   input  logic             i_write_next,  // a fill write owns the next slot
-  output logic             o_read_want,   // a set read wants the next slot
+  output logic             o_read_plan,   // a set read takes the slot after next
   output logic             o_read,        // a set read owns this slot
   output logic [SET_W-1:0] o_read_set,
   output logic             o_compare,     // tags of the last set read are compared
   output logic [SET_W-1:0] o_compare_set,
 
   // FILL CHECK
-  input  logic   [EPOCH_W-1:0] i_fill_epoch,
-  input  logic   [  VPN_W-1:0] i_fill_vpn,
-  input  logic                 i_fill_v,
-  input  logic   [ ASID_W-1:0] i_fill_asid,
-  input  logic   [ VMID_W-1:0] i_fill_vmid,
-  input  level_e               i_fill_level,
-  input  level_e               i_fill_guest_level,
-  input  logic                 i_fill_global,
-  input  logic                 i_fill_fault,
-  output logic                 o_fill_keep,         // no broadcast since the fill's epoch covers it
-  output logic                 o_fill_keep_stored   // the same without a broadcast in this cycle
+  // The fill at the bank input is checked against the history as it will
+  // be in the next cycle, when the fill is in the compare stage. Only the
+  // broadcast of that cycle is compared there.
+  input  logic   [     EPOCH_W-1:0] i_fill_epoch,
+  input  logic   [ANSWER_AGE_W-1:0] i_fill_age,
+  input  logic   [       VPN_W-1:0] i_fill_vpn,
+  input  logic                      i_fill_v,
+  input  logic   [      ASID_W-1:0] i_fill_asid,
+  input  logic   [      VMID_W-1:0] i_fill_vmid,
+  input  level_e                    i_fill_level,
+  input  level_e                    i_fill_guest_level,
+  input  logic                      i_fill_global,
+  input  logic                      i_fill_fault,
+  input  logic   [       VPN_W-1:0] i_check_vpn,          // the fill in the compare stage
+  input  logic                      i_check_v,
+  input  logic   [      ASID_W-1:0] i_check_asid,
+  input  logic   [      VMID_W-1:0] i_check_vmid,
+  input  level_e                    i_check_level,
+  input  level_e                    i_check_guest_level,
+  input  logic                      i_check_global,
+  input  logic                      i_check_fault,
+  output logic                      o_fill_keep,          // no broadcast since the fill's epoch covers it
+  output logic                      o_fill_keep_stored,   // the same without a broadcast in this cycle
+  output logic                      o_fill_covered        // the fence being cleaned up covers it
 );
 
-  typedef enum logic [1:0] {
-    CLEANUP_CLEAR_V0 = 2'd0,  // every V=0 entry, through the V copies
-    CLEANUP_CLEAR_V1 = 2'd1,  // every V=1 entry, through the V copies
-    CLEANUP_ADDRESS  = 2'd2,  // one set read, splintered entries for V=1
-    CLEANUP_SWEEP    = 2'd3   // every set, one read every other cycle
+  typedef enum logic [2:0] {
+    CLEANUP_CLEAR_V0 = 3'd0,  // every V=0 entry, through the V copies
+    CLEANUP_CLEAR_V1 = 3'd1,  // every V=1 entry, through the V copies
+    CLEANUP_ADDRESS  = 3'd2,  // one set read, splintered entries for V=1
+    CLEANUP_SWEEP    = 3'd3,  // every set, one read every other cycle
+    CLEANUP_REMOTE   = 3'd4   // address of another bank, superpages and splintered entries
   } cleanup_e;
 
   logic     [EPOCH_W-1:0] epoch_r;
@@ -67,8 +83,8 @@ module hs_l2_inv_ctrl
   cleanup_e               cleanup_start;
   logic                   active_r;
   logic                   active_nxt;
-  logic                   read_pending_r;
-  logic                   read_pending_nxt;
+  logic                   read_plan_r;
+  logic                   read_plan_nxt;
   logic                   read_r;
   logic                   read_nxt;
   logic     [  SET_W-1:0] read_set_r;
@@ -83,27 +99,39 @@ module hs_l2_inv_ctrl
   logic                   ack_nxt;
   logic                   start;
   logic                   start_read;
+  logic                   home;
   logic                   read_last;
   logic                   finish;
   logic     [  SET_W-1:0] address_set;
   logic     [HISTORY-1:0] history_valid_r;
+  logic     [HISTORY-1:0] history_valid_nxt;
   fence_t                 history_fence_r  [1:HISTORY-1];
   fence_t                 history_fence    [  HISTORY+1];  // address ignored for a fault
   logic     [  HISTORY:0] history_covered;
+  logic     [HISTORY-1:0] next_covered;
   logic     [HISTORY-1:0] history_needed;
   logic                   history_complete;
   logic                   fill_global;
   logic     [EPOCH_W-1:0] fill_age;
+  logic                   fill_young;
+  logic                   keep_stored_nxt;
+  logic                   keep_stored_r;
+  logic                   fill_covered_r;
+  fence_t                 check_fence;  // address ignored for a fault
+  logic                   check_global;
+  logic                   check_covered;
 
   // DECODE
   assign start       = i_rst_n && i_inv_valid;
   assign address_set = i_inv.fence.addr[PAGE_OFFSET_W+BANK_W+:SET_W];
+  assign home        = (NUM_BANKS == 1)
+      || (i_inv.fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(BANK_INDEX));
 
   always_comb begin
     cleanup_start = CLEANUP_SWEEP;
     if (i_inv.fence.has_addr && ((i_inv.fence.kind == FENCE_SFENCE_VMA)
         || (i_inv.fence.kind == FENCE_HFENCE_VVMA))) begin
-      cleanup_start = CLEANUP_ADDRESS;
+      cleanup_start = home ? CLEANUP_ADDRESS : CLEANUP_REMOTE;
     end else if ((i_inv.fence.kind == FENCE_SFENCE_VMA) && !i_inv.fence.has_addr
         && !i_inv.fence.has_asid) begin
       cleanup_start = CLEANUP_CLEAR_V0;
@@ -118,14 +146,15 @@ module hs_l2_inv_ctrl
       || (cleanup_start == CLEANUP_SWEEP));
 
   // SET READ SEQUENCE
-  // A sweep never reads in two cycles running, so that lookups and fills
-  // keep every other slot. A fill write takes precedence and delays the read.
-  assign o_read_want = start_read || (read_pending_r && !read_r);
-  assign read_nxt = o_read_want && !i_write_next;
-  assign read_last = (cleanup_r == CLEANUP_ADDRESS) || (read_set_r == SET_W'(SETS - 1));
+  // A read is planned two cycles ahead, because the bank offers its slots
+  // from a register. A sweep never reads in two cycles running, so that
+  // lookups and fills keep every other slot. A fill taken in the slot before
+  // a planned read writes in that slot, and the read moves to the next one.
+  assign read_nxt      = read_plan_r && !i_write_next;
+  assign read_last     = (cleanup_r == CLEANUP_ADDRESS) || (read_set_r == SET_W'(SETS - 1));
+  assign read_plan_nxt = start_read || (read_r && !read_last) || (read_plan_r && i_write_next);
 
   always_comb begin
-    read_pending_nxt = read_pending_r;
     read_set_nxt     = read_set_r;
     compare_nxt      = 1'b0;
     compare_set_nxt  = read_set_r;
@@ -133,19 +162,15 @@ module hs_l2_inv_ctrl
     if (read_r) begin
       compare_nxt  = 1'b1;
       read_set_nxt = read_set_r + 1'b1;
-      if (read_last) begin
-        read_pending_nxt = 1'b0;
-      end
     end
     if (start_read) begin
-      read_pending_nxt = 1'b1;
-      read_set_nxt     = (cleanup_start == CLEANUP_ADDRESS) ? address_set : '0;
+      read_set_nxt = (cleanup_start == CLEANUP_ADDRESS) ? address_set : '0;
     end
   end
 
   // CLEANUP STATE
-  assign finish = (active_r && ((cleanup_r == CLEANUP_CLEAR_V0) || (cleanup_r == CLEANUP_CLEAR_V1)))
-      || (compare_r && compare_last_r);
+  assign finish = (active_r && ((cleanup_r == CLEANUP_CLEAR_V0) || (cleanup_r == CLEANUP_CLEAR_V1)
+      || (cleanup_r == CLEANUP_REMOTE))) || (compare_r && compare_last_r);
 
   always_comb begin
     epoch_nxt   = epoch_r;
@@ -166,7 +191,7 @@ module hs_l2_inv_ctrl
       epoch_r        <= '0;
       cleanup_r      <= CLEANUP_SWEEP;
       active_r       <= 1'b0;
-      read_pending_r <= 1'b0;
+      read_plan_r    <= 1'b0;
       read_r         <= 1'b0;
       read_set_r     <= '0;
       compare_r      <= 1'b0;
@@ -177,7 +202,7 @@ module hs_l2_inv_ctrl
       epoch_r        <= epoch_nxt;
       cleanup_r      <= cleanup_nxt;
       active_r       <= active_nxt;
-      read_pending_r <= read_pending_nxt;
+      read_plan_r    <= read_plan_nxt;
       read_r         <= read_nxt;
       read_set_r     <= read_set_nxt;
       compare_r      <= compare_nxt;
@@ -194,16 +219,15 @@ module hs_l2_inv_ctrl
   // FILL HISTORY
   // The last HISTORY broadcasts, newest first. Broadcasts step the epoch by
   // one, so slot k holds the broadcast of epoch o_epoch - k. Slot 0 is the
-  // fence register of the cleanup. A walk answer reaches its bank four to
-  // seven cycles after the walk finishes, and broadcasts are at least three
-  // cycles apart, so at most three fall in between. Four slots, with the
-  // broadcast of the check cycle itself, cover an answer that waits up to
-  // about twelve cycles under back-to-back fences.
+  // fence register of the cleanup. A fill whose age is under the limit is at
+  // most HISTORY broadcasts old when it is checked.
+  assign history_valid_nxt = start ? {history_valid_r[HISTORY-2:0], 1'b1} : history_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       history_valid_r <= '0;
-    end else if (start) begin
-      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
+    end else begin
+      history_valid_r <= history_valid_nxt;
     end
   end
 
@@ -216,25 +240,28 @@ module hs_l2_inv_ctrl
     end
   end
 
-  // FILL CHECK
-  // A fault has no size, so every fence of its context covers it.
+  // FILL CHECK AT THE INPUT
+  // A fault has no size, so every fence of its context covers it. Slot
+  // HISTORY is the broadcast of this cycle, which becomes slot 0 of the
+  // check cycle.
   assign fill_global = i_fill_global && !i_fill_fault;
-  assign fill_age    = epoch_r - i_fill_epoch;
+  assign fill_age    = epoch_nxt - i_fill_epoch;
+  assign fill_young  = i_fill_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
 
   for (genvar slot = 0; slot <= HISTORY; slot++) begin : g_history_match
-    fence_t check_fence;
+    fence_t slot_fence;
 
     if (slot == HISTORY) begin : g_incoming
-      assign check_fence = i_inv.fence;
+      assign slot_fence = i_inv.fence;
     end else if (slot == 0) begin : g_newest
-      assign check_fence = fence_r;
+      assign slot_fence = fence_r;
     end else begin : g_stored
-      assign check_fence = history_fence_r[slot];
+      assign slot_fence = history_fence_r[slot];
     end
 
     always_comb begin
-      history_fence[slot]          = check_fence;
-      history_fence[slot].has_addr = check_fence.has_addr && !i_fill_fault;
+      history_fence[slot]          = slot_fence;
+      history_fence[slot].has_addr = slot_fence.has_addr && !i_fill_fault;
     end
 
     hs_l2_fence_match u_fence_match (
@@ -253,17 +280,52 @@ module hs_l2_inv_ctrl
   always_comb begin
     for (int slot = 0; slot < HISTORY; slot++) begin
       history_needed[slot] = EPOCH_W'(slot) < fill_age;
+      if (!start) begin
+        next_covered[slot] = history_covered[slot];
+      end else if (slot == 0) begin
+        next_covered[slot] = history_covered[HISTORY];
+      end else begin
+        next_covered[slot] = history_covered[slot-1];
+      end
     end
   end
 
   // A fill of the current epoch needs no history. An older one needs every
-  // broadcast after its epoch, and a broadcast in this cycle is newer than
-  // every fill.
+  // broadcast after its epoch.
   assign history_complete = (int'(fill_age) <= HISTORY)
-      && ((history_needed & ~history_valid_r) == '0);
-  assign o_fill_keep_stored = (fill_age == '0) || (history_complete
-      && ((history_needed & history_covered[HISTORY-1:0]) == '0));
-  assign o_fill_keep = o_fill_keep_stored && !(start && history_covered[HISTORY]);
+      && ((history_needed & ~history_valid_nxt) == '0);
+  assign keep_stored_nxt = fill_young && ((fill_age == '0) || (history_complete
+      && ((history_needed & next_covered) == '0)));
+
+  always_ff @(posedge i_clk) begin
+    keep_stored_r  <= keep_stored_nxt;
+    fill_covered_r <= next_covered[0];
+  end
+
+  // FILL CHECK IN THE COMPARE STAGE
+  // A broadcast in this cycle is newer than every fill.
+  always_comb begin
+    check_fence          = i_inv.fence;
+    check_fence.has_addr = i_inv.fence.has_addr && !i_check_fault;
+  end
+
+  assign check_global = i_check_global && !i_check_fault;
+
+  hs_l2_fence_match u_check_match (
+    .i_fence      (check_fence),
+    .i_vpn        (i_check_vpn),
+    .i_v          (i_check_v),
+    .i_asid       (i_check_asid),
+    .i_vmid       (i_check_vmid),
+    .i_level      (i_check_level),
+    .i_guest_level(i_check_guest_level),
+    .i_global     (check_global),
+    .o_covered    (check_covered)
+  );
+
+  assign o_fill_keep_stored = keep_stored_r;
+  assign o_fill_keep        = keep_stored_r && !(start && check_covered);
+  assign o_fill_covered     = fill_covered_r;
 
   // OUTPUTS
   assign o_inv_ack          = i_rst_n && ack_r;
@@ -274,6 +336,7 @@ module hs_l2_inv_ctrl
   assign o_clear_v0         = active_r && (cleanup_r == CLEANUP_CLEAR_V0);
   assign o_clear_v1         = active_r && (cleanup_r == CLEANUP_CLEAR_V1);
   assign o_clear_splintered = active_r && (fence_r.kind == FENCE_HFENCE_VVMA) && fence_r.has_addr;
+  assign o_read_plan        = read_plan_nxt;
   assign o_read             = read_r;
   assign o_read_set         = read_set_r;
   assign o_compare          = compare_r;
@@ -297,7 +360,7 @@ module hs_l2_inv_ctrl
 
   a_ack_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ack_r |-> !active_r && !read_pending_r && !compare_r)
+    ack_r |-> !active_r && !read_plan_r && !read_r && !compare_r)
   else $error("hs_l2_inv_ctrl: acknowledge with cleanup still running");
 
   a_ack_follows_cleanup :
@@ -307,6 +370,14 @@ module hs_l2_inv_ctrl
   a_read_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> active_r)
   else $error("hs_l2_inv_ctrl: set read outside a cleanup");
+
+  a_read_planned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> $past(read_plan_r))
+  else $error("hs_l2_inv_ctrl: set read without its planned slot");
+
+  a_read_not_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |=> !read_r)
+  else $error("hs_l2_inv_ctrl: set reads in two cycles running");
 
   a_fence_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,33 +20,71 @@ module hs_l2_plru #(
 
   // Node n has children 2n+1 (lower ways) and 2n+2 (upper ways). A node bit
   // points at the half that holds the next victim.
-  logic [NODES-1:0] tree_r   [SETS];
+  logic [NODES-1:0] tree_r       [SETS];
   logic [NODES-1:0] tree;
-  logic [NODES-1:0] tree_nxt;
   logic [NODES-1:0] read_tree_r;
   logic [NODES-1:0] read_tree_nxt;
+  logic             read_same_r;    // the set read last is the one touched then
+  logic             touch_r;
+  logic [SET_W-1:0] touch_set_r;
+  logic [WAY_W-1:0] touch_way_r;
+  logic [NODES-1:0] touch_tree_r;   // tree of the touched set before the touch
+  logic [NODES-1:0] touched_tree;
+
+  function automatic logic [NODES-1:0] point_away(logic [NODES-1:0] bits, logic [WAY_W-1:0] way);
+    int unsigned node;
+    logic        upper;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      upper      = way[WAY_W-1-level];
+      bits[node] = !upper;
+      node       = 2 * node + 1 + int'(upper);
+    end
+    return bits;
+  endfunction
+
+  // TOUCH
+  // A touch is registered and written one cycle later, so that the late hit
+  // and fill decisions only reach a few flops. Reads of the set in between
+  // take the touched tree from the touch registers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_r <= 1'b0;
+    end else begin
+      touch_r <= i_touch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    touch_set_r  <= i_set;
+    touch_way_r  <= i_way;
+    touch_tree_r <= tree;
+  end
+
+  assign touched_tree = point_away(touch_tree_r, touch_way_r);
 
   // READ STAGE
   // The tree of a set is taken in the cycle its RAM word is read, so that the
-  // victim and the update need no set mux. A touch of the same set in that
-  // cycle is passed on. The lookup valid selects only after the set mux,
-  // because it arrives late.
+  // victim and the update need no set mux. The lookup valid selects only
+  // after the set mux, because it arrives late. A touch in the read cycle
+  // itself is applied in the next cycle.
   always_comb begin
     logic [SET_W-1:0] set;
     set           = i_lookup ? i_lookup_set : i_read_set;
     read_tree_nxt = i_lookup ? tree_r[i_lookup_set] : tree_r[i_read_set];
-    if (i_touch && (i_set == set)) begin
-      read_tree_nxt = tree_nxt;
+    if (touch_r && (touch_set_r == set)) begin
+      read_tree_nxt = touched_tree;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_read) begin
       read_tree_r <= read_tree_nxt;
+      read_same_r <= i_lookup ? (i_lookup_set == i_set) : (i_read_set == i_set);
     end
   end
 
-  assign tree = read_tree_r;
+  assign tree = (touch_r && read_same_r) ? touched_tree : read_tree_r;
 
   always_comb begin
     int unsigned node;
@@ -58,25 +96,13 @@ module hs_l2_plru #(
     end
   end
 
-  always_comb begin
-    int unsigned node;
-    logic        upper;
-    tree_nxt = tree;
-    node     = 0;
-    for (int level = 0; level < WAY_W; level++) begin
-      upper          = i_way[WAY_W-1-level];
-      tree_nxt[node] = !upper;
-      node           = 2 * node + 1 + int'(upper);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int set = 0; set < SETS; set++) begin
         tree_r[set] <= '0;
       end
-    end else if (i_touch) begin
-      tree_r[i_set] <= tree_nxt;
+    end else if (touch_r) begin
+      tree_r[touch_set_r] <= touched_tree;
     end
   end
 

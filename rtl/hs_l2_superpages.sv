@@ -44,10 +44,13 @@ module hs_l2_superpages
   logic       [SUPERPAGES-1:0] write_sel;
   logic       [   INDEX_W-1:0] victim_r;
   logic       [   INDEX_W-1:0] victim_nxt;
-  logic       [   INDEX_W-1:0] hit_index;
-  logic       [   INDEX_W-1:0] same_index;
-  logic       [   INDEX_W-1:0] free_index;
-  logic       [   INDEX_W-1:0] write_index;
+  logic       [SUPERPAGES-1:0] hit_first;
+  logic       [SUPERPAGES-1:0] same_first;
+  logic       [SUPERPAGES-1:0] free_first;
+  logic       [SUPERPAGES-1:0] victim_sel;
+  logic       [SUPERPAGES-1:0] write_first;
+  logic                        same_any;
+  logic                        free_any;
   logic                        use_victim;
 
   // COMPARE
@@ -96,17 +99,6 @@ module hs_l2_superpages
     end
   end
 
-  function automatic logic [INDEX_W-1:0] first_index(logic [SUPERPAGES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
-      if (vector[entry]) begin
-        index = INDEX_W'(entry);
-      end
-    end
-    return index;
-  endfunction
-
   // COMPARE STAGE
   // The match vector is taken in every cycle and qualified again in the next
   // one, so that an entry cleared in between never answers or is replaced as
@@ -121,17 +113,44 @@ module hs_l2_superpages
     end
   end
 
-  assign hit_live    = match_r & live;
-  assign hit_index   = first_index(hit_live);
-  assign o_hit       = |hit_live;
-  assign o_hit_xlate = xlates_r[hit_index];
+  assign hit_live = match_r & live;
+
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_hit_first (
+    .i_bits (hit_live),
+    .o_first(hit_first),
+    .o_any  (o_hit)
+  );
+
+  always_comb begin
+    o_hit_xlate = '0;
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      o_hit_xlate = o_hit_xlate | (xlates_r[entry] & {$bits(xlate_t){hit_first[entry]}});
+    end
+  end
 
   // REPLACEMENT
   // Same tag first, then the lowest empty entry, then the rotating victim.
-  assign same_index  = first_index(same_tag);
-  assign free_index  = first_index(free);
-  assign use_victim  = !(|same_tag) && !(|free);
-  assign write_index = (|same_tag) ? same_index : ((|free) ? free_index : victim_r);
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_same_first (
+    .i_bits (same_tag),
+    .o_first(same_first),
+    .o_any  (same_any)
+  );
+
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_free_first (
+    .i_bits (free),
+    .o_first(free_first),
+    .o_any  (free_any)
+  );
+
+  assign use_victim  = !same_any && !free_any;
+  assign victim_sel  = SUPERPAGES'(1) << victim_r;
+  assign write_first = same_any ? same_first : (free_any ? free_first : victim_sel);
 
   always_comb begin
     victim_nxt = victim_r;
@@ -143,7 +162,7 @@ module hs_l2_superpages
   always_comb begin
     write_sel = '0;
     if (i_fill) begin
-      write_sel[write_index] = 1'b1;
+      write_sel = write_first;
     end
   end
 

@@ -22,6 +22,10 @@ module tb_l2_bank_env
   localparam int unsigned SET_W     = $clog2(SETS);
   localparam int unsigned CONTEXTS  = 6;
   localparam int unsigned UPPERS    = 5;
+  // Broadcasts that a fill can meet uncounted by its age: the history less
+  // the counted ones that still pass.
+  localparam int unsigned ALLOWANCE = HISTORY - (ANSWER_AGE_LIMIT - 1);
+  localparam int unsigned MAX_AGE   = (1 << ANSWER_AGE_W) - 1;
 
   // DUT
   logic         rst_n;
@@ -43,6 +47,7 @@ module tb_l2_bank_env
 
   hs_l2_bank #(
     .NUM_BANKS (BANKS),
+    .BANK_INDEX(HOME_BANK),
     .SETS      (SETS),
     .WAYS      (WAYS),
     .SUPERPAGES(SUPERPAGES),
@@ -118,8 +123,15 @@ module tb_l2_bank_env
   int                 passed;
   int                 failed;
   bit                 slot_previous;
-  bit                 closed_previous;
-  bit                 fill_previous_cycle;
+  bit                 must_open_previous;
+  bit                 fill_two_previous;
+  bit                 room_previous2;
+  bit                 first_slot_pending;
+  int                 fence_reads;
+  int                 home_fences;
+  int                 remote_fences;
+  int                 age_kept        [MAX_AGE+1];  // by the age field
+  int                 age_dropped     [MAX_AGE+1];
   bit                 prev_lookup_valid;
   bank_req_t          prev_lookup;
   bit                 prev_fill_valid;
@@ -265,7 +277,9 @@ module tb_l2_bank_env
     age    = model_epoch - ans.epoch;
     bucket = (int'(age) > 4) ? 5 : int'(age);
     keep   = 1'b1;
-    if (age != 0) begin
+    if (ans.age >= ANSWER_AGE_LIMIT) begin
+      keep = 1'b0;
+    end else if (age != 0) begin
       if (int'(age) > HISTORY) begin
         keep = 1'b0;
         overflowed++;
@@ -290,11 +304,16 @@ module tb_l2_bank_env
         end
       end
     end
-    if (broadcast_now && model_fill_covered(incoming, ans)) begin
-      keep = 1'b0;
-    end
-    if (broadcast_now) begin
+    if (broadcast_now && (ans.age < ANSWER_AGE_LIMIT)) begin
+      if (model_fill_covered(incoming, ans)) begin
+        keep = 1'b0;
+      end
       broadcast_fills[keep]++;
+    end
+    if (keep) begin
+      age_kept[ans.age]++;
+    end else begin
+      age_dropped[ans.age]++;
     end
     if (age != 0) begin
       if (keep) begin
@@ -477,10 +496,16 @@ module tb_l2_bank_env
     return request;
   endfunction
 
-  function automatic walk_ans_t random_fill();
+  // The age field follows the tracker: it counts some of the broadcasts since
+  // the fill's epoch, and misses at most ALLOWANCE of them. Fills from before
+  // the last sixteen broadcasts carry an age at the limit or over.
+  function automatic walk_ans_t random_fill(bit broadcast_now);
     walk_ans_t ans;
     ctx_t      ctx;
     int        pick;
+    int        distance;
+    int        lowest;
+    int        highest;
     ctx = random_context();
     ans = '0;
     // Half the fills answer a miss that the bank sent, like the tracker.
@@ -512,8 +537,16 @@ module tb_l2_bank_env
     ans.result.fault           = ($urandom_range(9) == 0) ? fault_e'($urandom_range(3, 1)) : FAULT_NONE;
     // Mostly current, then one to five epochs old, then anything.
     pick = $urandom_range(15);
-    ans.epoch = (pick < 8) ? model_epoch : (pick < 15) ? model_epoch - EPOCH_W'(pick % 5 + 1)
-              : EPOCH_W'($urandom());
+    distance  = (pick < 8) ? 0 : (pick < 15) ? pick % 5 + 1 : -1;
+    ans.epoch = (distance >= 0) ? model_epoch - EPOCH_W'(distance) : EPOCH_W'($urandom());
+    if (distance < 0) begin
+      ans.age = ANSWER_AGE_W'($urandom_range(MAX_AGE, ANSWER_AGE_LIMIT));
+    end else begin
+      distance += int'(broadcast_now);
+      lowest  = (distance > int'(ALLOWANCE)) ? distance - int'(ALLOWANCE) : 0;
+      highest = (distance < int'(MAX_AGE)) ? distance : int'(MAX_AGE);
+      ans.age = ANSWER_AGE_W'($urandom_range(highest, lowest));
+    end
     return ans;
   endfunction
 
@@ -537,22 +570,38 @@ module tb_l2_bank_env
     return fence;
   endfunction
 
+  function automatic bit fence_home(fence_t fence);
+    return fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(HOME_BANK);
+  endfunction
+
+  // Set reads of a cleanup: every set for a sweep, the fenced set at its
+  // home bank only, none for a clear through the flop copies.
+  function automatic int fence_set_reads(fence_t fence);
+    if (fence_bound(fence) == 2) begin
+      return 0;
+    end
+    if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
+      return 1;
+    end
+    return SETS;
+  endfunction
+
   function automatic int fence_bound(fence_t fence);
     bit fast;
     fast = ((fence.kind == FENCE_SFENCE_VMA) && !fence.has_addr && !fence.has_asid)
         || ((fence.kind == FENCE_HFENCE_GVMA) && !fence.has_vmid)
         || ((fence.kind == FENCE_HFENCE_VVMA) && !fence.has_addr && !fence.has_asid && !fence.has_vmid);
-    if (fast) begin
+    if (fast || (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA) && !fence_home(fence))) begin
       return 2;
     end
     if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
-      return 3;
+      return 4;
     end
     return 2 * SETS + 2;
   endfunction
 
   function automatic bit fence_sweeps(fence_t fence);
-    return fence_bound(fence) > 3;
+    return fence_bound(fence) > 4;
   endfunction
 
   // OUTPUT CHECKS
@@ -590,6 +639,16 @@ module tb_l2_bank_env
     if (inv_ack) begin
       check(fence_out, "acknowledge without a broadcast");
       if (fence_out) begin
+        check(fence_reads == fence_set_reads(fence_now),
+              $sformatf("%0d set reads for a fence that needs %0d", fence_reads,
+                        fence_set_reads(fence_now)));
+        if (fence_now.has_addr && (fence_now.kind != FENCE_HFENCE_GVMA)) begin
+          if (fence_home(fence_now)) begin
+            home_fences++;
+          end else begin
+            remote_fences++;
+          end
+        end
         check(cycle - fence_cycle <= fence_bound(fence_now) + 2 * fence_fills,
               $sformatf("acknowledge %0d cycles after the broadcast", cycle - fence_cycle));
         if (fence_bound(fence_now) == 2) begin
@@ -640,9 +699,18 @@ module tb_l2_bank_env
     reset_left   = 3;
     reset_end_cycle = 0;
     room_previous = 1'b0;
+    room_previous2 = 1'b0;
     slot_previous = 1'b0;
-    closed_previous = 1'b0;
-    fill_previous_cycle = 1'b0;
+    must_open_previous = 1'b0;
+    fill_two_previous = 1'b0;
+    first_slot_pending = 1'b0;
+    fence_reads = 0;
+    home_fences = 0;
+    remote_fences = 0;
+    for (int age = 0; age <= MAX_AGE; age++) begin
+      age_kept[age]    = 0;
+      age_dropped[age] = 0;
+    end
     fence_fills  = 0;
     fence_cycle  = 0;
     fence_now    = '0;
@@ -697,7 +765,7 @@ module tb_l2_bank_env
         lookup_valid = $urandom_range(1);
         lookup       = random_lookup();
         fill_valid   = $urandom_range(1);
-        fill         = random_fill();
+        fill         = random_fill(1'b0);
         inv_valid    = $urandom_range(1);
         inv.fence    = random_fence();
         inv.epoch    = EPOCH_W'($urandom());
@@ -705,20 +773,28 @@ module tb_l2_bank_env
         reset_left--;
         model_reset();
         slot_previous = 1'b0;
-        closed_previous = 1'b0;
+        must_open_previous = 1'b0;
+        fill_two_previous = 1'b0;
         room_previous = 1'b0;
+        room_previous2 = 1'b0;
         if (reset_left == 0) begin
           reset_end_cycle = cycle + 1;
+          first_slot_pending = 1'b1;
         end
         continue;
       end
 
       check_outputs();
+      if (u_dut.inv_read) begin
+        fence_reads++;
+      end
 
       // INPUTS
+      // Like the scheduler, drive nothing in the cycle after a fill that can
+      // be cached, whatever the slot signal says.
       take_lookup = 1'b0;
       take_fill   = 1'b0;
-      if (slot_previous) begin
+      if (slot_previous && !fill_two_previous) begin
         int pick;
         pick = $urandom_range(99);
         case (phase)
@@ -740,12 +816,13 @@ module tb_l2_bank_env
           end
         endcase
         // First slot the bank offers after a reset.
-        if (cycle == reset_end_cycle + 1) begin
+        if (first_slot_pending) begin
           if (!take_lookup && !take_fill) begin
             take_lookup = $urandom_range(1);
             take_fill   = !take_lookup;
           end
           first_accesses++;
+          first_slot_pending = 1'b0;
         end
       end
 
@@ -753,7 +830,7 @@ module tb_l2_bank_env
       new_fence = random_fence();
 
       lookup_now    = random_lookup();
-      fill_now      = random_fill();
+      fill_now      = random_fill(broadcast);
       lookup_valid  = take_lookup;
       lookup        = lookup_now;
       fill_valid    = take_fill;
@@ -767,15 +844,18 @@ module tb_l2_bank_env
       fill_two_slots = take_fill && (fill_now.result.fault == FAULT_NONE);
 
       // SLOT RULES
-      must_open = !fence_out && !broadcast && !fill_two_slots
-          && (miss_count + int'(prev_lookup_valid) + int'(take_lookup) + 1 <= MISS_DEPTH);
-      if (must_open) begin
+      // The slot signal of the next cycle is decided in this one. It must be
+      // open without a fence when the lookups that can still arrive, one in
+      // the slot offered now included, leave room in the miss queue.
+      if (must_open_previous) begin
         check(slot_open, "slot closed in an idle bank with room for misses");
       end
-      room = miss_count + int'(prev_lookup_valid) + int'(take_lookup) + 1 <= MISS_DEPTH;
-      if (fence_out && fence_sweeps(fence_now) && !take_fill && !fill_previous_cycle
-          && room && room_previous) begin
-        check(slot_open || !closed_previous, "sweep closed two slots running");
+      room = miss_count + int'(prev_lookup_valid) + int'(take_lookup) + int'(slot_open) + 1
+          <= MISS_DEPTH;
+      must_open = !fence_out && !broadcast && room;
+      if (fence_out && fence_sweeps(fence_now) && !fill_two_previous && room_previous
+          && room_previous2) begin
+        check(slot_open || slot_previous, "sweep closed two slots running");
       end
       if (fence_out && take_fill) begin
         fence_fills++;
@@ -803,6 +883,7 @@ module tb_l2_bank_env
       end
       if (broadcast) begin
         fence_out   = 1'b1;
+        fence_reads = 0;
         fence_cycle = cycle;
         fence_now   = new_fence;
         fence_fills = int'(take_fill);
@@ -824,9 +905,10 @@ module tb_l2_bank_env
       lookups            += int'(take_lookup);
       fills              += int'(take_fill);
       slot_previous       = slot_open;
-      closed_previous     = !slot_open;
+      must_open_previous  = must_open;
+      room_previous2      = room_previous;
       room_previous       = room;
-      fill_previous_cycle = take_fill;
+      fill_two_previous   = fill_two_slots;
     end
 
     lookup_valid = 1'b0;
@@ -845,8 +927,15 @@ module tb_l2_bank_env
       check(covered_by_kind[kind] > 0 && spared_by_kind[kind] > 0,
             $sformatf("fence kind %0d never both covered and spared an older fill", kind));
     end
-    check(overflowed > 0 && short_history > 0 && old_kept[5] == 0,
-          "history never outrun, or a fill older than the history kept");
+    check(overflowed == 0 && short_history > 0 && old_kept[5] == 0,
+          "a fill older than the history reached the check under the age limit, or was kept");
+    // Age field: every age under the limit kept, the limit itself dropped
+    for (int age = 0; age < ANSWER_AGE_LIMIT; age++) begin
+      check(age_kept[age] > 0, $sformatf("no fill of age %0d kept", age));
+    end
+    check(age_dropped[ANSWER_AGE_LIMIT] > 0 && age_kept[ANSWER_AGE_LIMIT] == 0,
+          "no fill at the age limit dropped, or one kept");
+    check(home_fences > 0 && remote_fences > 0, "address fences not seen at home and elsewhere");
     check(broadcast_fills[0] > 0 && broadcast_fills[1] > 0,
           "no fill both kept and dropped against a broadcast in its check cycle");
     check(old_faults_kept > 0 && old_superpages_kept > 0, "no older fault or superpage fill kept");
@@ -856,6 +945,8 @@ module tb_l2_bank_env
     $display("%s: older fills kept %p, dropped %p by age; covered %p, spared %p by kind; %0d past the history, %0d before it filled; against a broadcast %0d dropped, %0d kept",
              NAME, old_kept, old_dropped, covered_by_kind, spared_by_kind, overflowed, short_history,
              broadcast_fills[0], broadcast_fills[1]);
+    $display("%s: by age field kept %p, dropped %p; %0d address fences at home, %0d elsewhere",
+             NAME, age_kept, age_dropped, home_fences, remote_fences);
     o_passed = passed;
     o_failed = failed;
     o_done   = 1'b1;

@@ -22,9 +22,12 @@ module hs_first_one #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Inputs are unknown before the first clock edge.
   always_comb begin
-    assert ($onehot0(o_first));
-    assert ((o_first == '0) == (i_bits == '0));
+    if (!$isunknown(i_bits)) begin
+      assert ($onehot0(o_first));
+      assert ((o_first == '0) == (i_bits == '0));
+    end
   end
 `endif
 

@@ -73,13 +73,13 @@ module hs_l2_bank
   logic                       fill_in;
   logic                       fill_write_next;
   entry_tag_t                 lookup_key;
-  entry_tag_t                 input_key;
   logic         [  SET_W-1:0] input_set;
 
   // INVALIDATION CONTROL
   logic         [EPOCH_W-1:0] epoch;
   logic         [EPOCH_W-1:0] epoch_now;
   logic                       inv_active;
+  logic                       inv_active_next;
   fence_t                     inv_fence;
   logic                       clear_v0;
   logic                       clear_v1;
@@ -109,6 +109,9 @@ module hs_l2_bank
   logic         [   WAYS-1:0] set_valid_read;
   logic         [   WAYS-1:0] set_v_copy_read;
   logic         [   WAYS-1:0] set_splintered_read;
+  logic         [   WAYS-1:0] lookup_pending;  // ways of the set read that the pending write sets
+  logic         [   WAYS-1:0] other_pending;
+  logic         [   WAYS-1:0] read_pending;
   logic                       read_now;
   logic         [   WAYS-1:0] set_valid_nxt;
   logic         [   WAYS-1:0] set_valid_r;
@@ -132,6 +135,7 @@ module hs_l2_bank
   logic         [ENTRY_W-1:0] ram_rdata                                             [WAYS];
   way_entry_t                 way_entry                                             [WAYS];
   entry_tag_t                 way_tag                                               [WAYS];
+  entry_tag_t                 way_key_tag                                           [WAYS];
   xlate_t                     way_xlate                                             [WAYS];
   logic         [   WAYS-1:0] way_match;
   logic         [   WAYS-1:0] way_fence;
@@ -141,9 +145,21 @@ module hs_l2_bank
   logic         [   WAYS-1:0] way_free;
   logic                       hit_4k;
   logic                       free_4k;
-  logic         [  WAY_W-1:0] hit_way;
-  logic         [  WAY_W-1:0] free_way;
-  logic         [  WAY_W-1:0] write_way;
+  logic         [   WAYS-1:0] hit_first;
+  logic         [   WAYS-1:0] free_first;
+  logic         [   WAYS-1:0] victim_first;
+  logic         [   WAYS-1:0] write_first;
+  logic         [   WAYS-1:0] touch_first;
+  logic         [  WAY_W-1:0] touch_way;
+  logic                       clear_r;  // ways of the last set read that a cleanup covers
+  logic         [  SET_W-1:0] clear_set_r;
+  logic         [   WAYS-1:0] clear_ways_r;
+  logic         [   WAYS-1:0] read_clear;
+  logic                       pending_r;  // flop bits of the last fill write
+  logic         [  SET_W-1:0] pending_set_r;
+  logic         [   WAYS-1:0] pending_way_r;
+  logic                       pending_v_r;
+  logic                       pending_splintered_r;
   logic         [  WAY_W-1:0] lru_victim;
   logic                       write_now;
   logic                       read_input;
@@ -156,7 +172,9 @@ module hs_l2_bank
   logic                       hit;
   logic                       answer_hit;
   logic                       miss_push;
-  xlate_t                     hit_xlate;
+  xlate_t                     early_xlate;
+  logic         [   WAYS-1:0] way_pick;
+  xlate_t                     answer_xlate;
   logic         [COUNT_W-1:0] miss_count;
   logic                       miss_room;
   logic                       rsp_valid_r;
@@ -173,7 +191,6 @@ module hs_l2_bank
   assign fill_in = i_rst_n && i_fill_valid;
   assign fill_write_next = fill_in && (i_fill.result.fault == FAULT_NONE);
   assign lookup_key = ctx_tag(i_lookup.miss.ctx, i_lookup.miss.vpn);
-  assign input_key = lookup_in ? lookup_key : i_fill.tag;
   assign input_set = lookup_in ? i_lookup.miss.vpn[BANK_W+:SET_W] : i_fill.tag.vpn[BANK_W+:SET_W];
 
   // INVALIDATION CONTROL
@@ -191,6 +208,7 @@ module hs_l2_bank
     .o_epoch           (epoch),
     .o_epoch_now       (epoch_now),
     .o_active          (inv_active),
+    .o_active_next     (inv_active_next),
     .o_fence           (inv_fence),
     .o_clear_v0        (clear_v0),
     .o_clear_v1        (clear_v1),
@@ -201,8 +219,6 @@ module hs_l2_bank
     .o_read_set        (inv_read_set),
     .o_compare         (inv_compare),
     .o_compare_set     (inv_compare_set),
-    .i_fill_epoch       (i_fill.epoch),
-    .i_fill_age         (i_fill.age),
     .i_fill_vpn         (i_fill.tag.vpn),
     .i_fill_v           (i_fill.tag.v),
     .i_fill_asid        (i_fill.tag.asid),
@@ -211,6 +227,8 @@ module hs_l2_bank
     .i_fill_guest_level (i_fill.result.xlate.guest_level),
     .i_fill_global      (i_fill.result.xlate.is_global),
     .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
+    .i_check_epoch      (s1_ans_r.epoch),
+    .i_check_age        (s1_ans_r.age),
     .i_check_vpn        (s1_ans_r.tag.vpn),
     .i_check_v          (s1_ans_r.tag.v),
     .i_check_asid       (s1_ans_r.tag.asid),
@@ -280,9 +298,14 @@ module hs_l2_bank
   assign lookup_set = i_lookup.miss.vpn[BANK_W+:SET_W];
   assign read_set = lookup_in ? lookup_set : other_set;
   assign read_now = inv_read || read_input;
-  assign set_valid_read = lookup_in ? valid_r[lookup_set] : valid_r[other_set];
-  assign set_v_copy_read = lookup_in ? v_copy_r[lookup_set] : v_copy_r[other_set];
-  assign set_splintered_read = lookup_in ? splintered_r[lookup_set] : splintered_r[other_set];
+  assign lookup_pending = (pending_r && (pending_set_r == lookup_set)) ? pending_way_r : '0;
+  assign other_pending = (pending_r && (pending_set_r == other_set)) ? pending_way_r : '0;
+  assign read_pending = lookup_in ? lookup_pending : other_pending;
+  assign set_valid_read = (lookup_in ? valid_r[lookup_set] : valid_r[other_set]) | read_pending;
+  assign set_v_copy_read = ((lookup_in ? v_copy_r[lookup_set] : v_copy_r[other_set])
+      & ~read_pending) | (read_pending & {WAYS{pending_v_r}});
+  assign set_splintered_read = ((lookup_in ? splintered_r[lookup_set] : splintered_r[other_set])
+      & ~read_pending) | (read_pending & {WAYS{pending_splintered_r}});
 
   always_comb begin
     set_valid_nxt = set_valid_read;
@@ -298,7 +321,10 @@ module hs_l2_bank
     if (inv_compare && (data_set_r == read_set)) begin
       set_valid_nxt = set_valid_nxt & ~way_covered;
     end
+    set_valid_nxt = set_valid_nxt & ~read_clear;
   end
+
+  assign read_clear = (clear_r && (clear_set_r == read_set)) ? clear_ways_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (read_now) begin
@@ -336,9 +362,7 @@ module hs_l2_bank
     if (s1_fill_write_r) begin
       ram_we   = 1'b1;
       ram_addr = data_set_r;
-      if (write_now) begin
-        ram_en[write_way] = 1'b1;
-      end
+      ram_en   = write_first & {WAYS{write_now}};
     end else if (inv_read) begin
       ram_en   = '1;
       ram_addr = inv_read_set;
@@ -377,9 +401,16 @@ module hs_l2_bank
       way_xlate[way].g_perm = way_entry[way].g_perm;
     end
 
+    // The set index of a compared way is the key's own, so the compare takes
+    // it from the key rather than from the set register.
+    always_comb begin
+      way_key_tag[way]                       = way_tag[way];
+      way_key_tag[way].vpn[BANK_W+:SET_W] = s1_key.vpn[BANK_W+:SET_W];
+    end
+
     hs_l2_entry_match u_match (
       .i_key   (s1_key),
-      .i_tag   (way_tag[way]),
+      .i_tag   (way_key_tag[way]),
       .i_level (LEVEL_4K),
       .i_global(way_entry[way].is_global),
       .o_match (way_match[way])
@@ -408,25 +439,26 @@ module hs_l2_bank
   assign way_hit = way_live & way_match;
   assign way_free = ~way_live;
 
-  hs_first_index #(
+  hs_first_one #(
     .WIDTH(WAYS)
   ) u_hit_way (
     .i_bits (way_hit),
-    .o_index(hit_way),
+    .o_first(hit_first),
     .o_any  (hit_4k)
   );
 
   // FILL WRITE
   // Same tag first, then the lowest empty way, then the pseudo-LRU victim.
-  hs_first_index #(
+  hs_first_one #(
     .WIDTH(WAYS)
   ) u_free_way (
     .i_bits (way_free),
-    .o_index(free_way),
+    .o_first(free_first),
     .o_any  (free_4k)
   );
 
-  assign write_way = hit_4k ? hit_way : (free_4k ? free_way : lru_victim);
+  assign victim_first = WAYS'(1) << lru_victim;
+  assign write_first  = hit_4k ? hit_first : (free_4k ? free_first : victim_first);
 
   // FILL CHECK
   // A fill of an older epoch is kept when no broadcast since covers it. It is
@@ -461,7 +493,16 @@ module hs_l2_bank
     .i_set       (data_set_r),
     .o_victim    (lru_victim),
     .i_touch     (write_now || (answer_hit && hit_4k)),
-    .i_way       (write_now ? write_way : hit_way)
+    .i_way       (touch_way)
+  );
+
+  assign touch_first = write_now ? write_first : hit_first;
+
+  hs_onehot_index #(
+    .WIDTH(WAYS)
+  ) u_touch_way (
+    .i_one_hot(touch_first),
+    .o_index  (touch_way)
   );
 
   // VALID BITS
@@ -477,12 +518,12 @@ module hs_l2_bank
       if (clear_splintered) begin
         valid_nxt[set] = valid_nxt[set] & ~splintered_r[set];
       end
-    end
-    if (inv_compare) begin
-      valid_nxt[data_set_r] = valid_nxt[data_set_r] & ~way_covered;
-    end
-    if (write_now) begin
-      valid_nxt[data_set_r][write_way] = 1'b1;
+      if (clear_r && (clear_set_r == SET_W'(set))) begin
+        valid_nxt[set] = valid_nxt[set] & ~clear_ways_r;
+      end
+      if (pending_r && (pending_set_r == SET_W'(set))) begin
+        valid_nxt[set] = valid_nxt[set] | pending_way_r;
+      end
     end
   end
 
@@ -498,10 +539,47 @@ module hs_l2_bank
     end
   end
 
+  // The covered ways of a set read are cleared in the cycle after the
+  // compare, to keep the fence compare of the RAM word off the enables of
+  // every set. A read of the set in that cycle takes them from here.
   always_ff @(posedge i_clk) begin
-    if (write_now) begin
-      v_copy_r[data_set_r][write_way]     <= s1_ans_r.tag.v;
-      splintered_r[data_set_r][write_way] <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= inv_compare;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clear_set_r  <= data_set_r;
+    clear_ways_r <= way_covered;
+  end
+
+  // The flop bits of a fill write are set one cycle after the RAM write, to
+  // keep the way choice off the enables of every set. A read of the set in
+  // that cycle takes them from the pending registers. No clear can meet them,
+  // because a fill write follows neither a broadcast nor a set read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else begin
+      pending_r <= write_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_set_r        <= data_set_r;
+    pending_way_r        <= write_first;
+    pending_v_r          <= s1_ans_r.tag.v;
+    pending_splintered_r <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int way = 0; way < WAYS; way++) begin
+      if (pending_r && pending_way_r[way]) begin
+        v_copy_r[pending_set_r][way]     <= pending_v_r;
+        splintered_r[pending_set_r][way] <= pending_splintered_r;
+      end
     end
   end
 
@@ -511,8 +589,10 @@ module hs_l2_bank
   ) u_superpages (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_key          (input_key),
-    .i_compare      (read_input),
+    .i_key             (lookup_key),
+    .i_compare_fill_key(i_fill.tag),
+    .i_compare         (read_input),
+    .i_compare_lookup  (lookup_in),
     .o_hit          (sp_hit),
     .o_hit_xlate    (sp_hit_xlate),
     .i_fill         (sp_write),
@@ -521,7 +601,7 @@ module hs_l2_bank
     .i_inv_start    (i_rst_n && i_inv_valid),
     .i_inv_new_fence(i_inv.fence),
     .i_inv_active   (inv_active),
-    .i_inv_fence    (inv_fence)
+    .i_inv_active_next(inv_active_next)
   );
 
   // OUTCOME
@@ -529,10 +609,22 @@ module hs_l2_bank
   assign hit        = hit_4k || sp_hit;
   assign answer_hit = s1_lookup_r && !s1_req_r.miss.refetch && hit;
   assign miss_push  = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
-  assign hit_xlate  = hit_4k ? way_xlate[hit_way] : sp_hit_xlate;
 
-  // The answer word is taken for every lookup or fill, so that the late hit
-  // and keep decisions drive only the valid.
+  // ANSWER WORD
+  // The word is taken for every lookup or fill, so that the late hit and keep
+  // decisions drive only the valid. The translation is chosen ahead of the
+  // tag compare between the fill and the superpage hit, and the one-hot 4 KiB
+  // hit then takes a way instead.
+  assign early_xlate = s1_fill_r ? s1_ans_r.result.xlate : sp_hit_xlate;
+  assign way_pick    = hit_first & {WAYS{!s1_fill_r}};
+
+  always_comb begin
+    answer_xlate = (|way_pick) ? '0 : early_xlate;
+    for (int way = 0; way < WAYS; way++) begin
+      answer_xlate = answer_xlate | (way_xlate[way] & {$bits(xlate_t){way_pick[way]}});
+    end
+  end
+
   always_comb begin
     rsp_valid_nxt = answer_hit || s1_fill_keep;
     rsp_nxt       = '0;
@@ -546,8 +638,8 @@ module hs_l2_bank
       rsp_nxt.waiters.mshr[s1_req_r.port]  = s1_req_r.miss.mshr;
       rsp_nxt.epoch                        = epoch;
       rsp_nxt.result.fault                 = FAULT_NONE;
-      rsp_nxt.result.xlate                 = hit_xlate;
     end
+    rsp_nxt.result.xlate = answer_xlate;
   end
 
   always_ff @(posedge i_clk) begin
@@ -637,10 +729,22 @@ module hs_l2_bank
 
   a_set_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s1_lookup_r || s1_fill_r || inv_compare) |-> (set_valid_r == valid_r[data_set_r])
+    (s1_lookup_r || s1_fill_r || inv_compare) |-> (set_valid_r
+      == (valid_r[data_set_r] & ~((clear_r && (clear_set_r == data_set_r)) ? clear_ways_r : '0)))
       && (set_v_copy_r === v_copy_r[data_set_r])
       && (set_splintered_r === splintered_r[data_set_r]))
   else $error("hs_l2_bank: set state taken at the read differs from the flops");
+
+  a_key_in_read_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_lookup_r || s1_fill_r) |-> (s1_key.vpn[BANK_W+:SET_W] == data_set_r))
+  else $error("hs_l2_bank: compared key outside the set that was read");
+
+  a_pending_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r |-> !clear_v0 && !clear_v1 && !inv_compare && !clear_r && !write_now
+      && !(clear_splintered && pending_splintered_r))
+  else $error("hs_l2_bank: pending flop write meets a clear or another write");
 
   a_compare_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

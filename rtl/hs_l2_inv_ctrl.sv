@@ -26,6 +26,7 @@ module hs_l2_inv_ctrl
 
   // CLEANUP
   output logic   o_active,           // hits and fills are checked against o_fence
+  output logic   o_active_next,
   output fence_t o_fence,
   output logic   o_clear_v0,
   output logic   o_clear_v1,
@@ -40,11 +41,9 @@ module hs_l2_inv_ctrl
   output logic [SET_W-1:0] o_compare_set,
 
   // FILL CHECK
-  // The fill at the bank input is checked against the history as it will
-  // be in the next cycle, when the fill is in the compare stage. Only the
-  // broadcast of that cycle is compared there.
-  input  logic   [     EPOCH_W-1:0] i_fill_epoch,
-  input  logic   [ANSWER_AGE_W-1:0] i_fill_age,
+  // The fill at the bank input is compared with every fence of the history
+  // and with the broadcast of this cycle. The result is taken in the compare
+  // stage, where only the broadcast of that cycle is compared.
   input  logic   [       VPN_W-1:0] i_fill_vpn,
   input  logic                      i_fill_v,
   input  logic   [      ASID_W-1:0] i_fill_asid,
@@ -53,7 +52,9 @@ module hs_l2_inv_ctrl
   input  level_e                    i_fill_guest_level,
   input  logic                      i_fill_global,
   input  logic                      i_fill_fault,
-  input  logic   [       VPN_W-1:0] i_check_vpn,          // the fill in the compare stage
+  input  logic   [     EPOCH_W-1:0] i_check_epoch,        // the fill in the compare stage
+  input  logic   [ANSWER_AGE_W-1:0] i_check_age,
+  input  logic   [       VPN_W-1:0] i_check_vpn,
   input  logic                      i_check_v,
   input  logic   [      ASID_W-1:0] i_check_asid,
   input  logic   [      VMID_W-1:0] i_check_vmid,
@@ -114,9 +115,8 @@ module hs_l2_inv_ctrl
   logic                   fill_global;
   logic     [EPOCH_W-1:0] fill_age;
   logic                   fill_young;
-  logic                   keep_stored_nxt;
-  logic                   keep_stored_r;
-  logic                   fill_covered_r;
+  logic     [  HISTORY:0] history_covered_r;
+  logic                   history_shift_r;  // the history moved on after the compare
   fence_t                 check_fence;  // address ignored for a fault
   logic                   check_global;
   logic                   check_covered;
@@ -240,13 +240,11 @@ module hs_l2_inv_ctrl
     end
   end
 
-  // FILL CHECK AT THE INPUT
+  // FILL COMPARE AT THE INPUT
   // A fault has no size, so every fence of its context covers it. Slot
   // HISTORY is the broadcast of this cycle, which becomes slot 0 of the
   // check cycle.
   assign fill_global = i_fill_global && !i_fill_fault;
-  assign fill_age    = epoch_nxt - i_fill_epoch;
-  assign fill_young  = i_fill_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
 
   for (genvar slot = 0; slot <= HISTORY; slot++) begin : g_history_match
     fence_t slot_fence;
@@ -277,33 +275,33 @@ module hs_l2_inv_ctrl
     );
   end
 
+  always_ff @(posedge i_clk) begin
+    history_covered_r <= history_covered;
+    history_shift_r   <= start;
+  end
+
+  // FILL CHECK IN THE COMPARE STAGE
+  // A fill of the current epoch needs no history. An older one needs every
+  // broadcast after its epoch, and a broadcast in this cycle is newer than
+  // every fill.
+  assign fill_age   = epoch_r - i_check_epoch;
+  assign fill_young = i_check_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
+
   always_comb begin
     for (int slot = 0; slot < HISTORY; slot++) begin
       history_needed[slot] = EPOCH_W'(slot) < fill_age;
-      if (!start) begin
-        next_covered[slot] = history_covered[slot];
+      if (!history_shift_r) begin
+        next_covered[slot] = history_covered_r[slot];
       end else if (slot == 0) begin
-        next_covered[slot] = history_covered[HISTORY];
+        next_covered[slot] = history_covered_r[HISTORY];
       end else begin
-        next_covered[slot] = history_covered[slot-1];
+        next_covered[slot] = history_covered_r[slot-1];
       end
     end
   end
 
-  // A fill of the current epoch needs no history. An older one needs every
-  // broadcast after its epoch.
   assign history_complete = (int'(fill_age) <= HISTORY)
-      && ((history_needed & ~history_valid_nxt) == '0);
-  assign keep_stored_nxt = fill_young && ((fill_age == '0) || (history_complete
-      && ((history_needed & next_covered) == '0)));
-
-  always_ff @(posedge i_clk) begin
-    keep_stored_r  <= keep_stored_nxt;
-    fill_covered_r <= next_covered[0];
-  end
-
-  // FILL CHECK IN THE COMPARE STAGE
-  // A broadcast in this cycle is newer than every fill.
+      && ((history_needed & ~history_valid_r) == '0);
   always_comb begin
     check_fence          = i_inv.fence;
     check_fence.has_addr = i_inv.fence.has_addr && !i_check_fault;
@@ -323,15 +321,17 @@ module hs_l2_inv_ctrl
     .o_covered    (check_covered)
   );
 
-  assign o_fill_keep_stored = keep_stored_r;
-  assign o_fill_keep        = keep_stored_r && !(start && check_covered);
-  assign o_fill_covered     = fill_covered_r;
+  assign o_fill_keep_stored = fill_young && ((fill_age == '0) || (history_complete
+      && ((history_needed & next_covered) == '0)));
+  assign o_fill_keep = o_fill_keep_stored && !(start && check_covered);
+  assign o_fill_covered = next_covered[0];
 
   // OUTPUTS
   assign o_inv_ack          = i_rst_n && ack_r;
   assign o_epoch            = epoch_r;
   assign o_epoch_now        = start ? i_inv.epoch : epoch_r;
   assign o_active           = active_r;
+  assign o_active_next      = active_nxt;
   assign o_fence            = fence_r;
   assign o_clear_v0         = active_r && (cleanup_r == CLEANUP_CLEAR_V0);
   assign o_clear_v1         = active_r && (cleanup_r == CLEANUP_CLEAR_V1);

@@ -11,8 +11,10 @@ module hs_l2_superpages
   // COMPARE STAGE
   // A lookup key, or the tag of a fill that writes in the next cycle.
   input  entry_tag_t i_key,
+  input  entry_tag_t i_compare_fill_key,
   input  logic       i_compare,
-  output logic       o_hit,       // the lookup of the previous cycle
+  input  logic       i_compare_lookup,  // i_key is compared, else i_compare_fill_key
+  output logic       o_hit,             // the lookup of the previous cycle
   output xlate_t     o_hit_xlate,
 
   // FILL
@@ -24,7 +26,7 @@ module hs_l2_superpages
   input logic   i_inv_start,      // broadcast of i_inv_new_fence in this cycle
   input fence_t i_inv_new_fence,
   input logic   i_inv_active,
-  input fence_t i_inv_fence
+  input logic   i_inv_active_next
 );
 
   entry_tag_t                  tags_r        [SUPERPAGES];
@@ -32,9 +34,12 @@ module hs_l2_superpages
   logic       [SUPERPAGES-1:0] valid_r;
   logic       [SUPERPAGES-1:0] valid_nxt;
   logic       [SUPERPAGES-1:0] match;
+  logic       [SUPERPAGES-1:0] fill_match;
   logic       [SUPERPAGES-1:0] covered_nxt;
   logic       [SUPERPAGES-1:0] covered_r;
-  fence_t                      compare_fence;
+  logic       [SUPERPAGES-1:0] covered_next;
+  logic       [SUPERPAGES-1:0] live_r;
+  logic       [SUPERPAGES-1:0] live_nxt;
   logic       [SUPERPAGES-1:0] live;
   logic       [SUPERPAGES-1:0] same_tag;
   logic       [SUPERPAGES-1:0] same_level;
@@ -63,8 +68,16 @@ module hs_l2_superpages
       .o_match (match[entry])
     );
 
+    hs_l2_entry_match u_fill_match (
+      .i_key   (i_compare_fill_key),
+      .i_tag   (tags_r[entry]),
+      .i_level (xlates_r[entry].level),
+      .i_global(xlates_r[entry].is_global),
+      .o_match (fill_match[entry])
+    );
+
     hs_l2_fence_match u_fence_match (
-      .i_fence      (compare_fence),
+      .i_fence      (i_inv_new_fence),
       .i_vpn        (tags_r[entry].vpn),
       .i_v          (tags_r[entry].v),
       .i_asid       (tags_r[entry].asid),
@@ -77,19 +90,21 @@ module hs_l2_superpages
   end
 
   // COVERAGE
-  // Coverage is registered from the fence of the next cycle, to keep the
-  // fence compare off the hit and replacement paths. An entry written in
-  // this cycle is never covered by the fence being cleaned up, because the
-  // bank writes no fill that it covers nor in a broadcast cycle.
-  assign compare_fence = i_inv_start ? i_inv_new_fence : i_inv_fence;
+  // Coverage is registered in the broadcast cycle and then held, to keep the
+  // fence compare off the hit and replacement paths. An entry written later
+  // is never covered by the fence being cleaned up, because the bank writes
+  // no fill that it covers nor in a broadcast cycle.
+  assign covered_next = i_inv_start ? covered_nxt : (covered_r & ~write_sel);
 
   always_ff @(posedge i_clk) begin
-    covered_r <= covered_nxt & ~write_sel;
+    covered_r <= covered_next;
   end
 
   // Entries covered by the invalidation being cleaned up count as empty, for
-  // hits and for replacement alike.
-  assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r);
+  // hits and for replacement alike. The live entries are kept in a register
+  // of their own, to keep the cleanup state off the replacement choice.
+  assign live_nxt = valid_nxt & ~({SUPERPAGES{i_inv_active_next}} & covered_next);
+  assign live     = live_r;
   assign free     = ~live;
   assign same_tag = match_r & live & same_level;
 
@@ -105,11 +120,13 @@ module hs_l2_superpages
   // the same tag. Only the write of the compared fill can change an entry in
   // between, because a fill takes two slots. It is not gated by i_compare,
   // whose valid arrives late, because the bank uses it only after a compare.
+  // Lookup and fill keys have their own compares, so that the late lookup
+  // valid only selects the result.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       match_r <= '0;
     end else begin
-      match_r <= match & live;
+      match_r <= (i_compare_lookup ? match : fill_match) & live;
     end
   end
 
@@ -178,9 +195,11 @@ module hs_l2_superpages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
+      live_r   <= '0;
       victim_r <= '0;
     end else begin
       valid_r  <= valid_nxt;
+      live_r   <= live_nxt;
       victim_r <= victim_nxt;
     end
   end
@@ -196,6 +215,11 @@ module hs_l2_superpages
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live_r == (valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r)))
+  else $error("hs_l2_superpages: live register differs from the valid and covered bits");
+
   a_fill_not_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_xlate.level != LEVEL_4K))
@@ -211,9 +235,9 @@ module hs_l2_superpages
 
   a_fill_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> $past(
-      i_compare
+      i_compare && !i_compare_lookup
   ) && ($past(
-      i_key
+      i_compare_fill_key
   ) == i_fill_key))
   else $error("hs_l2_superpages: fill without its compare");
 `endif

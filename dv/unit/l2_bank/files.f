@@ -2,6 +2,7 @@ rtl/hs_pkg.sv
 rtl/hs_ram_1p.sv
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
+rtl/hs_onehot_index.sv
 rtl/hs_l2_entry_match.sv
 rtl/hs_l2_fence_match.sv
 rtl/hs_l2_miss_queue.sv

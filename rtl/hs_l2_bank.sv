@@ -106,12 +106,8 @@ module hs_l2_bank
   logic         [  SET_W-1:0] read_set;
   logic         [  SET_W-1:0] other_set;
   logic         [  SET_W-1:0] lookup_set;
-  logic         [   WAYS-1:0] set_valid_read;
   logic         [   WAYS-1:0] set_v_copy_read;
   logic         [   WAYS-1:0] set_splintered_read;
-  logic         [   WAYS-1:0] lookup_pending;  // ways of the set read that the pending write sets
-  logic         [   WAYS-1:0] other_pending;
-  logic         [   WAYS-1:0] read_pending;
   logic                       read_now;
   logic         [   WAYS-1:0] set_valid_nxt;
   logic         [   WAYS-1:0] set_valid_r;
@@ -126,7 +122,9 @@ module hs_l2_bank
   logic         [   WAYS-1:0] valid_r                                               [SETS];
   logic         [   WAYS-1:0] valid_nxt                                             [SETS];
   logic         [   WAYS-1:0] v_copy_r                                              [SETS];
+  logic         [   WAYS-1:0] v_copy_nxt                                            [SETS];
   logic         [   WAYS-1:0] splintered_r                                          [SETS];
+  logic         [   WAYS-1:0] splintered_nxt                                        [SETS];
   logic         [   WAYS-1:0] ram_en;
   logic                       ram_we;
   logic         [  SET_W-1:0] ram_addr;
@@ -154,7 +152,6 @@ module hs_l2_bank
   logic                       clear_r;  // ways of the last set read that a cleanup covers
   logic         [  SET_W-1:0] clear_set_r;
   logic         [   WAYS-1:0] clear_ways_r;
-  logic         [   WAYS-1:0] read_clear;
   logic                       pending_r;  // flop bits of the last fill write
   logic         [  SET_W-1:0] pending_set_r;
   logic         [   WAYS-1:0] pending_way_r;
@@ -173,7 +170,7 @@ module hs_l2_bank
   logic                       answer_hit;
   logic                       miss_push;
   xlate_t                     early_xlate;
-  logic         [   WAYS-1:0] way_pick;
+  xlate_t                     hit_way_xlate;
   xlate_t                     answer_xlate;
   logic         [COUNT_W-1:0] miss_count;
   logic                       miss_room;
@@ -291,40 +288,23 @@ module hs_l2_bank
   // SET STATE
   // The set of the last RAM read, for the lookup or fill or for the set read
   // of an invalidation, is taken with its flop bits as they will be in the
-  // compare stage, so that the compare stage needs no set mux. No fill is
-  // written in a read cycle. The lookup valid arrives late, so it selects
-  // only after the set muxes.
+  // compare stage, so that the compare stage needs no set mux. The bits are
+  // read from the next state of every set, which the late set index only
+  // selects. The lookup valid arrives late, so it selects only after the set
+  // muxes.
   assign other_set = inv_read ? inv_read_set : i_fill.tag.vpn[BANK_W+:SET_W];
   assign lookup_set = i_lookup.miss.vpn[BANK_W+:SET_W];
   assign read_set = lookup_in ? lookup_set : other_set;
   assign read_now = inv_read || read_input;
-  assign lookup_pending = (pending_r && (pending_set_r == lookup_set)) ? pending_way_r : '0;
-  assign other_pending = (pending_r && (pending_set_r == other_set)) ? pending_way_r : '0;
-  assign read_pending = lookup_in ? lookup_pending : other_pending;
-  assign set_valid_read = (lookup_in ? valid_r[lookup_set] : valid_r[other_set]) | read_pending;
-  assign set_v_copy_read = ((lookup_in ? v_copy_r[lookup_set] : v_copy_r[other_set])
-      & ~read_pending) | (read_pending & {WAYS{pending_v_r}});
-  assign set_splintered_read = ((lookup_in ? splintered_r[lookup_set] : splintered_r[other_set])
-      & ~read_pending) | (read_pending & {WAYS{pending_splintered_r}});
+  assign set_v_copy_read = lookup_in ? v_copy_nxt[lookup_set] : v_copy_nxt[other_set];
+  assign set_splintered_read = lookup_in ? splintered_nxt[lookup_set] : splintered_nxt[other_set];
 
   always_comb begin
-    set_valid_nxt = set_valid_read;
-    if (clear_v0) begin
-      set_valid_nxt = set_valid_nxt & set_v_copy_read;
-    end
-    if (clear_v1) begin
-      set_valid_nxt = set_valid_nxt & ~set_v_copy_read;
-    end
-    if (clear_splintered) begin
-      set_valid_nxt = set_valid_nxt & ~set_splintered_read;
-    end
+    set_valid_nxt = lookup_in ? valid_nxt[lookup_set] : valid_nxt[other_set];
     if (inv_compare && (data_set_r == read_set)) begin
       set_valid_nxt = set_valid_nxt & ~way_covered;
     end
-    set_valid_nxt = set_valid_nxt & ~read_clear;
   end
-
-  assign read_clear = (clear_r && (clear_set_r == read_set)) ? clear_ways_r : '0;
 
   always_ff @(posedge i_clk) begin
     if (read_now) begin
@@ -574,12 +554,23 @@ module hs_l2_bank
     pending_splintered_r <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int way = 0; way < WAYS; way++) begin
-      if (pending_r && pending_way_r[way]) begin
-        v_copy_r[pending_set_r][way]     <= pending_v_r;
-        splintered_r[pending_set_r][way] <= pending_splintered_r;
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      v_copy_nxt[set]     = v_copy_r[set];
+      splintered_nxt[set] = splintered_r[set];
+      for (int way = 0; way < WAYS; way++) begin
+        if (pending_r && (pending_set_r == SET_W'(set)) && pending_way_r[way]) begin
+          v_copy_nxt[set][way]     = pending_v_r;
+          splintered_nxt[set][way] = pending_splintered_r;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int set = 0; set < SETS; set++) begin
+      v_copy_r[set]     <= v_copy_nxt[set];
+      splintered_r[set] <= splintered_nxt[set];
     end
   end
 
@@ -616,14 +607,15 @@ module hs_l2_bank
   // tag compare between the fill and the superpage hit, and the one-hot 4 KiB
   // hit then takes a way instead.
   assign early_xlate = s1_fill_r ? s1_ans_r.result.xlate : sp_hit_xlate;
-  assign way_pick    = hit_first & {WAYS{!s1_fill_r}};
 
   always_comb begin
-    answer_xlate = (|way_pick) ? '0 : early_xlate;
+    hit_way_xlate = '0;
     for (int way = 0; way < WAYS; way++) begin
-      answer_xlate = answer_xlate | (way_xlate[way] & {$bits(xlate_t){way_pick[way]}});
+      hit_way_xlate = hit_way_xlate | (way_xlate[way] & {$bits(xlate_t){hit_first[way]}});
     end
   end
+
+  assign answer_xlate = (hit_4k && !s1_fill_r) ? hit_way_xlate : early_xlate;
 
   always_comb begin
     rsp_valid_nxt = answer_hit || s1_fill_keep;

@@ -24,6 +24,8 @@ module hs_l2_miss_queue
   logic      [INDEX_W-1:0] tail_nxt;
   logic      [COUNT_W-1:0] count_r;
   logic      [COUNT_W-1:0] count_nxt;
+  logic      [COUNT_W-1:0] count_kept;
+  logic      [COUNT_W-1:0] count_pushed;
   logic                    pop;
 
   // POINTERS
@@ -33,10 +35,14 @@ module hs_l2_miss_queue
 
   assign pop = o_valid && i_ready;
 
+  // The push decision arrives late, so it only selects between two counts.
+  assign count_kept   = count_r - COUNT_W'(pop);
+  assign count_pushed = count_r + 1'b1 - COUNT_W'(pop);
+
   always_comb begin
     head_nxt  = pop ? next_index(head_r) : head_r;
     tail_nxt  = i_push ? next_index(tail_r) : tail_r;
-    count_nxt = count_r + COUNT_W'(i_push) - COUNT_W'(pop);
+    count_nxt = i_push ? count_pushed : count_kept;
   end
 
   always_ff @(posedge i_clk) begin

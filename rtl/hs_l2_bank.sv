@@ -117,6 +117,7 @@ module hs_l2_bank
   logic                       s1_fill_covered;
   logic                       slot_open_r;
   logic                       slot_open_nxt;
+  logic                       slot_now_r;  // a lookup or fill may arrive in this cycle
 
   // 4 KIB ARRAY
   logic         [   WAYS-1:0] valid_r                                               [SETS];
@@ -216,6 +217,8 @@ module hs_l2_bank
     .o_read_set        (inv_read_set),
     .o_compare         (inv_compare),
     .o_compare_set     (inv_compare_set),
+    .i_fill_epoch       (i_fill.epoch),
+    .i_fill_age         (i_fill.age),
     .i_fill_vpn         (i_fill.tag.vpn),
     .i_fill_v           (i_fill.tag.v),
     .i_fill_asid        (i_fill.tag.asid),
@@ -224,8 +227,6 @@ module hs_l2_bank
     .i_fill_guest_level (i_fill.result.xlate.guest_level),
     .i_fill_global      (i_fill.result.xlate.is_global),
     .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
-    .i_check_epoch      (s1_ans_r.epoch),
-    .i_check_age        (s1_ans_r.age),
     .i_check_vpn        (s1_ans_r.tag.vpn),
     .i_check_v          (s1_ans_r.tag.v),
     .i_check_asid       (s1_ans_r.tag.asid),
@@ -256,8 +257,10 @@ module hs_l2_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_open_r <= 1'b0;
+      slot_now_r  <= 1'b0;
     end else begin
       slot_open_r <= slot_open_nxt;
+      slot_now_r  <= slot_open_r;
     end
   end
 
@@ -276,11 +279,11 @@ module hs_l2_bank
     end
   end
 
+  // The compare stage words are taken in every offered slot, because the
+  // valids arrive too late to enable wide registers.
   always_ff @(posedge i_clk) begin
-    if (lookup_in) begin
+    if (slot_now_r) begin
       s1_req_r <= i_lookup;
-    end
-    if (fill_in) begin
       s1_ans_r <= i_fill;
     end
   end
@@ -582,8 +585,8 @@ module hs_l2_bank
     .i_rst_n        (i_rst_n),
     .i_key             (lookup_key),
     .i_compare_fill_key(i_fill.tag),
+    .i_compare_fill_level(i_fill.result.xlate.level),
     .i_compare         (read_input),
-    .i_compare_lookup  (lookup_in),
     .o_hit          (sp_hit),
     .o_hit_xlate    (sp_hit_xlate),
     .i_fill         (sp_write),
@@ -747,6 +750,11 @@ module hs_l2_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_fill_write_r |-> !lookup_in && !fill_in && !inv_read)
   else $error("hs_l2_bank: the slot of a fill write was given away");
+
+  a_slot_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lookup_valid || i_fill_valid) |-> slot_now_r)
+  else $error("hs_l2_bank: lookup or fill outside an offered slot");
 
   a_nothing_after_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -44,6 +44,8 @@ module hs_l2_inv_ctrl
   // The fill at the bank input is compared with every fence of the history
   // and with the broadcast of this cycle. The result is taken in the compare
   // stage, where only the broadcast of that cycle is compared.
+  input  logic   [     EPOCH_W-1:0] i_fill_epoch,
+  input  logic   [ANSWER_AGE_W-1:0] i_fill_age,
   input  logic   [       VPN_W-1:0] i_fill_vpn,
   input  logic                      i_fill_v,
   input  logic   [      ASID_W-1:0] i_fill_asid,
@@ -52,9 +54,7 @@ module hs_l2_inv_ctrl
   input  level_e                    i_fill_guest_level,
   input  logic                      i_fill_global,
   input  logic                      i_fill_fault,
-  input  logic   [     EPOCH_W-1:0] i_check_epoch,        // the fill in the compare stage
-  input  logic   [ANSWER_AGE_W-1:0] i_check_age,
-  input  logic   [       VPN_W-1:0] i_check_vpn,
+  input  logic   [       VPN_W-1:0] i_check_vpn,          // the fill in the compare stage
   input  logic                      i_check_v,
   input  logic   [      ASID_W-1:0] i_check_asid,
   input  logic   [      VMID_W-1:0] i_check_vmid,
@@ -117,6 +117,10 @@ module hs_l2_inv_ctrl
   logic                   fill_young;
   logic     [  HISTORY:0] history_covered_r;
   logic                   history_shift_r;  // the history moved on after the compare
+  logic     [HISTORY-1:0] history_needed_r;
+  logic                   history_complete_r;
+  logic                   fill_fresh_r;  // of the epoch of the check cycle
+  logic                   fill_young_r;
   fence_t                 check_fence;  // address ignored for a fault
   logic                   check_global;
   logic                   check_covered;
@@ -275,21 +279,33 @@ module hs_l2_inv_ctrl
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    history_covered_r <= history_covered;
-    history_shift_r   <= start;
-  end
-
-  // FILL CHECK IN THE COMPARE STAGE
   // A fill of the current epoch needs no history. An older one needs every
-  // broadcast after its epoch, and a broadcast in this cycle is newer than
-  // every fill.
-  assign fill_age   = epoch_r - i_check_epoch;
-  assign fill_young = i_check_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
+  // broadcast after its epoch, counted at the epoch of the check cycle.
+  assign fill_age   = epoch_nxt - i_fill_epoch;
+  assign fill_young = i_fill_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
 
   always_comb begin
     for (int slot = 0; slot < HISTORY; slot++) begin
       history_needed[slot] = EPOCH_W'(slot) < fill_age;
+    end
+  end
+
+  assign history_complete = (int'(fill_age) <= HISTORY)
+      && ((history_needed & ~history_valid_nxt) == '0);
+
+  always_ff @(posedge i_clk) begin
+    history_covered_r  <= history_covered;
+    history_shift_r    <= start;
+    history_needed_r   <= history_needed;
+    history_complete_r <= history_complete;
+    fill_fresh_r       <= fill_age == '0;
+    fill_young_r       <= fill_young;
+  end
+
+  // FILL CHECK IN THE COMPARE STAGE
+  // A broadcast in this cycle is newer than every fill.
+  always_comb begin
+    for (int slot = 0; slot < HISTORY; slot++) begin
       if (!history_shift_r) begin
         next_covered[slot] = history_covered_r[slot];
       end else if (slot == 0) begin
@@ -300,8 +316,6 @@ module hs_l2_inv_ctrl
     end
   end
 
-  assign history_complete = (int'(fill_age) <= HISTORY)
-      && ((history_needed & ~history_valid_r) == '0);
   always_comb begin
     check_fence          = i_inv.fence;
     check_fence.has_addr = i_inv.fence.has_addr && !i_check_fault;
@@ -321,8 +335,8 @@ module hs_l2_inv_ctrl
     .o_covered    (check_covered)
   );
 
-  assign o_fill_keep_stored = fill_young && ((fill_age == '0) || (history_complete
-      && ((history_needed & next_covered) == '0)));
+  assign o_fill_keep_stored = fill_young_r && (fill_fresh_r || (history_complete_r
+      && ((history_needed_r & next_covered) == '0)));
   assign o_fill_keep = o_fill_keep_stored && !(start && check_covered);
   assign o_fill_covered = next_covered[0];
 

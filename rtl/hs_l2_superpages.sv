@@ -12,8 +12,8 @@ module hs_l2_superpages
   // A lookup key, or the tag of a fill that writes in the next cycle.
   input  entry_tag_t i_key,
   input  entry_tag_t i_compare_fill_key,
+  input  level_e     i_compare_fill_level,
   input  logic       i_compare,
-  input  logic       i_compare_lookup,  // i_key is compared, else i_compare_fill_key
   output logic       o_hit,             // the lookup of the previous cycle
   output xlate_t     o_hit_xlate,
 
@@ -40,6 +40,9 @@ module hs_l2_superpages
   logic       [SUPERPAGES-1:0] covered_next;
   logic       [SUPERPAGES-1:0] live_r;
   logic       [SUPERPAGES-1:0] live_nxt;
+  logic       [SUPERPAGES-1:0] same_tag_r;
+  logic       [SUPERPAGES-1:0] empty_choice_r;  // lowest empty entry, else the victim
+  logic                        free_any_r;
   logic       [SUPERPAGES-1:0] live;
   logic       [SUPERPAGES-1:0] same_tag;
   logic       [SUPERPAGES-1:0] same_level;
@@ -104,13 +107,11 @@ module hs_l2_superpages
   // hits and for replacement alike. The live entries are kept in a register
   // of their own, to keep the cleanup state off the replacement choice.
   assign live_nxt = valid_nxt & ~({SUPERPAGES{i_inv_active_next}} & covered_next);
-  assign live     = live_r;
-  assign free     = ~live;
-  assign same_tag = match_r & live & same_level;
+  assign live = live_r;
 
   always_comb begin
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
-      same_level[entry] = (xlates_r[entry].level == i_fill_xlate.level);
+      same_level[entry] = (xlates_r[entry].level == i_compare_fill_level);
     end
   end
 
@@ -120,13 +121,12 @@ module hs_l2_superpages
   // the same tag. Only the write of the compared fill can change an entry in
   // between, because a fill takes two slots. It is not gated by i_compare,
   // whose valid arrives late, because the bank uses it only after a compare.
-  // Lookup and fill keys have their own compares, so that the late lookup
-  // valid only selects the result.
+  // A fill key has its own compare, which only chooses the entry it writes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       match_r <= '0;
     end else begin
-      match_r <= (i_compare_lookup ? match : fill_match) & live;
+      match_r <= match & live;
     end
   end
 
@@ -149,6 +149,22 @@ module hs_l2_superpages
 
   // REPLACEMENT
   // Same tag first, then the lowest empty entry, then the rotating victim.
+  // The same-tag entries and the lowest empty entry are taken in the compare
+  // cycle of the fill, and the write cycle picks among them. A broadcast in
+  // the compare cycle is left out of the choice, to keep the fence compare
+  // off it. It can only turn live entries into empty ones, so the choice
+  // never makes a second entry of one tag and never evicts a live entry
+  // while an empty one was known.
+  assign free = ~live_r;
+
+  always_ff @(posedge i_clk) begin
+    same_tag_r     <= fill_match & live_r & same_level;
+    empty_choice_r <= free_any ? free_first : victim_sel;
+    free_any_r     <= free_any;
+  end
+
+  assign same_tag = same_tag_r;
+
   hs_first_one #(
     .WIDTH(SUPERPAGES)
   ) u_same_first (
@@ -165,9 +181,9 @@ module hs_l2_superpages
     .o_any  (free_any)
   );
 
-  assign use_victim  = !same_any && !free_any;
   assign victim_sel  = SUPERPAGES'(1) << victim_r;
-  assign write_first = same_any ? same_first : (free_any ? free_first : victim_sel);
+  assign use_victim  = !same_any && !free_any_r;
+  assign write_first = same_any ? same_first : empty_choice_r;
 
   always_comb begin
     victim_nxt = victim_r;
@@ -220,6 +236,48 @@ module hs_l2_superpages
     live_r == (valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r)))
   else $error("hs_l2_superpages: live register differs from the valid and covered bits");
 
+  // The write choice as taken in the write cycle itself.
+  logic [SUPERPAGES-1:0] fill_match_r;
+  logic [SUPERPAGES-1:0] check_same;
+  logic [SUPERPAGES-1:0] check_free;
+  logic [SUPERPAGES-1:0] check_first;
+
+  always_ff @(posedge i_clk) begin
+    fill_match_r <= fill_match & live;
+  end
+
+  always_comb begin
+    check_first = '0;
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      check_same[entry] = fill_match_r[entry] && live[entry]
+          && (xlates_r[entry].level == i_fill_xlate.level);
+      check_free[entry] = !live[entry];
+    end
+    for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
+      if (check_same[entry]) begin
+        check_first = SUPERPAGES'(1) << entry;
+      end
+    end
+    if (check_same == '0) begin
+      check_first = SUPERPAGES'(1) << victim_r;
+      for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
+        if (check_free[entry]) begin
+          check_first = SUPERPAGES'(1) << entry;
+        end
+      end
+    end
+  end
+
+  a_write_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill && !$past(i_inv_start) |-> (write_first == check_first))
+  else $error("hs_l2_superpages: entry chosen in the compare cycle differs from the write cycle");
+
+  a_write_no_live_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> ((write_first & live & ~check_same) == '0) || use_victim)
+  else $error("hs_l2_superpages: live entry of another tag replaced while one was empty");
+
   a_fill_not_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_xlate.level != LEVEL_4K))
@@ -235,7 +293,7 @@ module hs_l2_superpages
 
   a_fill_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> $past(
-      i_compare && !i_compare_lookup
+      i_compare
   ) && ($past(
       i_compare_fill_key
   ) == i_fill_key))

@@ -93,6 +93,8 @@ module tb_l2_bank_env
   model_entry_t       model_ways   [SETS][WAYS];
   bit [2:0]           model_lru    [SETS];
   model_entry_t       model_sp     [SUPERPAGES];
+  bit                 sp_valid_before[SUPERPAGES];  // before the removal of this cycle
+  bit                 sp_choice_before;
   int                 model_sp_next;
   logic [EPOCH_W-1:0] model_epoch;
   bit                 fence_out;
@@ -373,17 +375,24 @@ module tb_l2_bank_env
     lru_touch(set, way);
   endfunction
 
+  // The entry is chosen from the entries live in the fill's compare cycle,
+  // so a broadcast in that cycle does not free entries for it.
   function automatic void model_fill_superpage(walk_ans_t ans);
-    int entry;
+    int           entry;
+    model_entry_t seen;
     entry = -1;
     for (int index = 0; index < SUPERPAGES; index++) begin
-      if ((entry < 0) && model_hit(ans.tag, model_sp[index])
-          && (model_sp[index].xlate.level == ans.result.xlate.level)) begin
+      seen = model_sp[index];
+      if (sp_choice_before) begin
+        seen.valid = sp_valid_before[index];
+      end
+      if ((entry < 0) && model_hit(ans.tag, seen)
+          && (seen.xlate.level == ans.result.xlate.level)) begin
         entry = index;
       end
     end
     for (int index = 0; index < SUPERPAGES; index++) begin
-      if ((entry < 0) && !model_sp[index].valid) begin
+      if ((entry < 0) && !(sp_choice_before ? sp_valid_before[index] : model_sp[index].valid)) begin
         entry = index;
       end
     end
@@ -872,6 +881,10 @@ module tb_l2_bank_env
       end
 
       // MODEL
+      sp_choice_before = fence_out && (cycle == fence_cycle + 1);
+      for (int entry = 0; entry < SUPERPAGES; entry++) begin
+        sp_valid_before[entry] = model_sp[entry].valid;
+      end
       if (fence_out && (cycle == fence_cycle + 1)) begin
         remove_covered();
       end

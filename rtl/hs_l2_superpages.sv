@@ -33,6 +33,8 @@ module hs_l2_superpages
   xlate_t                      xlates_r      [SUPERPAGES];
   logic       [SUPERPAGES-1:0] valid_r;
   logic       [SUPERPAGES-1:0] valid_nxt;
+  localparam logic [SUPERPAGES-1:0] LOWEST_ENTRY = {{(SUPERPAGES - 1) {1'b0}}, 1'b1};
+
   logic       [SUPERPAGES-1:0] match;
   logic       [SUPERPAGES-1:0] fill_match;
   logic       [SUPERPAGES-1:0] covered_nxt;
@@ -181,7 +183,7 @@ module hs_l2_superpages
     .o_any  (free_any)
   );
 
-  assign victim_sel  = SUPERPAGES'(1) << victim_r;
+  assign victim_sel  = LOWEST_ENTRY << victim_r;
   assign use_victim  = !same_any && !free_any_r;
   assign write_first = same_any ? same_first : empty_choice_r;
 
@@ -255,14 +257,14 @@ module hs_l2_superpages
     end
     for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
       if (check_same[entry]) begin
-        check_first = SUPERPAGES'(1) << entry;
+        check_first = LOWEST_ENTRY << entry;
       end
     end
     if (check_same == '0) begin
-      check_first = SUPERPAGES'(1) << victim_r;
+      check_first = LOWEST_ENTRY << victim_r;
       for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
         if (check_free[entry]) begin
-          check_first = SUPERPAGES'(1) << entry;
+          check_first = LOWEST_ENTRY << entry;
         end
       end
     end

@@ -120,22 +120,22 @@ module hs_l2_bank
   logic                       slot_now_r;  // a lookup or fill may arrive in this cycle
 
   // 4 KIB ARRAY
-  logic         [   WAYS-1:0] valid_r                                               [SETS];
-  logic         [   WAYS-1:0] valid_nxt                                             [SETS];
-  logic         [   WAYS-1:0] v_copy_r                                              [SETS];
-  logic         [   WAYS-1:0] v_copy_nxt                                            [SETS];
-  logic         [   WAYS-1:0] splintered_r                                          [SETS];
-  logic         [   WAYS-1:0] splintered_nxt                                        [SETS];
+  logic         [   WAYS-1:0] valid_r                                                     [SETS];
+  logic         [   WAYS-1:0] valid_nxt                                                   [SETS];
+  logic         [   WAYS-1:0] v_copy_r                                                    [SETS];
+  logic         [   WAYS-1:0] v_copy_nxt                                                  [SETS];
+  logic         [   WAYS-1:0] splintered_r                                                [SETS];
+  logic         [   WAYS-1:0] splintered_nxt                                              [SETS];
   logic         [   WAYS-1:0] ram_en;
   logic                       ram_we;
   logic         [  SET_W-1:0] ram_addr;
   logic         [ENTRY_W-1:0] ram_wdata;
   way_entry_t                 write_entry;
-  logic         [ENTRY_W-1:0] ram_rdata                                             [WAYS];
-  way_entry_t                 way_entry                                             [WAYS];
-  entry_tag_t                 way_tag                                               [WAYS];
-  entry_tag_t                 way_key_tag                                           [WAYS];
-  xlate_t                     way_xlate                                             [WAYS];
+  logic         [ENTRY_W-1:0] ram_rdata                                                   [WAYS];
+  way_entry_t                 way_entry                                                   [WAYS];
+  entry_tag_t                 way_tag                                                     [WAYS];
+  entry_tag_t                 way_key_tag                                                 [WAYS];
+  xlate_t                     way_xlate                                                   [WAYS];
   logic         [   WAYS-1:0] way_match;
   logic         [   WAYS-1:0] way_fence;
   logic         [   WAYS-1:0] way_covered;
@@ -198,25 +198,25 @@ module hs_l2_bank
     .SETS      (SETS),
     .HISTORY   (HISTORY)
   ) u_inv_ctrl (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_inv_valid       (i_inv_valid),
-    .i_inv             (i_inv),
-    .o_inv_ack         (o_inv_ack),
-    .o_epoch           (epoch),
-    .o_epoch_now       (epoch_now),
-    .o_active          (inv_active),
-    .o_active_next     (inv_active_next),
-    .o_fence           (inv_fence),
-    .o_clear_v0        (clear_v0),
-    .o_clear_v1        (clear_v1),
-    .o_clear_splintered(clear_splintered),
-    .i_write_next      (fill_write_next),
-    .o_read_plan       (inv_read_plan),
-    .o_read            (inv_read),
-    .o_read_set        (inv_read_set),
-    .o_compare         (inv_compare),
-    .o_compare_set     (inv_compare_set),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_inv_valid        (i_inv_valid),
+    .i_inv              (i_inv),
+    .o_inv_ack          (o_inv_ack),
+    .o_epoch            (epoch),
+    .o_epoch_now        (epoch_now),
+    .o_active           (inv_active),
+    .o_active_next      (inv_active_next),
+    .o_fence            (inv_fence),
+    .o_clear_v0         (clear_v0),
+    .o_clear_v1         (clear_v1),
+    .o_clear_splintered (clear_splintered),
+    .i_write_next       (fill_write_next),
+    .o_read_plan        (inv_read_plan),
+    .o_read             (inv_read),
+    .o_read_set         (inv_read_set),
+    .o_compare          (inv_compare),
+    .o_compare_set      (inv_compare_set),
     .i_fill_epoch       (i_fill.epoch),
     .i_fill_age         (i_fill.age),
     .i_fill_vpn         (i_fill.tag.vpn),
@@ -387,7 +387,7 @@ module hs_l2_bank
     // The set index of a compared way is the key's own, so the compare takes
     // it from the key rather than from the set register.
     always_comb begin
-      way_key_tag[way]                       = way_tag[way];
+      way_key_tag[way]                    = way_tag[way];
       way_key_tag[way].vpn[BANK_W+:SET_W] = s1_key.vpn[BANK_W+:SET_W];
     end
 
@@ -441,14 +441,14 @@ module hs_l2_bank
   );
 
   assign victim_first = WAYS'(1) << lru_victim;
-  assign write_first  = hit_4k ? hit_first : (free_4k ? free_first : victim_first);
+  assign write_first = hit_4k ? hit_first : (free_4k ? free_first : victim_first);
 
   // FILL CHECK
   // A fill of an older epoch is kept when no broadcast since covers it. It is
   // then answered with the current epoch, so the L1s take it. The write skips
   // the check of a broadcast in this cycle, because that broadcast blocks the
   // write anyway. A fill whose age has reached the limit is dropped.
-  assign s1_fill_keep  = s1_fill_r && s1_history_keep;
+  assign s1_fill_keep = s1_fill_r && s1_history_keep;
   assign s1_fill_cache = s1_fill_write_r && s1_stored_keep;
 
   // A kept fill covered by the invalidation still being cleaned up is answered
@@ -581,28 +581,28 @@ module hs_l2_bank
   hs_l2_superpages #(
     .SUPERPAGES(SUPERPAGES)
   ) u_superpages (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_key             (lookup_key),
-    .i_compare_fill_key(i_fill.tag),
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_key               (lookup_key),
+    .i_compare_fill_key  (i_fill.tag),
     .i_compare_fill_level(i_fill.result.xlate.level),
-    .i_compare         (read_input),
-    .o_hit          (sp_hit),
-    .o_hit_xlate    (sp_hit_xlate),
-    .i_fill         (sp_write),
-    .i_fill_key     (s1_ans_r.tag),
-    .i_fill_xlate   (s1_ans_r.result.xlate),
-    .i_inv_start    (i_rst_n && i_inv_valid),
-    .i_inv_new_fence(i_inv.fence),
-    .i_inv_active   (inv_active),
-    .i_inv_active_next(inv_active_next)
+    .i_compare           (read_input),
+    .o_hit               (sp_hit),
+    .o_hit_xlate         (sp_hit_xlate),
+    .i_fill              (sp_write),
+    .i_fill_key          (s1_ans_r.tag),
+    .i_fill_xlate        (s1_ans_r.result.xlate),
+    .i_inv_start         (i_rst_n && i_inv_valid),
+    .i_inv_new_fence     (i_inv.fence),
+    .i_inv_active        (inv_active),
+    .i_inv_active_next   (inv_active_next)
   );
 
   // OUTCOME
   // A 4 KiB hit is taken ahead of a superpage hit. A refetch always misses.
-  assign hit        = hit_4k || sp_hit;
-  assign answer_hit = s1_lookup_r && !s1_req_r.miss.refetch && hit;
-  assign miss_push  = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
+  assign hit         = hit_4k || sp_hit;
+  assign answer_hit  = s1_lookup_r && !s1_req_r.miss.refetch && hit;
+  assign miss_push   = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
 
   // ANSWER WORD
   // The word is taken for every lookup or fill, so that the late hit and keep
@@ -614,7 +614,7 @@ module hs_l2_bank
   always_comb begin
     hit_way_xlate = '0;
     for (int way = 0; way < WAYS; way++) begin
-      hit_way_xlate = hit_way_xlate | (way_xlate[way] & {$bits(xlate_t){hit_first[way]}});
+      hit_way_xlate = hit_way_xlate | (way_xlate[way] & {$bits(xlate_t) {hit_first[way]}});
     end
   end
 
@@ -691,7 +691,7 @@ module hs_l2_bank
   a_slot_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_lookup_valid || i_fill_valid) |-> $past(
-      o_slot_open
+    o_slot_open
   ))
   else $error("hs_l2_bank: lookup or fill in a closed slot");
 
@@ -701,7 +701,7 @@ module hs_l2_bank
 
   a_one_ram_operation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {s1_fill_write_r, inv_read, read_input}
+    {s1_fill_write_r, inv_read, read_input}
   ))
   else $error("hs_l2_bank: two RAM operations in one slot");
 
@@ -716,9 +716,9 @@ module hs_l2_bank
 
   a_answer_has_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> ($past(
-      lookup_in, 2
+    lookup_in, 2
   ) || $past(
-      s1_fill_keep
+    s1_fill_keep
   )))
   else $error("hs_l2_bank: answer without a lookup or fill");
 
@@ -762,9 +762,7 @@ module hs_l2_bank
   else $error("hs_l2_bank: lookup or fill in the cycle after a fill that can be cached");
 
   a_slot_closed_for_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_read |-> $past(
-      !o_slot_open
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_read |-> $past(!o_slot_open))
   else $error("hs_l2_bank: set read in a slot that was offered");
 
   // The distance is taken modulo the epoch range. A fill sixteen or more
@@ -776,8 +774,12 @@ module hs_l2_bank
   a_fill_within_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_fill_r && (s1_ans_r.age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) |-> (int'(check_distance) <= HISTORY))
-  else $error("hs_l2_bank: fill %0d broadcasts old with age %0d reached the epoch check",
-              check_distance, s1_ans_r.age);
+  else
+    $error(
+      "hs_l2_bank: fill %0d broadcasts old with age %0d reached the epoch check",
+      check_distance,
+      s1_ans_r.age
+    );
 
   a_old_fill_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -790,7 +792,7 @@ module hs_l2_bank
 
   a_report_has_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_report_valid |-> $past(
-      fill_in, 2
+    fill_in, 2
   ))
   else $error("hs_l2_bank: report without a fill");
 

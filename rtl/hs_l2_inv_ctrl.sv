@@ -9,8 +9,8 @@ module hs_l2_inv_ctrl
   parameter  int unsigned BANK_INDEX = 0,
   parameter  int unsigned SETS       = hs_pkg::L2_SETS,
   parameter  int unsigned HISTORY    = 4,
-  localparam int unsigned BANK_W    = $clog2(NUM_BANKS),
-  localparam int unsigned SET_W     = $clog2(SETS)
+  localparam int unsigned BANK_W     = $clog2(NUM_BANKS),
+  localparam int unsigned SET_W      = $clog2(SETS)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -54,7 +54,7 @@ module hs_l2_inv_ctrl
   input  level_e                    i_fill_guest_level,
   input  logic                      i_fill_global,
   input  logic                      i_fill_fault,
-  input  logic   [       VPN_W-1:0] i_check_vpn,          // the fill in the compare stage
+  input  logic   [       VPN_W-1:0] i_check_vpn,          // fill in the compare stage
   input  logic                      i_check_v,
   input  logic   [      ASID_W-1:0] i_check_asid,
   input  logic   [      VMID_W-1:0] i_check_vmid,
@@ -62,9 +62,9 @@ module hs_l2_inv_ctrl
   input  level_e                    i_check_guest_level,
   input  logic                      i_check_global,
   input  logic                      i_check_fault,
-  output logic                      o_fill_keep,          // no broadcast since the fill's epoch covers it
-  output logic                      o_fill_keep_stored,   // the same without a broadcast in this cycle
-  output logic                      o_fill_covered        // the fence being cleaned up covers it
+  output logic                      o_fill_keep,          // no broadcast since its epoch covers it
+  output logic                      o_fill_keep_stored,   // same, without this cycle's broadcast
+  output logic                      o_fill_covered        // covered by the cleanup fence
 );
 
   typedef enum logic [2:0] {
@@ -75,58 +75,58 @@ module hs_l2_inv_ctrl
     CLEANUP_REMOTE   = 3'd4   // address of another bank, superpages and splintered entries
   } cleanup_e;
 
-  logic     [EPOCH_W-1:0] epoch_r;
-  logic     [EPOCH_W-1:0] epoch_nxt;
-  fence_t                 fence_r;
-  fence_t                 fence_nxt;
-  cleanup_e               cleanup_r;
-  cleanup_e               cleanup_nxt;
-  cleanup_e               cleanup_start;
-  logic                   active_r;
-  logic                   active_nxt;
-  logic                   read_plan_r;
-  logic                   read_plan_nxt;
-  logic                   read_r;
-  logic                   read_nxt;
-  logic     [  SET_W-1:0] read_set_r;
-  logic     [  SET_W-1:0] read_set_nxt;
-  logic                   compare_r;
-  logic                   compare_nxt;
-  logic                   compare_last_r;
-  logic                   compare_last_nxt;
-  logic     [  SET_W-1:0] compare_set_r;
-  logic     [  SET_W-1:0] compare_set_nxt;
-  logic                   ack_r;
-  logic                   ack_nxt;
-  logic                   start;
-  logic                   start_read;
-  logic                   home;
-  logic                   read_last;
-  logic                   finish;
-  logic     [  SET_W-1:0] address_set;
-  logic     [HISTORY-1:0] history_valid_r;
-  logic     [HISTORY-1:0] history_valid_nxt;
-  fence_t                 history_fence_r  [1:HISTORY-1];
-  fence_t                 history_fence    [  HISTORY+1];  // address ignored for a fault
-  logic     [  HISTORY:0] history_covered;
-  logic     [HISTORY-1:0] next_covered;
-  logic     [HISTORY-1:0] history_needed;
-  logic                   history_complete;
-  logic                   fill_global;
-  logic     [EPOCH_W-1:0] fill_age;
-  logic                   fill_young;
-  logic     [  HISTORY:0] history_covered_r;
-  logic                   history_shift_r;  // the history moved on after the compare
-  logic     [HISTORY-1:0] history_needed_r;
-  logic                   history_complete_r;
-  logic                   fill_fresh_r;  // of the epoch of the check cycle
-  logic                   fill_young_r;
-  fence_t                 check_fence;  // address ignored for a fault
-  logic                   check_global;
-  logic                   check_covered;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic [EPOCH_W-1:0] epoch_nxt;
+  fence_t fence_r;
+  fence_t fence_nxt;
+  cleanup_e cleanup_r;
+  cleanup_e cleanup_nxt;
+  cleanup_e cleanup_start;
+  logic active_r;
+  logic active_nxt;
+  logic read_plan_r;
+  logic read_plan_nxt;
+  logic read_r;
+  logic read_nxt;
+  logic [SET_W-1:0] read_set_r;
+  logic [SET_W-1:0] read_set_nxt;
+  logic compare_r;
+  logic compare_nxt;
+  logic compare_last_r;
+  logic compare_last_nxt;
+  logic [SET_W-1:0] compare_set_r;
+  logic [SET_W-1:0] compare_set_nxt;
+  logic ack_r;
+  logic ack_nxt;
+  logic start;
+  logic start_read;
+  logic home;
+  logic read_last;
+  logic finish;
+  logic [SET_W-1:0] address_set;
+  logic [HISTORY-1:0] history_valid_r;
+  logic [HISTORY-1:0] history_valid_nxt;
+  fence_t history_fence_r[1:HISTORY-1];
+  fence_t history_fence[HISTORY+1];  // address ignored for a fault
+  logic [HISTORY:0] history_covered;
+  logic [HISTORY-1:0] next_covered;
+  logic [HISTORY-1:0] history_needed;
+  logic history_complete;
+  logic fill_global;
+  logic [EPOCH_W-1:0] fill_age;
+  logic fill_young;
+  logic [HISTORY:0] history_covered_r;
+  logic history_shift_r;  // the history moved on after the compare
+  logic [HISTORY-1:0] history_needed_r;
+  logic history_complete_r;
+  logic fill_fresh_r;  // of the epoch of the check cycle
+  logic fill_young_r;
+  fence_t check_fence;  // address ignored for a fault
+  logic check_global;
+  logic check_covered;
 
   // DECODE
-  assign start       = i_rst_n && i_inv_valid;
+  assign start = i_rst_n && i_inv_valid;
   assign address_set = i_inv.fence.addr[PAGE_OFFSET_W+BANK_W+:SET_W];
   assign home        = (NUM_BANKS == 1)
       || (i_inv.fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(BANK_INDEX));
@@ -154,8 +154,8 @@ module hs_l2_inv_ctrl
   // from a register. A sweep never reads in two cycles running, so that
   // lookups and fills keep every other slot. A fill taken in the slot before
   // a planned read writes in that slot, and the read moves to the next one.
-  assign read_nxt      = read_plan_r && !i_write_next;
-  assign read_last     = (cleanup_r == CLEANUP_ADDRESS) || (read_set_r == SET_W'(SETS - 1));
+  assign read_nxt = read_plan_r && !i_write_next;
+  assign read_last = (cleanup_r == CLEANUP_ADDRESS) || (read_set_r == SET_W'(SETS - 1));
   assign read_plan_nxt = start_read || (read_r && !read_last) || (read_plan_r && i_write_next);
 
   always_comb begin
@@ -341,20 +341,20 @@ module hs_l2_inv_ctrl
   assign o_fill_covered = next_covered[0];
 
   // OUTPUTS
-  assign o_inv_ack          = i_rst_n && ack_r;
-  assign o_epoch            = epoch_r;
-  assign o_epoch_now        = start ? i_inv.epoch : epoch_r;
-  assign o_active           = active_r;
-  assign o_active_next      = active_nxt;
-  assign o_fence            = fence_r;
-  assign o_clear_v0         = active_r && (cleanup_r == CLEANUP_CLEAR_V0);
-  assign o_clear_v1         = active_r && (cleanup_r == CLEANUP_CLEAR_V1);
+  assign o_inv_ack = i_rst_n && ack_r;
+  assign o_epoch = epoch_r;
+  assign o_epoch_now = start ? i_inv.epoch : epoch_r;
+  assign o_active = active_r;
+  assign o_active_next = active_nxt;
+  assign o_fence = fence_r;
+  assign o_clear_v0 = active_r && (cleanup_r == CLEANUP_CLEAR_V0);
+  assign o_clear_v1 = active_r && (cleanup_r == CLEANUP_CLEAR_V1);
   assign o_clear_splintered = active_r && (fence_r.kind == FENCE_HFENCE_VVMA) && fence_r.has_addr;
-  assign o_read_plan        = read_plan_nxt;
-  assign o_read             = read_r;
-  assign o_read_set         = read_set_r;
-  assign o_compare          = compare_r;
-  assign o_compare_set      = compare_set_r;
+  assign o_read_plan = read_plan_nxt;
+  assign o_read = read_r;
+  assign o_read_set = read_set_r;
+  assign o_compare = compare_r;
+  assign o_compare_set = compare_set_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -17,7 +17,7 @@ module hs_l2_miss_queue
   output logic      [COUNT_W-1:0] o_count
 );
 
-  bank_req_t               slots_r   [DEPTH];
+  bank_req_t               slots_r      [DEPTH];
   logic      [INDEX_W-1:0] head_r;
   logic      [INDEX_W-1:0] head_nxt;
   logic      [INDEX_W-1:0] tail_r;
@@ -36,7 +36,7 @@ module hs_l2_miss_queue
   assign pop = o_valid && i_ready;
 
   // The push decision arrives late, so it only selects between two counts.
-  assign count_kept   = count_r - COUNT_W'(pop);
+  assign count_kept = count_r - COUNT_W'(pop);
   assign count_pushed = count_r + 1'b1 - COUNT_W'(pop);
 
   always_comb begin
@@ -94,7 +94,7 @@ module hs_l2_miss_queue
   a_payload_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(
-      o_req
+    o_req
   ))
   else $error("hs_l2_miss_queue: head changed while not taken");
 `endif

@@ -20,15 +20,15 @@ module hs_l2_plru #(
 
   // Node n has children 2n+1 (lower ways) and 2n+2 (upper ways). A node bit
   // points at the half that holds the next victim.
-  logic [NODES-1:0] tree_r       [SETS];
+  logic [NODES-1:0] tree_r                                                    [SETS];
   logic [NODES-1:0] tree;
   logic [NODES-1:0] read_tree_r;
   logic [NODES-1:0] read_tree_nxt;
-  logic             read_same_r;    // the set read last is the one touched then
+  logic             read_same_r;  // the set read last is the one touched then
   logic             touch_r;
   logic [SET_W-1:0] touch_set_r;
   logic [WAY_W-1:0] touch_way_r;
-  logic [NODES-1:0] touch_tree_r;   // tree of the touched set before the touch
+  logic [NODES-1:0] touch_tree_r;  // tree of the touched set before the touch
   logic [NODES-1:0] touched_tree;
 
   function automatic logic [NODES-1:0] point_away(logic [NODES-1:0] bits, logic [WAY_W-1:0] way);
@@ -110,9 +110,9 @@ module hs_l2_plru #(
 `ifndef SYNTHESIS
   a_touch_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_touch |-> $past(
-      i_read
+    i_read
   ) && ($past(
-      i_lookup ? i_lookup_set : i_read_set
+    i_lookup ? i_lookup_set : i_read_set
   ) == i_set))
   else $error("hs_l2_plru: touch of a set that was not read in the previous cycle");
 

@@ -14,7 +14,7 @@ module hs_l2_superpages
   input  entry_tag_t i_compare_fill_key,
   input  level_e     i_compare_fill_level,
   input  logic       i_compare,
-  output logic       o_hit,             // the lookup of the previous cycle
+  output logic       o_hit,                 // the lookup of the previous cycle
   output xlate_t     o_hit_xlate,
 
   // FILL
@@ -23,45 +23,45 @@ module hs_l2_superpages
   input xlate_t     i_fill_xlate,
 
   // INVALIDATION
-  input logic   i_inv_start,      // broadcast of i_inv_new_fence in this cycle
+  input logic   i_inv_start,       // broadcast of i_inv_new_fence in this cycle
   input fence_t i_inv_new_fence,
   input logic   i_inv_active,
   input logic   i_inv_active_next
 );
 
-  entry_tag_t                  tags_r        [SUPERPAGES];
-  xlate_t                      xlates_r      [SUPERPAGES];
+  entry_tag_t                  tags_r    [SUPERPAGES];
+  xlate_t                      xlates_r  [SUPERPAGES];
   logic       [SUPERPAGES-1:0] valid_r;
   logic       [SUPERPAGES-1:0] valid_nxt;
   localparam logic [SUPERPAGES-1:0] LOWEST_ENTRY = {{(SUPERPAGES - 1) {1'b0}}, 1'b1};
 
-  logic       [SUPERPAGES-1:0] match;
-  logic       [SUPERPAGES-1:0] fill_match;
-  logic       [SUPERPAGES-1:0] covered_nxt;
-  logic       [SUPERPAGES-1:0] covered_r;
-  logic       [SUPERPAGES-1:0] covered_next;
-  logic       [SUPERPAGES-1:0] live_r;
-  logic       [SUPERPAGES-1:0] live_nxt;
-  logic       [SUPERPAGES-1:0] same_tag_r;
-  logic       [SUPERPAGES-1:0] empty_choice_r;  // lowest empty entry, else the victim
-  logic                        free_any_r;
-  logic       [SUPERPAGES-1:0] live;
-  logic       [SUPERPAGES-1:0] same_tag;
-  logic       [SUPERPAGES-1:0] same_level;
-  logic       [SUPERPAGES-1:0] free;
-  logic       [SUPERPAGES-1:0] match_r;
-  logic       [SUPERPAGES-1:0] hit_live;
-  logic       [SUPERPAGES-1:0] write_sel;
-  logic       [   INDEX_W-1:0] victim_r;
-  logic       [   INDEX_W-1:0] victim_nxt;
-  logic       [SUPERPAGES-1:0] hit_first;
-  logic       [SUPERPAGES-1:0] same_first;
-  logic       [SUPERPAGES-1:0] free_first;
-  logic       [SUPERPAGES-1:0] victim_sel;
-  logic       [SUPERPAGES-1:0] write_first;
-  logic                        same_any;
-  logic                        free_any;
-  logic                        use_victim;
+  logic [SUPERPAGES-1:0] match;
+  logic [SUPERPAGES-1:0] fill_match;
+  logic [SUPERPAGES-1:0] covered_nxt;
+  logic [SUPERPAGES-1:0] covered_r;
+  logic [SUPERPAGES-1:0] covered_next;
+  logic [SUPERPAGES-1:0] live_r;
+  logic [SUPERPAGES-1:0] live_nxt;
+  logic [SUPERPAGES-1:0] same_tag_r;
+  logic [SUPERPAGES-1:0] empty_choice_r;  // lowest empty entry, else the victim
+  logic                  free_any_r;
+  logic [SUPERPAGES-1:0] live;
+  logic [SUPERPAGES-1:0] same_tag;
+  logic [SUPERPAGES-1:0] same_level;
+  logic [SUPERPAGES-1:0] free;
+  logic [SUPERPAGES-1:0] match_r;
+  logic [SUPERPAGES-1:0] hit_live;
+  logic [SUPERPAGES-1:0] write_sel;
+  logic [   INDEX_W-1:0] victim_r;
+  logic [   INDEX_W-1:0] victim_nxt;
+  logic [SUPERPAGES-1:0] hit_first;
+  logic [SUPERPAGES-1:0] same_first;
+  logic [SUPERPAGES-1:0] free_first;
+  logic [SUPERPAGES-1:0] victim_sel;
+  logic [SUPERPAGES-1:0] write_first;
+  logic                  same_any;
+  logic                  free_any;
+  logic                  use_victim;
 
   // COMPARE
   for (genvar entry = 0; entry < SUPERPAGES; entry++) begin : g_entry
@@ -145,7 +145,7 @@ module hs_l2_superpages
   always_comb begin
     o_hit_xlate = '0;
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
-      o_hit_xlate = o_hit_xlate | (xlates_r[entry] & {$bits(xlate_t){hit_first[entry]}});
+      o_hit_xlate = o_hit_xlate | (xlates_r[entry] & {$bits(xlate_t) {hit_first[entry]}});
     end
   end
 
@@ -271,8 +271,9 @@ module hs_l2_superpages
   end
 
   a_write_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill && !$past(i_inv_start) |-> (write_first == check_first))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill && !$past(
+    i_inv_start
+  ) |-> (write_first == check_first))
   else $error("hs_l2_superpages: entry chosen in the compare cycle differs from the write cycle");
 
   a_write_no_live_other :
@@ -295,9 +296,9 @@ module hs_l2_superpages
 
   a_fill_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> $past(
-      i_compare
+    i_compare
   ) && ($past(
-      i_compare_fill_key
+    i_compare_fill_key
   ) == i_fill_key))
   else $error("hs_l2_superpages: fill without its compare");
 `endif

@@ -22,7 +22,7 @@ module hs_first_one #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Inputs are unknown before the first clock edge.
+  // Unknown bits are skipped, since a select whose result is not used may see them.
   always_comb begin
     if (!$isunknown(i_bits)) begin
       assert ($onehot0(o_first));

@@ -12,10 +12,11 @@ cover: depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang hs_pkg.sv hs_resp_net.sv hs_resp_net_formal.sv --top hs_resp_net_formal
+read_slang hs_pkg.sv hs_first_one.sv hs_resp_net.sv hs_resp_net_formal.sv --top hs_resp_net_formal
 prep -top hs_resp_net_formal
 
 [files]
 rtl/hs_pkg.sv
+rtl/hs_first_one.sv
 rtl/hs_resp_net.sv
 formal/hs_resp_net_formal.sv

@@ -14,27 +14,43 @@ module hs_resp_net
 );
 
   logic     [NUM_PORTS-1:0][NUM_BANKS-1:0] wanted;
+  logic     [NUM_PORTS-1:0][NUM_BANKS-1:0] pick;
   logic     [NUM_PORTS-1:0]                fill_valid_r;
   logic     [NUM_PORTS-1:0]                fill_valid_nxt;
   l1_fill_t [NUM_PORTS-1:0]                fill_r;
   l1_fill_t [NUM_PORTS-1:0]                fill_nxt;
+  l1_fill_t [NUM_BANKS-1:0][NUM_PORTS-1:0] offered;
 
   // SELECT
   // The scheduler places answers so that at most one bank answers an L1 in a
-  // cycle. The lowest bank is taken should that ever fail.
+  // cycle. The lowest bank is taken should that ever fail. The pick is one-hot,
+  // so the late valids select the answer word in a single step.
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      fill_valid_nxt[port] = 1'b0;
-      fill_nxt[port]       = '0;
-      for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
-        wanted[port][bank] = i_rsp_valid[bank] && i_rsp[bank].waiters.valid[port];
-        if (wanted[port][bank]) begin
-          fill_valid_nxt[port]     = 1'b1;
-          fill_nxt[port].mshr      = i_rsp[bank].waiters.mshr[port];
-          fill_nxt[port].epoch     = i_rsp[bank].epoch;
-          fill_nxt[port].from_walk = i_rsp[bank].from_walk;
-          fill_nxt[port].result    = i_rsp[bank].result;
-        end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wanted[port][bank]            = i_rsp_valid[bank] && i_rsp[bank].waiters.valid[port];
+        offered[bank][port].mshr      = i_rsp[bank].waiters.mshr[port];
+        offered[bank][port].epoch     = i_rsp[bank].epoch;
+        offered[bank][port].from_walk = i_rsp[bank].from_walk;
+        offered[bank][port].result    = i_rsp[bank].result;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    hs_first_one #(
+      .WIDTH(NUM_BANKS)
+    ) u_pick (
+      .i_bits (wanted[port]),
+      .o_first(pick[port]),
+      .o_any  (fill_valid_nxt[port])
+    );
+
+    always_comb begin
+      fill_nxt[port] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        fill_nxt[port] = fill_nxt[port] |
+          (offered[bank][port] & {$bits(l1_fill_t) {pick[port][bank]}});
       end
     end
   end
@@ -48,12 +64,10 @@ module hs_resp_net
     end
   end
 
+  // The answer word is taken in every cycle, so that the late valids meet no
+  // enable. It is zero in a cycle without an answer for the port.
   always_ff @(posedge i_clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (fill_valid_nxt[port]) begin
-        fill_r[port] <= fill_nxt[port];
-      end
-    end
+    fill_r <= fill_nxt;
   end
 
   assign o_fill_valid = i_rst_n ? fill_valid_r : '0;

@@ -126,10 +126,9 @@ module hs_l2_inv_ctrl
   logic check_covered;
 
   // DECODE
-  assign start = i_rst_n && i_inv_valid;
+  assign start       = i_rst_n && i_inv_valid;
   assign address_set = i_inv.fence.addr[PAGE_OFFSET_W+BANK_W+:SET_W];
-  assign home        = (NUM_BANKS == 1)
-      || (i_inv.fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(BANK_INDEX));
+  assign home        = i_inv.fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(BANK_INDEX);
 
   always_comb begin
     cleanup_start = CLEANUP_SWEEP;
@@ -361,6 +360,8 @@ module hs_l2_inv_ctrl
   initial begin
     assert ((HISTORY >= 2) && (HISTORY < (1 << EPOCH_W) - 1))
     else $fatal(1, "hs_l2_inv_ctrl: HISTORY must lie between 2 and the epoch range");
+    assert ((NUM_BANKS >= 2) && (BANK_INDEX < NUM_BANKS))
+    else $fatal(1, "hs_l2_inv_ctrl: BANK_INDEX must name one of at least two banks");
   end
 
   a_epoch_steps_by_one :

@@ -4,6 +4,7 @@ module hs_l2_bank
   import hs_pkg::bank_req_t, hs_pkg::walk_ans_t, hs_pkg::bank_rsp_t, hs_pkg::fill_report_t;
   import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::entry_tag_t, hs_pkg::xlate_t, hs_pkg::perm_t;
   import hs_pkg::level_e, hs_pkg::LEVEL_4K, hs_pkg::FAULT_NONE, hs_pkg::ctx_tag;
+  import hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
 #(
   parameter int unsigned NUM_BANKS  = hs_pkg::NUM_BANKS,
   parameter int unsigned BANK_INDEX = 0,
@@ -67,34 +68,23 @@ module hs_l2_bank
   // A way word keeps the VPN without its set index, which the address gives.
   localparam logic [VPN_W-1:0] BANK_MASK = ~({VPN_W{1'b1}} << BANK_W);
 
-  function automatic logic [WAY_W-1:0] first_way(logic [WAYS-1:0] vector);
-    logic [WAY_W-1:0] way;
-    way = '0;
-    for (int index = WAYS - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        way = WAY_W'(index);
-      end
-    end
-    return way;
-  endfunction
-
   // INPUTS
   logic                       lookup_in;
   logic                       fill_in;
   logic                       fill_write_next;
   entry_tag_t                 lookup_key;
-  entry_tag_t                 input_key;
   logic         [  SET_W-1:0] input_set;
 
   // INVALIDATION CONTROL
   logic         [EPOCH_W-1:0] epoch;
   logic         [EPOCH_W-1:0] epoch_now;
   logic                       inv_active;
+  logic                       inv_active_next;
   fence_t                     inv_fence;
   logic                       clear_v0;
   logic                       clear_v1;
   logic                       clear_splintered;
-  logic                       inv_read_want;
+  logic                       inv_read_plan;
   logic                       inv_read;
   logic         [  SET_W-1:0] inv_read_set;
   logic                       inv_compare;
@@ -116,7 +106,6 @@ module hs_l2_bank
   logic         [  SET_W-1:0] read_set;
   logic         [  SET_W-1:0] other_set;
   logic         [  SET_W-1:0] lookup_set;
-  logic         [   WAYS-1:0] set_valid_read;
   logic         [   WAYS-1:0] set_v_copy_read;
   logic         [   WAYS-1:0] set_splintered_read;
   logic                       read_now;
@@ -126,29 +115,49 @@ module hs_l2_bank
   logic         [   WAYS-1:0] set_splintered_r;
   entry_tag_t                 s1_key;
   logic                       s1_fill_covered;
+  logic                       slot_open_r;
+  logic                       slot_open_nxt;
+  logic                       slot_now_r;  // a lookup or fill may arrive in this cycle
 
   // 4 KIB ARRAY
-  logic         [   WAYS-1:0] valid_r                                               [SETS];
-  logic         [   WAYS-1:0] valid_nxt                                             [SETS];
-  logic         [   WAYS-1:0] v_copy_r                                              [SETS];
-  logic         [   WAYS-1:0] splintered_r                                          [SETS];
+  logic         [   WAYS-1:0] valid_r                                                     [SETS];
+  logic         [   WAYS-1:0] valid_nxt                                                   [SETS];
+  logic         [   WAYS-1:0] v_copy_r                                                    [SETS];
+  logic         [   WAYS-1:0] v_copy_nxt                                                  [SETS];
+  logic         [   WAYS-1:0] splintered_r                                                [SETS];
+  logic         [   WAYS-1:0] splintered_nxt                                              [SETS];
   logic         [   WAYS-1:0] ram_en;
   logic                       ram_we;
   logic         [  SET_W-1:0] ram_addr;
   logic         [ENTRY_W-1:0] ram_wdata;
   way_entry_t                 write_entry;
-  logic         [ENTRY_W-1:0] ram_rdata                                             [WAYS];
-  way_entry_t                 way_entry                                             [WAYS];
-  entry_tag_t                 way_tag                                               [WAYS];
-  xlate_t                     way_xlate                                             [WAYS];
+  logic         [ENTRY_W-1:0] ram_rdata                                                   [WAYS];
+  way_entry_t                 way_entry                                                   [WAYS];
+  entry_tag_t                 way_tag                                                     [WAYS];
+  entry_tag_t                 way_key_tag                                                 [WAYS];
+  xlate_t                     way_xlate                                                   [WAYS];
   logic         [   WAYS-1:0] way_match;
   logic         [   WAYS-1:0] way_fence;
   logic         [   WAYS-1:0] way_covered;
   logic         [   WAYS-1:0] way_live;
   logic         [   WAYS-1:0] way_hit;
+  logic         [   WAYS-1:0] way_free;
   logic                       hit_4k;
-  logic         [  WAY_W-1:0] hit_way;
-  logic         [  WAY_W-1:0] write_way;
+  logic                       free_4k;
+  logic         [   WAYS-1:0] hit_first;
+  logic         [   WAYS-1:0] free_first;
+  logic         [   WAYS-1:0] victim_first;
+  logic         [   WAYS-1:0] write_first;
+  logic         [   WAYS-1:0] touch_first;
+  logic         [  WAY_W-1:0] touch_way;
+  logic                       clear_r;  // ways of the last set read that a cleanup covers
+  logic         [  SET_W-1:0] clear_set_r;
+  logic         [   WAYS-1:0] clear_ways_r;
+  logic                       pending_r;  // flop bits of the last fill write
+  logic         [  SET_W-1:0] pending_set_r;
+  logic         [   WAYS-1:0] pending_way_r;
+  logic                       pending_v_r;
+  logic                       pending_splintered_r;
   logic         [  WAY_W-1:0] lru_victim;
   logic                       write_now;
   logic                       read_input;
@@ -161,7 +170,9 @@ module hs_l2_bank
   logic                       hit;
   logic                       answer_hit;
   logic                       miss_push;
-  xlate_t                     hit_xlate;
+  xlate_t                     early_xlate;
+  xlate_t                     hit_way_xlate;
+  xlate_t                     answer_xlate;
   logic         [COUNT_W-1:0] miss_count;
   logic                       miss_room;
   logic                       rsp_valid_r;
@@ -178,58 +189,82 @@ module hs_l2_bank
   assign fill_in = i_rst_n && i_fill_valid;
   assign fill_write_next = fill_in && (i_fill.result.fault == FAULT_NONE);
   assign lookup_key = ctx_tag(i_lookup.miss.ctx, i_lookup.miss.vpn);
-  assign input_key = lookup_in ? lookup_key : i_fill.tag;
   assign input_set = lookup_in ? i_lookup.miss.vpn[BANK_W+:SET_W] : i_fill.tag.vpn[BANK_W+:SET_W];
 
   // INVALIDATION CONTROL
   hs_l2_inv_ctrl #(
-    .NUM_BANKS(NUM_BANKS),
-    .SETS     (SETS),
-    .HISTORY  (HISTORY)
+    .NUM_BANKS (NUM_BANKS),
+    .BANK_INDEX(BANK_INDEX),
+    .SETS      (SETS),
+    .HISTORY   (HISTORY)
   ) u_inv_ctrl (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_inv_valid       (i_inv_valid),
-    .i_inv             (i_inv),
-    .o_inv_ack         (o_inv_ack),
-    .o_epoch           (epoch),
-    .o_epoch_now       (epoch_now),
-    .o_active          (inv_active),
-    .o_fence           (inv_fence),
-    .o_clear_v0        (clear_v0),
-    .o_clear_v1        (clear_v1),
-    .o_clear_splintered(clear_splintered),
-    .i_write_next      (fill_write_next),
-    .o_read_want       (inv_read_want),
-    .o_read            (inv_read),
-    .o_read_set        (inv_read_set),
-    .o_compare         (inv_compare),
-    .o_compare_set     (inv_compare_set),
-    .i_fill_epoch      (s1_ans_r.epoch),
-    .i_fill_vpn        (s1_ans_r.tag.vpn),
-    .i_fill_v          (s1_ans_r.tag.v),
-    .i_fill_asid       (s1_ans_r.tag.asid),
-    .i_fill_vmid       (s1_ans_r.tag.vmid),
-    .i_fill_level      (s1_ans_r.result.xlate.level),
-    .i_fill_guest_level(s1_ans_r.result.xlate.guest_level),
-    .i_fill_global     (s1_ans_r.result.xlate.is_global),
-    .i_fill_fault      (s1_ans_r.result.fault != FAULT_NONE),
-    .o_fill_keep       (s1_history_keep),
-    .o_fill_keep_stored(s1_stored_keep)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_inv_valid        (i_inv_valid),
+    .i_inv              (i_inv),
+    .o_inv_ack          (o_inv_ack),
+    .o_epoch            (epoch),
+    .o_epoch_now        (epoch_now),
+    .o_active           (inv_active),
+    .o_active_next      (inv_active_next),
+    .o_fence            (inv_fence),
+    .o_clear_v0         (clear_v0),
+    .o_clear_v1         (clear_v1),
+    .o_clear_splintered (clear_splintered),
+    .i_write_next       (fill_write_next),
+    .o_read_plan        (inv_read_plan),
+    .o_read             (inv_read),
+    .o_read_set         (inv_read_set),
+    .o_compare          (inv_compare),
+    .o_compare_set      (inv_compare_set),
+    .i_fill_epoch       (i_fill.epoch),
+    .i_fill_age         (i_fill.age),
+    .i_fill_vpn         (i_fill.tag.vpn),
+    .i_fill_v           (i_fill.tag.v),
+    .i_fill_asid        (i_fill.tag.asid),
+    .i_fill_vmid        (i_fill.tag.vmid),
+    .i_fill_level       (i_fill.result.xlate.level),
+    .i_fill_guest_level (i_fill.result.xlate.guest_level),
+    .i_fill_global      (i_fill.result.xlate.is_global),
+    .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
+    .i_check_vpn        (s1_ans_r.tag.vpn),
+    .i_check_v          (s1_ans_r.tag.v),
+    .i_check_asid       (s1_ans_r.tag.asid),
+    .i_check_vmid       (s1_ans_r.tag.vmid),
+    .i_check_level      (s1_ans_r.result.xlate.level),
+    .i_check_guest_level(s1_ans_r.result.xlate.guest_level),
+    .i_check_global     (s1_ans_r.result.xlate.is_global),
+    .i_check_fault      (s1_ans_r.result.fault != FAULT_NONE),
+    .o_fill_keep        (s1_history_keep),
+    .o_fill_keep_stored (s1_stored_keep),
+    .o_fill_covered     (s1_fill_covered)
   );
 
   // SLOT
-  // Close the next slot for a fill that can be cached, whose same-tag check
-  // reads the set in this slot and writes the chosen entry in the next one.
-  // Close it also for a set read, and while the lookups in flight could fill
-  // the miss queue.
+  // The slot after next is offered from a register. It is closed for a
+  // planned set read, and while the lookups that may still arrive could fill
+  // the miss queue, counting one in the slot already offered. The slot after
+  // a fill that can be cached is left open here, because the scheduler masks
+  // the bank in that cycle itself.
   always_comb begin
     int unsigned in_flight;
-    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + 1;
+    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + int'(slot_open_r) + 1;
     miss_room = in_flight <= MISS_DEPTH;
   end
 
-  assign o_slot_open = i_rst_n && !fill_write_next && !inv_read_want && miss_room;
+  assign slot_open_nxt = !inv_read_plan && miss_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_open_r <= 1'b0;
+      slot_now_r  <= 1'b0;
+    end else begin
+      slot_open_r <= slot_open_nxt;
+      slot_now_r  <= slot_open_r;
+    end
+  end
+
+  assign o_slot_open = i_rst_n && slot_open_r;
 
   // COMPARE STAGE REGISTERS
   always_ff @(posedge i_clk) begin
@@ -244,11 +279,11 @@ module hs_l2_bank
     end
   end
 
+  // The compare stage words are taken in every offered slot, because the
+  // valids arrive too late to enable wide registers.
   always_ff @(posedge i_clk) begin
-    if (lookup_in) begin
+    if (slot_now_r) begin
       s1_req_r <= i_lookup;
-    end
-    if (fill_in) begin
       s1_ans_r <= i_fill;
     end
   end
@@ -256,28 +291,19 @@ module hs_l2_bank
   // SET STATE
   // The set of the last RAM read, for the lookup or fill or for the set read
   // of an invalidation, is taken with its flop bits as they will be in the
-  // compare stage, so that the compare stage needs no set mux. No fill is
-  // written in a read cycle. The lookup valid arrives late, so it selects
-  // only after the set muxes.
+  // compare stage, so that the compare stage needs no set mux. The bits are
+  // read from the next state of every set, which the late set index only
+  // selects. The lookup valid arrives late, so it selects only after the set
+  // muxes.
   assign other_set = inv_read ? inv_read_set : i_fill.tag.vpn[BANK_W+:SET_W];
   assign lookup_set = i_lookup.miss.vpn[BANK_W+:SET_W];
   assign read_set = lookup_in ? lookup_set : other_set;
   assign read_now = inv_read || read_input;
-  assign set_valid_read = lookup_in ? valid_r[lookup_set] : valid_r[other_set];
-  assign set_v_copy_read = lookup_in ? v_copy_r[lookup_set] : v_copy_r[other_set];
-  assign set_splintered_read = lookup_in ? splintered_r[lookup_set] : splintered_r[other_set];
+  assign set_v_copy_read = lookup_in ? v_copy_nxt[lookup_set] : v_copy_nxt[other_set];
+  assign set_splintered_read = lookup_in ? splintered_nxt[lookup_set] : splintered_nxt[other_set];
 
   always_comb begin
-    set_valid_nxt = set_valid_read;
-    if (clear_v0) begin
-      set_valid_nxt = set_valid_nxt & set_v_copy_read;
-    end
-    if (clear_v1) begin
-      set_valid_nxt = set_valid_nxt & ~set_v_copy_read;
-    end
-    if (clear_splintered) begin
-      set_valid_nxt = set_valid_nxt & ~set_splintered_read;
-    end
+    set_valid_nxt = lookup_in ? valid_nxt[lookup_set] : valid_nxt[other_set];
     if (inv_compare && (data_set_r == read_set)) begin
       set_valid_nxt = set_valid_nxt & ~way_covered;
     end
@@ -319,9 +345,7 @@ module hs_l2_bank
     if (s1_fill_write_r) begin
       ram_we   = 1'b1;
       ram_addr = data_set_r;
-      if (write_now) begin
-        ram_en[write_way] = 1'b1;
-      end
+      ram_en   = write_first & {WAYS{write_now}};
     end else if (inv_read) begin
       ram_en   = '1;
       ram_addr = inv_read_set;
@@ -360,9 +384,16 @@ module hs_l2_bank
       way_xlate[way].g_perm = way_entry[way].g_perm;
     end
 
+    // The set index of a compared way is the key's own, so the compare takes
+    // it from the key rather than from the set register.
+    always_comb begin
+      way_key_tag[way]                    = way_tag[way];
+      way_key_tag[way].vpn[BANK_W+:SET_W] = s1_key.vpn[BANK_W+:SET_W];
+    end
+
     hs_l2_entry_match u_match (
       .i_key   (s1_key),
-      .i_tag   (way_tag[way]),
+      .i_tag   (way_key_tag[way]),
       .i_level (LEVEL_4K),
       .i_global(way_entry[way].is_global),
       .o_match (way_match[way])
@@ -389,32 +420,36 @@ module hs_l2_bank
       & (way_fence | ({WAYS{clear_splintered}} & set_splintered_r));
   assign way_live = set_valid_r & ~way_covered;
   assign way_hit = way_live & way_match;
-  assign hit_4k = |way_hit;
-  assign hit_way = first_way(way_hit);
+  assign way_free = ~way_live;
+
+  hs_first_one #(
+    .WIDTH(WAYS)
+  ) u_hit_way (
+    .i_bits (way_hit),
+    .o_first(hit_first),
+    .o_any  (hit_4k)
+  );
 
   // FILL WRITE
   // Same tag first, then the lowest empty way, then the pseudo-LRU victim.
-  assign write_way = hit_4k ? hit_way : ((|(~way_live)) ? first_way(~way_live) : lru_victim);
+  hs_first_one #(
+    .WIDTH(WAYS)
+  ) u_free_way (
+    .i_bits (way_free),
+    .o_first(free_first),
+    .o_any  (free_4k)
+  );
+
+  assign victim_first = WAYS'(1) << lru_victim;
+  assign write_first = hit_4k ? hit_first : (free_4k ? free_first : victim_first);
 
   // FILL CHECK
   // A fill of an older epoch is kept when no broadcast since covers it. It is
   // then answered with the current epoch, so the L1s take it. The write skips
   // the check of a broadcast in this cycle, because that broadcast blocks the
-  // write anyway.
+  // write anyway. A fill whose age has reached the limit is dropped.
   assign s1_fill_keep = s1_fill_r && s1_history_keep;
   assign s1_fill_cache = s1_fill_write_r && s1_stored_keep;
-
-  hs_l2_fence_match u_fill_fence (
-    .i_fence      (inv_fence),
-    .i_vpn        (s1_ans_r.tag.vpn),
-    .i_v          (s1_ans_r.tag.v),
-    .i_asid       (s1_ans_r.tag.asid),
-    .i_vmid       (s1_ans_r.tag.vmid),
-    .i_level      (s1_ans_r.result.xlate.level),
-    .i_guest_level(s1_ans_r.result.xlate.guest_level),
-    .i_global     (s1_ans_r.result.xlate.is_global),
-    .o_covered    (s1_fill_covered)
-  );
 
   // A kept fill covered by the invalidation still being cleaned up is answered
   // but not cached, so that the result never depends on how far a sweep has
@@ -441,7 +476,16 @@ module hs_l2_bank
     .i_set       (data_set_r),
     .o_victim    (lru_victim),
     .i_touch     (write_now || (answer_hit && hit_4k)),
-    .i_way       (write_now ? write_way : hit_way)
+    .i_way       (touch_way)
+  );
+
+  assign touch_first = write_now ? write_first : hit_first;
+
+  hs_onehot_index #(
+    .WIDTH(WAYS)
+  ) u_touch_way (
+    .i_one_hot(touch_first),
+    .o_index  (touch_way)
   );
 
   // VALID BITS
@@ -457,12 +501,12 @@ module hs_l2_bank
       if (clear_splintered) begin
         valid_nxt[set] = valid_nxt[set] & ~splintered_r[set];
       end
-    end
-    if (inv_compare) begin
-      valid_nxt[data_set_r] = valid_nxt[data_set_r] & ~way_covered;
-    end
-    if (write_now) begin
-      valid_nxt[data_set_r][write_way] = 1'b1;
+      if (clear_r && (clear_set_r == SET_W'(set))) begin
+        valid_nxt[set] = valid_nxt[set] & ~clear_ways_r;
+      end
+      if (pending_r && (pending_set_r == SET_W'(set))) begin
+        valid_nxt[set] = valid_nxt[set] | pending_way_r;
+      end
     end
   end
 
@@ -478,10 +522,58 @@ module hs_l2_bank
     end
   end
 
+  // The covered ways of a set read are cleared in the cycle after the
+  // compare, to keep the fence compare of the RAM word off the enables of
+  // every set. A read of the set in that cycle takes them from here.
   always_ff @(posedge i_clk) begin
-    if (write_now) begin
-      v_copy_r[data_set_r][write_way]     <= s1_ans_r.tag.v;
-      splintered_r[data_set_r][write_way] <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= inv_compare;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clear_set_r  <= data_set_r;
+    clear_ways_r <= way_covered;
+  end
+
+  // The flop bits of a fill write are set one cycle after the RAM write, to
+  // keep the way choice off the enables of every set. A read of the set in
+  // that cycle takes them from the pending registers. No clear can meet them,
+  // because a fill write follows neither a broadcast nor a set read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else begin
+      pending_r <= write_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_set_r        <= data_set_r;
+    pending_way_r        <= write_first;
+    pending_v_r          <= s1_ans_r.tag.v;
+    pending_splintered_r <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
+  end
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      v_copy_nxt[set]     = v_copy_r[set];
+      splintered_nxt[set] = splintered_r[set];
+      for (int way = 0; way < WAYS; way++) begin
+        if (pending_r && (pending_set_r == SET_W'(set)) && pending_way_r[way]) begin
+          v_copy_nxt[set][way]     = pending_v_r;
+          splintered_nxt[set][way] = pending_splintered_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int set = 0; set < SETS; set++) begin
+      v_copy_r[set]     <= v_copy_nxt[set];
+      splintered_r[set] <= splintered_nxt[set];
     end
   end
 
@@ -489,32 +581,49 @@ module hs_l2_bank
   hs_l2_superpages #(
     .SUPERPAGES(SUPERPAGES)
   ) u_superpages (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_key          (input_key),
-    .i_compare      (read_input),
-    .o_hit          (sp_hit),
-    .o_hit_xlate    (sp_hit_xlate),
-    .i_fill         (sp_write),
-    .i_fill_key     (s1_ans_r.tag),
-    .i_fill_xlate   (s1_ans_r.result.xlate),
-    .i_inv_start    (i_rst_n && i_inv_valid),
-    .i_inv_new_fence(i_inv.fence),
-    .i_inv_active   (inv_active),
-    .i_inv_fence    (inv_fence)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_key               (lookup_key),
+    .i_compare_fill_key  (i_fill.tag),
+    .i_compare_fill_level(i_fill.result.xlate.level),
+    .i_compare           (read_input),
+    .o_hit               (sp_hit),
+    .o_hit_xlate         (sp_hit_xlate),
+    .i_fill              (sp_write),
+    .i_fill_key          (s1_ans_r.tag),
+    .i_fill_xlate        (s1_ans_r.result.xlate),
+    .i_inv_start         (i_rst_n && i_inv_valid),
+    .i_inv_new_fence     (i_inv.fence),
+    .i_inv_active        (inv_active),
+    .i_inv_active_next   (inv_active_next)
   );
 
   // OUTCOME
   // A 4 KiB hit is taken ahead of a superpage hit. A refetch always misses.
-  assign hit        = hit_4k || sp_hit;
-  assign answer_hit = s1_lookup_r && !s1_req_r.miss.refetch && hit;
-  assign miss_push  = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
-  assign hit_xlate  = hit_4k ? way_xlate[hit_way] : sp_hit_xlate;
+  assign hit         = hit_4k || sp_hit;
+  assign answer_hit  = s1_lookup_r && !s1_req_r.miss.refetch && hit;
+  assign miss_push   = s1_lookup_r && (s1_req_r.miss.refetch || !hit);
+
+  // ANSWER WORD
+  // The word is taken for every lookup or fill, so that the late hit and keep
+  // decisions drive only the valid. The translation is chosen ahead of the
+  // tag compare between the fill and the superpage hit, and the one-hot 4 KiB
+  // hit then takes a way instead.
+  assign early_xlate = s1_fill_r ? s1_ans_r.result.xlate : sp_hit_xlate;
+
+  always_comb begin
+    hit_way_xlate = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      hit_way_xlate = hit_way_xlate | (way_xlate[way] & {$bits(xlate_t) {hit_first[way]}});
+    end
+  end
+
+  assign answer_xlate = (hit_4k && !s1_fill_r) ? hit_way_xlate : early_xlate;
 
   always_comb begin
     rsp_valid_nxt = answer_hit || s1_fill_keep;
     rsp_nxt       = '0;
-    if (s1_fill_keep) begin
+    if (s1_fill_r) begin
       rsp_nxt.waiters   = s1_ans_r.waiters;
       rsp_nxt.epoch     = epoch_now;
       rsp_nxt.from_walk = 1'b1;
@@ -524,8 +633,8 @@ module hs_l2_bank
       rsp_nxt.waiters.mshr[s1_req_r.port]  = s1_req_r.miss.mshr;
       rsp_nxt.epoch                        = epoch;
       rsp_nxt.result.fault                 = FAULT_NONE;
-      rsp_nxt.result.xlate                 = hit_xlate;
     end
+    rsp_nxt.result.xlate = answer_xlate;
   end
 
   always_ff @(posedge i_clk) begin
@@ -539,7 +648,7 @@ module hs_l2_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (rsp_valid_nxt) begin
+    if (s1_lookup_r || s1_fill_r) begin
       rsp_r <= rsp_nxt;
     end
     if (s1_fill_r) begin
@@ -582,7 +691,7 @@ module hs_l2_bank
   a_slot_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_lookup_valid || i_fill_valid) |-> $past(
-      o_slot_open
+    o_slot_open
   ))
   else $error("hs_l2_bank: lookup or fill in a closed slot");
 
@@ -592,7 +701,7 @@ module hs_l2_bank
 
   a_one_ram_operation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {s1_fill_write_r, inv_read, read_input}
+    {s1_fill_write_r, inv_read, read_input}
   ))
   else $error("hs_l2_bank: two RAM operations in one slot");
 
@@ -607,18 +716,30 @@ module hs_l2_bank
 
   a_answer_has_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> ($past(
-      lookup_in, 2
+    lookup_in, 2
   ) || $past(
-      s1_fill_keep
+    s1_fill_keep
   )))
   else $error("hs_l2_bank: answer without a lookup or fill");
 
   a_set_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s1_lookup_r || s1_fill_r || inv_compare) |-> (set_valid_r == valid_r[data_set_r])
+    (s1_lookup_r || s1_fill_r || inv_compare) |-> (set_valid_r
+      == (valid_r[data_set_r] & ~((clear_r && (clear_set_r == data_set_r)) ? clear_ways_r : '0)))
       && (set_v_copy_r === v_copy_r[data_set_r])
       && (set_splintered_r === splintered_r[data_set_r]))
   else $error("hs_l2_bank: set state taken at the read differs from the flops");
+
+  a_key_in_read_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_lookup_r || s1_fill_r) |-> (s1_key.vpn[BANK_W+:SET_W] == data_set_r))
+  else $error("hs_l2_bank: compared key outside the set that was read");
+
+  a_pending_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r |-> !clear_v0 && !clear_v1 && !inv_compare && !clear_r && !write_now
+      && !(clear_splintered && pending_splintered_r))
+  else $error("hs_l2_bank: pending flop write meets a clear or another write");
 
   a_compare_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -630,13 +751,48 @@ module hs_l2_bank
     s1_fill_write_r |-> !lookup_in && !fill_in && !inv_read)
   else $error("hs_l2_bank: the slot of a fill write was given away");
 
+  a_slot_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lookup_valid || i_fill_valid) |-> slot_now_r)
+  else $error("hs_l2_bank: lookup or fill outside an offered slot");
+
+  a_nothing_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_write_next |=> !i_lookup_valid && !i_fill_valid)
+  else $error("hs_l2_bank: lookup or fill in the cycle after a fill that can be cached");
+
+  a_slot_closed_for_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_read |-> $past(!o_slot_open))
+  else $error("hs_l2_bank: set read in a slot that was offered");
+
+  // The distance is taken modulo the epoch range. A fill sixteen or more
+  // broadcasts old would pass here, which the age field rules out.
+  logic [EPOCH_W-1:0] check_distance;
+
+  assign check_distance = epoch - s1_ans_r.epoch;
+
+  a_fill_within_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_r && (s1_ans_r.age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) |-> (int'(check_distance) <= HISTORY))
+  else
+    $error(
+      "hs_l2_bank: fill %0d broadcasts old with age %0d reached the epoch check",
+      check_distance,
+      s1_ans_r.age
+    );
+
+  a_old_fill_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_r && (s1_ans_r.age >= ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) |-> !s1_fill_keep && !s1_stored_keep)
+  else $error("hs_l2_bank: fill at the age limit kept");
+
   a_fill_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_in |-> ##2 o_fill_report_valid)
   else $error("hs_l2_bank: fill without a report");
 
   a_report_has_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fill_report_valid |-> $past(
-      fill_in, 2
+    fill_in, 2
   ))
   else $error("hs_l2_bank: report without a fill");
 

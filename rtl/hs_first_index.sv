@@ -33,9 +33,10 @@ module hs_first_index #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Unknown bits are skipped, since a select whose result is not used may see them.
+  // Unknown bits are skipped, since a select whose result is not used may see them,
+  // and so is the start, before any register that feeds the select is reset.
   always_comb begin
-    if (o_any && !$isunknown(i_bits)) begin
+    if (o_any && !$isunknown(i_bits) && $time > 0) begin
       assert (i_bits[o_index]);
       for (int position = 0; position < WIDTH; position++) begin
         if (position < int'(o_index)) begin

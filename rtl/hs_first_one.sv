@@ -22,9 +22,10 @@ module hs_first_one #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Unknown bits are skipped, since a select whose result is not used may see them.
+  // Unknown bits are skipped, since a select whose result is not used may see them,
+  // and so is the start, before any register that feeds the select is reset.
   always_comb begin
-    if (!$isunknown(i_bits)) begin
+    if (!$isunknown(i_bits) && $time > 0) begin
       assert ($onehot0(o_first));
       assert ((o_first == '0) == (i_bits == '0));
     end

@@ -21,9 +21,10 @@ module hs_onehot_index #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Unknown bits are skipped, since a select whose result is not used may see them.
+  // Unknown bits are skipped, since a select whose result is not used may see them,
+  // and so is the start, before any register that feeds the select is reset.
   always_comb begin
-    if (!$isunknown(i_one_hot)) begin
+    if (!$isunknown(i_one_hot) && $time > 0) begin
       assert ($onehot0(i_one_hot));
     end
   end

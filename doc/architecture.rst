@@ -131,8 +131,22 @@ the interface specification lists with their budgets. A bank drives
 takes the slot after next. The bank no longer closes the slot that follows a
 fill. The scheduler knows which fills it placed, so it masks that bank itself
 in the cycle after a fill that can be cached. A set read or the first sweep
-read still takes the slot two cycles after the broadcast, and the miss queue
-closes the slot one entry earlier than a combinational check would.
+read is planned two cycles ahead, so it still takes the slot two cycles after
+the broadcast. A fill that can be cached and lands in the slot before a
+planned read writes in that slot, and the read moves to the next slot, which
+the bank closes in the cycle of the fill. The bank keeps the slot after next
+open only while the queued misses, the lookups in its compare stage and at
+its input, one lookup for the slot already offered and the new lookup fit in
+``BANK_MISS_DEPTH``.
+
+The bank compares a fill with its stored broadcasts and with the broadcast of
+its arrival cycle as the fill arrives, and combines the results in the
+compare stage. The valid, V-copy and splintered bits of a 4 KiB fill are set
+one cycle after the RAM write, and the clears of a set read one cycle after
+its compare. A read of that set in between takes them from the pending
+registers. A superpage fill writes the live entry of its tag and level, else
+the lowest empty entry, else the rotating victim, as seen in its compare
+cycle.
 
 A fill that can be cached takes two slots. A 4 KiB fill reads its set first
 and writes the same-tag way, else an empty way, else the pseudo-LRU victim in
@@ -242,8 +256,11 @@ broadcasts itself.
   therefore sent again only when a broadcast that covers its translation
   lands while its answer is in flight.
 * A bank knows its own index (``BANK_INDEX``), so only the home bank of an
-  address fence reads the fenced set. Every bank still compares its
-  superpage array and clears its splintered entries.
+  address fence reads the fenced set. Another bank clears its covered
+  superpage entries, and for a V=1 fence its splintered entries, in the cycle
+  after the broadcast and acknowledges one cycle later. The home bank
+  acknowledges after its set read, at the earliest four cycles after the
+  broadcast.
 
 Reset returns every epoch to zero. The shootdown engine's round robin starts
 from the cross-cluster port after reset, so frequent resets cannot starve

@@ -527,7 +527,7 @@ after it) on every L1, bank and the walker pool. The engine never broadcasts
 before every agent has acknowledged the previous broadcast, so broadcasts are
 at least two cycles apart. Only the home bank of an address fence (the bank
 of the fenced 4 KiB page, its VPN modulo ``NUM_BANKS``) reads the fenced set.
-``o_slot_open`` is low during reset.
+``o_slot_open`` is low during reset and in the first cycle after it.
 
 A fill that reaches a bank in the broadcast cycle is checked against the
 incoming epoch. A hit compared at a bank in the broadcast cycle carries the

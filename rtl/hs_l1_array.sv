@@ -23,10 +23,12 @@ module hs_l1_array
     input fence_t i_inv_fence,
     output logic   [ENTRIES-1:0] o_covered,    // entries the invalidation drops at the end of this cycle
 
+    // ENTRY PERMISSIONS
+    output perm_t [ENTRIES-1:0] o_s1_perm,
+    output perm_t [ENTRIES-1:0] o_g_perm,
+
     // READ PORT
-    input  logic   [ENTRIES-1:0] i_read_match,
-    output logic                 o_read_hit,
-    output logic                 o_read_covered,
+    input  logic   [ENTRIES-1:0] i_read_first,  // one-hot
     output xlate_t               o_read_xlate
 );
 
@@ -42,7 +44,6 @@ module hs_l1_array
   logic       [ENTRIES-1:0] covered_nxt;
   logic       [ENTRIES-1:0] replaced;
   logic                     free_any;
-  logic       [ENTRIES-1:0] read_first;
   logic       [INDEX_W-1:0] free_index;
   logic       [INDEX_W-1:0] victim;
 
@@ -126,6 +127,13 @@ module hs_l1_array
   assign o_covered = covered_r;
 
   always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      o_s1_perm[entry] = xlate_r[entry].s1_perm;
+      o_g_perm[entry]  = xlate_r[entry].g_perm;
+    end
+  end
+
+  always_comb begin
     valid_nxt = valid_r & ~(covered_r | replaced);
     if (i_install_valid && !i_install_drop) begin
       valid_nxt[victim] = 1'b1;
@@ -152,22 +160,13 @@ module hs_l1_array
   end
 
   // READ
-  hs_first_one #(
-      .WIDTH(ENTRIES)
-  ) u_read (
-      .i_bits (i_read_match),
-      .o_first(read_first),
-      .o_any  (o_read_hit)
-  );
-
   always_comb begin
     o_read_xlate = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (read_first[entry]) begin
+      if (i_read_first[entry]) begin
         o_read_xlate = o_read_xlate | xlate_r[entry];
       end
     end
-    o_read_covered = |(read_first & covered_r);
   end
 
   // ASSERTIONS
@@ -176,9 +175,9 @@ module hs_l1_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_install_valid |-> (32'(victim) < ENTRIES));
   a_read_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_first));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_read_first));
   a_read_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_match & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_first & ~valid_r) == '0);
 `endif
 
 endmodule

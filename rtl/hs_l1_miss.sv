@@ -67,6 +67,7 @@ module hs_l1_miss
   // MSHR STATE
   mshr_state_e  [   MSHRS-1:0]                    state_r;
   mshr_state_e  [   MSHRS-1:0]                    state_nxt;
+  logic         [   MSHRS-1:0]                    wait_r;  // state_r is MSHR_WAIT
   logic         [   MSHRS-1:0]                    prefetch_r;
   logic         [   MSHRS-1:0]                    prefetch_nxt;
   logic         [   MSHRS-1:0]                    refetch_r;
@@ -91,6 +92,9 @@ module hs_l1_miss
   logic         [ WAITERS-1:0]                    waiter_mxr_r;
   logic         [ WAITERS-1:0]                    waiter_vs_mxr_r;
   logic         [ WAITERS-1:0]                    waiter_hlvx_r;
+  logic         [ WAITERS-1:0]                    waiter_v_r;  // copies of the MSHR key's modes
+  logic         [ WAITERS-1:0]                    waiter_s1_paged_r;
+  logic         [ WAITERS-1:0]                    waiter_g_paged_r;
 
   // MISS PORT STATE
   logic                                           miss_valid_r;
@@ -208,46 +212,84 @@ module hs_l1_miss
   // ANSWER OF EACH MSHR
   // Each MSHR picks its first waiter and answers it from the held fill, or
   // from the arriving fill while it waits for one, so that the fill's MSHR
-  // number only steers the last select.
+  // number only steers the last select. The wait state has its own register
+  // to steer the wide result select, because the decode of state_r also
+  // feeds every next-state term.
   walk_result_t [MSHRS-1:0] mshr_result;
   logic         [MSHRS-1:0] mshr_from_walk;
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      mshr_result[mshr]    = (state_r[mshr] == MSHR_WAIT) ? i_fill.result : result_r[mshr];
-      mshr_from_walk[mshr] = (state_r[mshr] == MSHR_WAIT) ? i_fill.from_walk : from_walk_r[mshr];
+      mshr_result[mshr]    = wait_r[mshr] ? i_fill.result : result_r[mshr];
+      mshr_from_walk[mshr] = wait_r[mshr] ? i_fill.from_walk : from_walk_r[mshr];
     end
   end
 
   // WAITER PERMISSIONS
-  // Every waiter checks its own access against its MSHR's fill beside the
-  // pick, to keep the pick off the path to the permission check.
+  // Every waiter checks its own access against the fill bus and against the
+  // fill held by each MSHR, and its owner selects one result. Indexing the
+  // results by the waiter's MSHR number first would put that wide select
+  // ahead of the check, on the path into the answer and the drain outcome.
+  logic [MSHRS-1:0] mshr_clean;  // no fault and not from a walk
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      mshr_clean[mshr] = (mshr_result[mshr].fault == FAULT_NONE) && !mshr_from_walk[mshr];
+    end
+  end
+
   logic [WAITERS-1:0] waiter_s1_deny;
   logic [WAITERS-1:0] waiter_g_deny;
   logic [WAITERS-1:0] waiter_refetch;
 
   for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_refetch
-    logic [MSHR_W-1:0] mshr;
+    logic             fill_s1_deny;
+    logic             fill_g_deny;
+    logic [MSHRS-1:0] held_s1_deny;
+    logic [MSHRS-1:0] held_g_deny;
+    logic [MSHRS-1:0] s1_deny;
+    logic [MSHRS-1:0] g_deny;
 
-    assign mshr = waiter_mshr_r[waiter];
-
-    hs_l1_perm u_perm (
+    hs_l1_perm u_fill_perm (
         .i_access  (waiter_access_r[waiter]),
         .i_priv_s  (waiter_priv_s_r[waiter]),
         .i_sum     (waiter_sum_r[waiter]),
         .i_mxr     (waiter_mxr_r[waiter]),
         .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
         .i_hlvx    (waiter_hlvx_r[waiter]),
-        .i_v       (ctx_r[mshr].v),
-        .i_s1_paged(ctx_r[mshr].s1_mode != MODE_BARE),
-        .i_g_paged (ctx_r[mshr].v && (ctx_r[mshr].g_mode != MODE_BARE)),
-        .i_s1_perm (mshr_result[mshr].xlate.s1_perm),
-        .i_g_perm  (mshr_result[mshr].xlate.g_perm),
-        .o_s1_deny (waiter_s1_deny[waiter]),
-        .o_g_deny  (waiter_g_deny[waiter])
+        .i_v       (waiter_v_r[waiter]),
+        .i_s1_paged(waiter_s1_paged_r[waiter]),
+        .i_g_paged (waiter_g_paged_r[waiter]),
+        .i_s1_perm (i_fill.result.xlate.s1_perm),
+        .i_g_perm  (i_fill.result.xlate.g_perm),
+        .o_s1_deny (fill_s1_deny),
+        .o_g_deny  (fill_g_deny)
     );
 
-    assign waiter_refetch[waiter] = (mshr_result[mshr].fault == FAULT_NONE) && !mshr_from_walk[mshr] &&
+    for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_held
+      hs_l1_perm u_held_perm (
+          .i_access  (waiter_access_r[waiter]),
+          .i_priv_s  (waiter_priv_s_r[waiter]),
+          .i_sum     (waiter_sum_r[waiter]),
+          .i_mxr     (waiter_mxr_r[waiter]),
+          .i_vs_mxr  (waiter_vs_mxr_r[waiter]),
+          .i_hlvx    (waiter_hlvx_r[waiter]),
+          .i_v       (waiter_v_r[waiter]),
+          .i_s1_paged(waiter_s1_paged_r[waiter]),
+          .i_g_paged (waiter_g_paged_r[waiter]),
+          .i_s1_perm (result_r[mshr].xlate.s1_perm),
+          .i_g_perm  (result_r[mshr].xlate.g_perm),
+          .o_s1_deny (held_s1_deny[mshr]),
+          .o_g_deny  (held_g_deny[mshr])
+      );
+    end
+
+    assign s1_deny = (wait_r & {MSHRS{fill_s1_deny}}) | (~wait_r & held_s1_deny);
+    assign g_deny  = (wait_r & {MSHRS{fill_g_deny}}) | (~wait_r & held_g_deny);
+
+    assign waiter_s1_deny[waiter] = |(waiter_owner_r[waiter] & s1_deny);
+    assign waiter_g_deny[waiter]  = |(waiter_owner_r[waiter] & g_deny);
+    assign waiter_refetch[waiter] = |(waiter_owner_r[waiter] & mshr_clean) &&
                                     !waiter_s1_deny[waiter] && waiter_g_deny[waiter];
   end
 
@@ -551,10 +593,12 @@ module hs_l1_miss
 
   // WAITER NEXT STATE
   // Refetch flags are cleared one cycle after their MSHR is sent again. It
-  // sits in the send state for that cycle, where no fill can reach it.
+  // sits in the send state for that cycle, where no fill can reach it. The
+  // flag of a free slot is held clear, so a lookup taking the slot finds it
+  // clear and the late take decision stays off the flags.
   always_comb begin
     waiter_valid_nxt = waiter_valid_r & ~drain_answered;
-    waiter_flag_nxt  = waiter_flag_r | drain_flagged;
+    waiter_flag_nxt  = (waiter_flag_r | drain_flagged) & waiter_valid_r;
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
       if (flag_clear_r[waiter_mshr_r[waiter]]) begin
         waiter_flag_nxt[waiter] = 1'b0;
@@ -562,7 +606,6 @@ module hs_l1_miss
     end
     if (s1_take) begin
       waiter_valid_nxt[slot] = 1'b1;
-      waiter_flag_nxt[slot]  = 1'b0;
     end
   end
 
@@ -570,6 +613,7 @@ module hs_l1_miss
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= {MSHRS{MSHR_FREE}};
+      wait_r          <= '0;
       waiter_valid_r  <= '0;
       waiter_flag_r   <= '0;
       miss_valid_r    <= 1'b0;
@@ -578,6 +622,9 @@ module hs_l1_miss
       flag_clear_r    <= '0;
     end else begin
       state_r         <= state_nxt;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        wait_r[mshr] <= (state_nxt[mshr] == MSHR_WAIT);
+      end
       waiter_valid_r  <= waiter_valid_nxt;
       waiter_flag_r   <= waiter_flag_nxt;
       miss_valid_r    <= miss_valid_nxt;
@@ -592,7 +639,10 @@ module hs_l1_miss
     refetch_r  <= refetch_nxt;
     miss_r     <= miss_nxt;
 
-    if (s1_allocate) begin
+    // The key and the waiter are written to the free MSHR and slot whether or
+    // not the lookup takes them, which keeps the late take decision off the
+    // enables. Neither is read while it is free.
+    if (free_any) begin
       vpn_r[alloc_mshr] <= s1_vpn;
       ctx_r[alloc_mshr] <= s1_ctx;
     end
@@ -608,7 +658,7 @@ module hs_l1_miss
       end
     end
 
-    if (s1_take) begin
+    if (slot_any) begin
       waiter_mshr_r[slot]   <= s1_mshr;
       waiter_owner_r[slot]  <= MSHRS'(1) << s1_mshr;
       waiter_tag_r[slot]    <= i_s1_req.tag;
@@ -619,6 +669,9 @@ module hs_l1_miss
       waiter_mxr_r[slot]    <= i_s1_req.mxr;
       waiter_vs_mxr_r[slot] <= i_s1_req.vs_mxr;
       waiter_hlvx_r[slot]   <= i_s1_req.hlvx;
+      waiter_v_r[slot]        <= s1_ctx.v;
+      waiter_s1_paged_r[slot] <= (s1_ctx.s1_mode != MODE_BARE);
+      waiter_g_paged_r[slot]  <= s1_ctx.v && (s1_ctx.g_mode != MODE_BARE);
     end
 
     install_tag_r   <= ctx_tag(ctx_r[i_fill.mshr], vpn_r[i_fill.mshr]);
@@ -651,9 +704,13 @@ module hs_l1_miss
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [  MSHRS-1:0] has_waiter;
+  logic [  MSHRS-1:0] waiting;
   logic [WAITERS-1:0] drain_waiting;
 
   always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      waiting[mshr] = (state_r[mshr] == MSHR_WAIT);
+    end
     has_waiter = '0;
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
       if (waiter_valid_r[waiter]) begin
@@ -706,6 +763,18 @@ module hs_l1_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drain_source));
   a_slot_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_take |-> slot_any);
+  for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_mode_check
+    a_waiter_modes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) waiter_valid_r[waiter] |->
+      (waiter_v_r[waiter] == ctx_r[waiter_mshr_r[waiter]].v) &&
+      (waiter_s1_paged_r[waiter] == (ctx_r[waiter_mshr_r[waiter]].s1_mode != MODE_BARE)) &&
+      (waiter_g_paged_r[waiter] == (ctx_r[waiter_mshr_r[waiter]].v &&
+                                    (ctx_r[waiter_mshr_r[waiter]].g_mode != MODE_BARE))));
+  end
+  a_wait_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r == waiting);
+  a_flag_needs_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiter_flag_r & ~waiter_valid_r) == '0);
   a_held_not_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_vector & fill_for) == '0);
 `endif

@@ -191,6 +191,9 @@ module hs_l1_tlb
   logic   [ENTRIES-1:0] s0_match;
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
+  perm_t  [ENTRIES-1:0] entry_s1_perm;
+  perm_t  [ENTRIES-1:0] entry_g_perm;
+  logic   [ENTRIES-1:0] read_first;
   logic                 read_hit;
   logic                 read_covered;
   xlate_t               read_xlate;
@@ -209,9 +212,9 @@ module hs_l1_tlb
       .i_inv_valid    (i_inv_valid),
       .i_inv_fence    (i_inv.fence),
       .o_covered      (covered),
-      .i_read_match   (s1_match_r),
-      .o_read_hit     (read_hit),
-      .o_read_covered (read_covered),
+      .o_s1_perm      (entry_s1_perm),
+      .o_g_perm       (entry_g_perm),
+      .i_read_first   (read_first),
       .o_read_xlate   (read_xlate)
   );
 
@@ -230,6 +233,35 @@ module hs_l1_tlb
         end
       end
     end
+  end
+
+  // STAGE 0 PERMISSIONS
+  // Every entry checks the lookup's access beside the compare, and stage 1
+  // takes the result of its hit from a register. The check after the read
+  // would sit between the match and the miss decision. An entry cannot change
+  // between the stages, because an install never shares a cycle with a
+  // lookup in stage 0.
+  logic [ENTRIES-1:0] entry_s1_deny;
+  logic [ENTRIES-1:0] entry_g_deny;
+  logic [ENTRIES-1:0] entry_s1_deny_r;
+  logic [ENTRIES-1:0] entry_g_deny_r;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_perm
+    hs_l1_perm u_perm (
+        .i_access  (s0_req.access),
+        .i_priv_s  (s0_req.priv_s),
+        .i_sum     (s0_req.sum),
+        .i_mxr     (s0_req.mxr),
+        .i_vs_mxr  (s0_req.vs_mxr),
+        .i_hlvx    (s0_req.hlvx),
+        .i_v       (s0_req.ctx.v),
+        .i_s1_paged(s0_req.ctx.s1_mode != MODE_BARE),
+        .i_g_paged (s0_req.ctx.v && (s0_req.ctx.g_mode != MODE_BARE)),
+        .i_s1_perm (entry_s1_perm[entry]),
+        .i_g_perm  (entry_g_perm[entry]),
+        .o_s1_deny (entry_s1_deny[entry]),
+        .o_g_deny  (entry_g_deny[entry])
+    );
   end
 
   // STAGE 1 REGISTERS
@@ -259,11 +291,66 @@ module hs_l1_tlb
       s1_pass_fault_r   <= s0_pass_fault;
       s1_noncanonical_r <= s0_noncanonical;
       s1_gpa_fault_r    <= s0_gpa_fault;
+      entry_s1_deny_r   <= entry_s1_deny;
+      entry_g_deny_r    <= entry_g_deny;
     end
     if (s1_park) begin
       replay_req_r <= s1_req_r;
     end
   end
+
+  // STAGE 1 HIT SELECT
+  // The first match is found by group, from the registered group flags, and
+  // within each group. The miss decision needs only single bits of the first
+  // match, which are selected within each group before the group select, so
+  // that it does not wait for the wide one-hot vector.
+  localparam int unsigned PADDED = GROUPS * GROUP;
+
+  logic [PADDED-1:0] match_padded;
+  logic [PADDED-1:0] s1_deny_padded;
+  logic [PADDED-1:0] g_deny_padded;
+  logic [PADDED-1:0] covered_padded;
+  logic [GROUPS-1:0] group_first;
+  logic [GROUPS-1:0] group_s1_deny;
+  logic [GROUPS-1:0] group_g_deny;
+  logic [GROUPS-1:0] group_covered;
+  logic [PADDED-1:0] member_first;
+  logic [PADDED-1:0] padded_first;
+  logic              hit_s1_deny;
+  logic              hit_g_deny;
+
+  assign match_padded   = PADDED'(s1_match_r);
+  assign s1_deny_padded = PADDED'(entry_s1_deny_r);
+  assign g_deny_padded  = PADDED'(entry_g_deny_r);
+  assign covered_padded = PADDED'(covered);
+
+  hs_first_one #(
+      .WIDTH(GROUPS)
+  ) u_group_first (
+      .i_bits (s1_found_r),
+      .o_first(group_first),
+      .o_any  (read_hit)
+  );
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    hs_first_one #(
+        .WIDTH(GROUP)
+    ) u_member_first (
+        .i_bits (match_padded[group*GROUP+:GROUP]),
+        .o_first(member_first[group*GROUP+:GROUP]),
+        .o_any  ()
+    );
+
+    assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
+    assign group_g_deny[group]  = |(member_first[group*GROUP+:GROUP] & g_deny_padded[group*GROUP+:GROUP]);
+    assign group_covered[group] = |(member_first[group*GROUP+:GROUP] & covered_padded[group*GROUP+:GROUP]);
+    assign padded_first[group*GROUP+:GROUP] = group_first[group] ? member_first[group*GROUP+:GROUP] : '0;
+  end
+
+  assign read_first   = padded_first[ENTRIES-1:0];
+  assign hit_s1_deny  = |(group_first & group_s1_deny);
+  assign hit_g_deny   = |(group_first & group_g_deny);
+  assign read_covered = |(group_first & group_covered);
 
   // STAGE 1 HIT CHECK
   walk_result_t hit_result;
@@ -280,24 +367,6 @@ module hs_l1_tlb
     hit_result.xlate = read_xlate;
   end
 
-  logic hit_s1_deny;
-  logic hit_g_deny;
-
-  hs_l1_perm u_hit_perm (
-      .i_access  (s1_req_r.access),
-      .i_priv_s  (s1_req_r.priv_s),
-      .i_sum     (s1_req_r.sum),
-      .i_mxr     (s1_req_r.mxr),
-      .i_vs_mxr  (s1_req_r.vs_mxr),
-      .i_hlvx    (s1_req_r.hlvx),
-      .i_v       (s1_req_r.ctx.v),
-      .i_s1_paged(s1_req_r.ctx.s1_mode != MODE_BARE),
-      .i_g_paged (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)),
-      .i_s1_perm (read_xlate.s1_perm),
-      .i_g_perm  (read_xlate.g_perm),
-      .o_s1_deny (hit_s1_deny),
-      .o_g_deny  (hit_g_deny)
-  );
 
   hs_l1_answer u_hit_answer (
       .i_tag      (s1_req_r.tag),
@@ -382,9 +451,35 @@ module hs_l1_tlb
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_found_r != '0) == read_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_match_r != '0) == read_hit);
+  a_first_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_first == (s1_match_r & (~s1_match_r + 1'b1)));
   a_ack_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
+
+  logic read_s1_deny;
+  logic read_g_deny;
+
+  hs_l1_perm u_read_perm (
+      .i_access  (s1_req_r.access),
+      .i_priv_s  (s1_req_r.priv_s),
+      .i_sum     (s1_req_r.sum),
+      .i_mxr     (s1_req_r.mxr),
+      .i_vs_mxr  (s1_req_r.vs_mxr),
+      .i_hlvx    (s1_req_r.hlvx),
+      .i_v       (s1_req_r.ctx.v),
+      .i_s1_paged(s1_req_r.ctx.s1_mode != MODE_BARE),
+      .i_g_paged (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)),
+      .i_s1_perm (read_xlate.s1_perm),
+      .i_g_perm  (read_xlate.g_perm),
+      .o_s1_deny (read_s1_deny),
+      .o_g_deny  (read_g_deny)
+  );
+
+  a_deny_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && read_hit |-> (hit_s1_deny == read_s1_deny) && (hit_g_deny == read_g_deny));
 `endif
 
 endmodule

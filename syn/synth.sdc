@@ -16,7 +16,11 @@ unset_input_delay -clock core_clock [get_ports i_rst_n]
 # walker pool and the shootdown engine. Its walk answer ready keeps the full
 # port delay, which is its budget behind the scheduler. The whole-block run
 # has none of these ports and is not changed.
+# The L1's fills leave a register of the response network, its broadcasts one
+# of the shootdown engine and its miss credits one of the scheduler. Its
+# lookups come from the core and keep the port delay.
 set unit_registered_inputs [dict create \
+  hs_l1_tlb {i_fill* i_inv* i_miss_credit*} \
   hs_sched {i_miss* i_slot_open* i_walk_ans*} \
   hs_miss_tracker {i_fill_report* i_walk_done* i_inv_valid}]
 set unit_name [get_name [current_design]]

@@ -39,6 +39,7 @@ module hs_l1_miss
 
     // INSTALL
     output logic       o_install_valid,
+    output logic       o_install_next,   // o_install_valid of the next cycle
     output logic       o_install_drop,   // covered by the invalidation applied now
     output entry_tag_t o_install_tag,
     output xlate_t     o_install_xlate,
@@ -285,10 +286,10 @@ module hs_l1_miss
     end
 
     assign s1_deny = (wait_r & {MSHRS{fill_s1_deny}}) | (~wait_r & held_s1_deny);
-    assign g_deny  = (wait_r & {MSHRS{fill_g_deny}}) | (~wait_r & held_g_deny);
+    assign g_deny = (wait_r & {MSHRS{fill_g_deny}}) | (~wait_r & held_g_deny);
 
     assign waiter_s1_deny[waiter] = |(waiter_owner_r[waiter] & s1_deny);
-    assign waiter_g_deny[waiter]  = |(waiter_owner_r[waiter] & g_deny);
+    assign waiter_g_deny[waiter] = |(waiter_owner_r[waiter] & g_deny);
     assign waiter_refetch[waiter] = |(waiter_owner_r[waiter] & mshr_clean) &&
                                     !waiter_s1_deny[waiter] && waiter_g_deny[waiter];
   end
@@ -533,11 +534,13 @@ module hs_l1_miss
 
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       case (state_r[mshr])
+        // The flags of a free MSHR are never read, so they follow the lookup
+        // stage without waiting for the allocate decision.
         MSHR_FREE: begin
+          prefetch_nxt[mshr] = i_s1_req.prefetch;
+          refetch_nxt[mshr]  = i_s1_refetch;
           if (s1_allocate && (alloc_mshr == MSHR_W'(mshr))) begin
-            state_nxt[mshr]    = send_s1 ? MSHR_WAIT : MSHR_SEND;
-            prefetch_nxt[mshr] = i_s1_req.prefetch;
-            refetch_nxt[mshr]  = i_s1_refetch;
+            state_nxt[mshr] = send_s1 ? MSHR_WAIT : MSHR_SEND;
           end
         end
 
@@ -582,7 +585,7 @@ module hs_l1_miss
 
       // A lookup that joins a miss not yet sent makes it a demand miss, and a
       // refetch, so that the sent request serves every waiter.
-      if (s1_join && (s1_mshr == MSHR_W'(mshr))) begin
+      if (i_s1_miss && key_hit[mshr]) begin
         if (state_r[mshr] == MSHR_SEND) begin
           prefetch_nxt[mshr] = prefetch_r[mshr] && i_s1_req.prefetch;
         end
@@ -621,7 +624,7 @@ module hs_l1_miss
       install_valid_r <= 1'b0;
       flag_clear_r    <= '0;
     end else begin
-      state_r         <= state_nxt;
+      state_r <= state_nxt;
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         wait_r[mshr] <= (state_nxt[mshr] == MSHR_WAIT);
       end
@@ -629,7 +632,7 @@ module hs_l1_miss
       waiter_flag_r   <= waiter_flag_nxt;
       miss_valid_r    <= miss_valid_nxt;
       credit_r        <= credit_nxt;
-      install_valid_r <= fill_ok && (i_fill.result.fault == FAULT_NONE);
+      install_valid_r <= o_install_next;
       flag_clear_r    <= flag_clear;
     end
   end
@@ -659,16 +662,16 @@ module hs_l1_miss
     end
 
     if (slot_any) begin
-      waiter_mshr_r[slot]   <= s1_mshr;
-      waiter_owner_r[slot]  <= MSHRS'(1) << s1_mshr;
-      waiter_tag_r[slot]    <= i_s1_req.tag;
-      waiter_offset_r[slot] <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
-      waiter_access_r[slot] <= i_s1_req.access;
-      waiter_priv_s_r[slot] <= i_s1_req.priv_s;
-      waiter_sum_r[slot]    <= i_s1_req.sum;
-      waiter_mxr_r[slot]    <= i_s1_req.mxr;
-      waiter_vs_mxr_r[slot] <= i_s1_req.vs_mxr;
-      waiter_hlvx_r[slot]   <= i_s1_req.hlvx;
+      waiter_mshr_r[slot]     <= s1_mshr;
+      waiter_owner_r[slot]    <= MSHRS'(1) << s1_mshr;
+      waiter_tag_r[slot]      <= i_s1_req.tag;
+      waiter_offset_r[slot]   <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
+      waiter_access_r[slot]   <= i_s1_req.access;
+      waiter_priv_s_r[slot]   <= i_s1_req.priv_s;
+      waiter_sum_r[slot]      <= i_s1_req.sum;
+      waiter_mxr_r[slot]      <= i_s1_req.mxr;
+      waiter_vs_mxr_r[slot]   <= i_s1_req.vs_mxr;
+      waiter_hlvx_r[slot]     <= i_s1_req.hlvx;
       waiter_v_r[slot]        <= s1_ctx.v;
       waiter_s1_paged_r[slot] <= (s1_ctx.s1_mode != MODE_BARE);
       waiter_g_paged_r[slot]  <= s1_ctx.v && (s1_ctx.g_mode != MODE_BARE);
@@ -694,6 +697,7 @@ module hs_l1_miss
       .o_covered    (install_covered)
   );
 
+  assign o_install_next  = fill_ok && (i_fill.result.fault == FAULT_NONE);
   assign o_install_valid = install_valid_r;
   assign o_install_drop  = i_inv_valid && install_covered;
   assign o_install_tag   = install_tag_r;

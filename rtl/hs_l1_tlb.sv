@@ -75,6 +75,7 @@ module hs_l1_tlb
   lookup_rsp_t               drain_answer;
   logic                      drain_grant;
   logic                      install_valid;
+  logic                      install_next;
   logic                      install_drop;
   entry_tag_t                install_tag;
   xlate_t                    install_xlate;
@@ -103,6 +104,7 @@ module hs_l1_tlb
       .o_drain_answer   (drain_answer),
       .i_drain_grant    (drain_grant),
       .o_install_valid  (install_valid),
+      .o_install_next   (install_next),
       .o_install_drop   (install_drop),
       .o_install_tag    (install_tag),
       .o_install_xlate  (install_xlate),
@@ -145,15 +147,32 @@ module hs_l1_tlb
   // ctx_tag, which would sit on the compare path. The compare ignores them
   // wherever those selects would clear them, and a Bare pass-through lookup
   // never uses its match.
-  entry_tag_t lookup_tag;
+  entry_tag_t port_tag;
+  entry_tag_t replay_tag;
 
   always_comb begin
-    lookup_tag      = ctx_tag(s0_req.ctx, s0_req.vaddr[VPN_MSB:VPN_LSB]);
-    lookup_tag.asid = s0_req.ctx.asid;
-    lookup_tag.vmid = s0_req.ctx.vmid;
+    port_tag        = ctx_tag(i_lookup.ctx, i_lookup.vaddr[VPN_MSB:VPN_LSB]);
+    port_tag.asid   = i_lookup.ctx.asid;
+    port_tag.vmid   = i_lookup.ctx.vmid;
+    replay_tag      = ctx_tag(replay_req_r.ctx, replay_req_r.vaddr[VPN_MSB:VPN_LSB]);
+    replay_tag.asid = replay_req_r.ctx.asid;
+    replay_tag.vmid = replay_req_r.ctx.vmid;
   end
 
-  assign probe = install_valid ? install_tag : lookup_tag;
+  // The probe select has a register of its own, set while neither an install
+  // nor a replay waits. On replay_valid_r it would share a net with the
+  // request select and every stage 0 check.
+  logic probe_port_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_port_r <= 1'b1;
+    end else begin
+      probe_port_r <= !install_next && !s1_park && !(replay_valid_r && !replay_go);
+    end
+  end
+
+  assign probe = probe_port_r ? port_tag : install_valid ? install_tag : replay_tag;
 
   // STAGE 0 ADDRESS CHECKS
   logic s0_passthrough;
@@ -319,10 +338,18 @@ module hs_l1_tlb
   logic              hit_s1_deny;
   logic              hit_g_deny;
 
-  assign match_padded   = PADDED'(s1_match_r);
-  assign s1_deny_padded = PADDED'(entry_s1_deny_r);
-  assign g_deny_padded  = PADDED'(entry_g_deny_r);
-  assign covered_padded = PADDED'(covered);
+  logic [GROUPS-1:0] member_any;
+
+  always_comb begin
+    match_padded                = '0;
+    s1_deny_padded              = '0;
+    g_deny_padded               = '0;
+    covered_padded              = '0;
+    match_padded[ENTRIES-1:0]   = s1_match_r;
+    s1_deny_padded[ENTRIES-1:0] = entry_s1_deny_r;
+    g_deny_padded[ENTRIES-1:0]  = entry_g_deny_r;
+    covered_padded[ENTRIES-1:0] = covered;
+  end
 
   hs_first_one #(
       .WIDTH(GROUPS)
@@ -338,7 +365,7 @@ module hs_l1_tlb
     ) u_member_first (
         .i_bits (match_padded[group*GROUP+:GROUP]),
         .o_first(member_first[group*GROUP+:GROUP]),
-        .o_any  ()
+        .o_any  (member_any[group])
     );
 
     assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
@@ -452,6 +479,11 @@ module hs_l1_tlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_match_r != '0) == read_hit);
+  a_probe_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    probe_port_r == (!install_valid && !replay_valid_r));
+  a_group_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_first == (s1_match_r & (~s1_match_r + 1'b1)));

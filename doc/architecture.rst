@@ -100,8 +100,11 @@ Solutions with QoS Support for an Input-Buffered MultiMedia Router"
 (section V.C). The matching is its Candidate-Conflict Arbiter (section VI.B):
 banks are taken in increasing order of candidates, and each takes its best
 candidate from the ports not yet matched. We split it into three stages so
-that it closes at 600 MHz. The third stage masks requests granted in the two
-cycles before, because they are still among the registered nominations.
+that it closes at 600 MHz. Requests granted in the two cycles before are
+still among the registered nominations. Each port queue marks a nominee
+granted in the cycle before on its dequeue, so the second stage drops it
+before ranking, and the third stage masks the request granted in the cycle
+before from its lists.
 
 .. list-table:: L2 hit latency
    :header-rows: 1

@@ -571,7 +571,12 @@ broadcast that covers it is removed by that broadcast.
        ready low, and so may ``age``. Every other field is stable. ``age``
        counts the broadcasts since the walk-done arrived at the tracker,
        saturating, and an answer is never first offered with an ``age`` of
-       ``ANSWER_AGE_LIMIT`` or more.
+       ``ANSWER_AGE_LIMIT`` or more. ``i_walk_ans_ready`` is the one
+       combinational signal between units. The scheduler forms it from
+       ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
+       registered ``o_slot_open`` and its own write-slot register, in four
+       gate levels, and it must reach the tracker within 30 % of the period
+       (500 ps) after the clock edge, wires included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle
@@ -591,7 +596,8 @@ broadcast that covers it is removed by that broadcast.
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
        lookup always goes here. The bank closes its slot when the queue could
        overflow. The tracker's ready is a round-robin grant to one bank per
-       cycle and depends on the banks' valid signals.
+       cycle, starting at bank 0 after reset, and depends on the banks'
+       valid signals.
    * - fill report, bank to tracker
      - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
      - One report per fill, two cycles after the fill, no back-pressure.

@@ -4,6 +4,7 @@ module hs_miss_tracker
   import hs_pkg::MAX_PORTS, hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT, hs_pkg::ctx_t, hs_pkg::bank_req_t, hs_pkg::waiters_t;
   import hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t, hs_pkg::walk_result_t;
   import hs_pkg::fill_report_t, hs_pkg::entry_tag_t, hs_pkg::ctx_normalize, hs_pkg::ctx_tag;
+  import hs_pkg::inv_t;
 #(
     parameter int unsigned NUM_BANKS     = hs_pkg::NUM_BANKS,
     parameter int unsigned ENTRIES       = hs_pkg::TRACKER_ENTRIES,
@@ -32,7 +33,8 @@ module hs_miss_tracker
     input  fill_report_t [NUM_BANKS-1:0] i_fill_report,
 
     // BROADCASTS
-    input logic i_inv_valid
+    input logic i_inv_valid,
+    input inv_t i_inv
 );
 
   localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH + 1);
@@ -59,10 +61,7 @@ module hs_miss_tracker
     key_t              key;
   } tracked_miss_t;
 
-  typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    walk_result_t       result;
-  } stored_result_t;
+  typedef struct packed {walk_result_t result;} stored_result_t;
 
   localparam logic [ANSWER_AGE_W-1:0] AGE_MAX = '1;
   localparam logic [ANSWER_AGE_W-1:0] AGE_LIMIT = ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
@@ -99,6 +98,7 @@ module hs_miss_tracker
   logic          [  ENTRIES-1:0] done;
   logic          [  ENTRIES-1:0] requesting;
   logic          [  ENTRIES-1:0] filling;
+  logic          [  ENTRIES-1:0] offered;
   logic          [  ENTRIES-1:0] open;
 
   // BANK INTAKE
@@ -211,6 +211,7 @@ module hs_miss_tracker
       done[entry] = (state_r[entry] == ENTRY_DONE);
       requesting[entry] = (state_r[entry] == ENTRY_REQUEST);
       filling[entry] = (state_r[entry] == ENTRY_FILLING);
+      offered[entry] = (state_r[entry] == ENTRY_OFFERED);
       open[entry] = (state_r[entry] != ENTRY_FREE) && (state_r[entry] != ENTRY_FILLING);
     end
   end
@@ -592,7 +593,6 @@ module hs_miss_tracker
 
   // WALK RESULTS
   assign walk_done_onehot = (i_walk_done_valid && i_rst_n) ? entry_onehot(i_walk_done.entry) : '0;
-  assign result_write.epoch = i_walk_done.epoch;
   assign result_write.result = i_walk_done.result;
   assign result_write_bits = result_write;
 
@@ -650,6 +650,48 @@ module hs_miss_tracker
     end
   end
 
+  // ANSWER SNOOP
+  // Every broadcast is compared with the answers that are done or on offer.
+  // One that misses a done answer moves its epoch forward and takes back the
+  // count it added to its age. One that covers a held answer sends its age to
+  // the maximum, so a done entry is walked again and an offered one is
+  // dropped by the bank.
+  entry_tag_t [ENTRIES-1:0]              entry_tag;
+  logic       [ENTRIES-1:0]              snoop_covered;
+  logic       [ENTRIES-1:0]              snoop_passed;
+  logic       [ENTRIES-1:0]              snoop_cover;  // covered and still held
+  logic       [ENTRIES-1:0]              snoop_pass;  // passed and still done
+  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_r;
+  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_nxt;
+  logic       [EPOCH_W-1:0]              answer_epoch_r;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_tag[entry] = ctx_tag(key_r[entry].ctx, key_r[entry].vpn);
+    end
+  end
+
+  hs_tracker_snoop #(
+      .ENTRIES(ENTRIES)
+  ) u_snoop (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_inv_valid(i_inv_valid),
+      .i_inv      (i_inv),
+      .i_tag      (entry_tag),
+      .i_held     (done | offered),
+      .i_walk_done(walk_done_onehot),
+      .i_done     (i_walk_done),
+      .i_follow   (done),
+      .o_covered  (snoop_covered),
+      .o_passed   (snoop_passed),
+      .o_epoch    (epoch_r),
+      .o_epoch_nxt(epoch_nxt)
+  );
+
+  assign snoop_cover = snoop_covered & (done | offered);
+  assign snoop_pass  = snoop_passed & done & ~at_limit_r;
+
   // ANSWER AGE
   // Every entry counts the broadcasts from the cycle its walk-done arrives,
   // that cycle included because the walk's epoch may predate it. A done entry
@@ -665,12 +707,20 @@ module hs_miss_tracker
     for (int entry = 0; entry < ENTRIES; entry++) begin
       age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) :
           age_step(age_r[entry], i_inv_valid);
+      if (snoop_cover[entry]) begin
+        age_nxt[entry] = AGE_MAX;
+      end else if (snoop_pass[entry]) begin
+        age_nxt[entry] = age_nxt[entry] - ANSWER_AGE_W'(1);
+      end
       expired[entry] = done[entry] && at_limit_r[entry];
     end
   end
 
-  // Both outcomes are found from registers, so the broadcast only selects.
-  assign answer_pick_over = i_inv_valid ? |(answer_pick & near_limit_r) : |(answer_pick & at_limit_r);
+  // Both outcomes are found from registers, so the broadcast only selects. A
+  // pass that lowers the count now is ignored, which at worst holds the pick
+  // back a cycle.
+  assign answer_pick_over = (i_inv_valid ? |(answer_pick & near_limit_r) : |(answer_pick & at_limit_r)) ||
+      |(answer_pick & snoop_cover);
 
   // The limit compares are registered with the counts, and so are the
   // requests of the answer arbiter, which keeps the state decode off it.
@@ -690,18 +740,31 @@ module hs_miss_tracker
     end
   end
 
+  // The offered epoch stays fixed, so a broadcast that misses the offered
+  // answer still ages it.
+  logic [EPOCH_W-1:0] answer_epoch_nxt;
+
   always_comb begin
-    answer_age_nxt = age_step(answer_age_r, i_inv_valid);
+    answer_age_nxt   = age_step(answer_age_r, i_inv_valid);
+    answer_epoch_nxt = answer_epoch_r;
+    if (|(snoop_cover & offered & answer_onehot_r)) begin
+      answer_age_nxt = AGE_MAX;
+    end
     if (answer_fetch) begin
-      answer_age_nxt = '0;
+      answer_age_nxt   = '0;
+      answer_epoch_nxt = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (answer_pick[entry]) answer_age_nxt = answer_age_nxt | age_nxt[entry];
+        if (answer_pick[entry]) begin
+          answer_age_nxt   = answer_age_nxt | age_nxt[entry];
+          answer_epoch_nxt = answer_epoch_nxt | epoch_nxt[entry];
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    answer_age_r <= answer_age_nxt;
+    answer_age_r   <= answer_age_nxt;
+    answer_epoch_r <= answer_epoch_nxt;
   end
 
   // The offered waiters follow every join until the scheduler takes the answer.
@@ -748,7 +811,7 @@ module hs_miss_tracker
 
   assign o_walk_ans_valid   = answer_valid_r && i_rst_n;
   assign o_walk_ans.entry   = answer_entry_r;
-  assign o_walk_ans.epoch   = result_read.epoch;
+  assign o_walk_ans.epoch   = answer_epoch_r;
   assign o_walk_ans.age     = answer_age_r;
   assign o_walk_ans.tag     = answer_tag_r;
   assign o_walk_ans.waiters = answer_waiters_r;
@@ -865,6 +928,8 @@ module hs_miss_tracker
   logic                          request_hold;
   logic                          answer_hold;
   int unsigned                   requesting_entries;
+  logic          [  EPOCH_W-1:0] seen_epoch_r;
+  logic                          answer_cover;
 
   assign answer_fixed.entry  = o_walk_ans.entry;
   assign answer_fixed.epoch  = o_walk_ans.epoch;
@@ -1009,7 +1074,7 @@ module hs_miss_tracker
     o_walk_ans_valid |-> o_walk_ans.age == age_r[answer_entry_r]);
   a_answer_age_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer_hold |=> o_walk_ans.age == age_step(
+    answer_hold && !answer_cover |=> o_walk_ans.age == age_step(
       $past(o_walk_ans.age), $past(i_inv_valid)
   ));
   a_answer_age_fresh :
@@ -1028,12 +1093,46 @@ module hs_miss_tracker
     free_pick_r == '0 && report_free_any |=> free_pick_r != '0);
   a_expired_not_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & expired) == '0);
+  // answer snoop
+  // The checker follows the broadcast epochs, which step by one. A done
+  // answer that no broadcast covered is behind them by exactly its age, and
+  // that age never exceeds the two cycles of the snoop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_epoch_r <= '0;
+    end else if (i_inv_valid) begin
+      seen_epoch_r <= i_inv.epoch;
+    end
+  end
+
+  assign answer_cover = |(snoop_cover & answer_onehot_r);
+
+  a_offer_over_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & snoop_cover) == '0);
+  a_offered_cover_ages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    answer_hold && answer_cover |=> o_walk_ans.age >= AGE_LIMIT);
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age_checks
     a_age_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !walk_done_onehot[entry] |=> age_r[entry] == age_step(
+      i_rst_n && !walk_done_onehot[entry] && !snoop_cover[entry] && !snoop_pass[entry] |=>
+      age_r[entry] == age_step(
         $past(age_r[entry]), $past(i_inv_valid)
     ));
+    a_age_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && snoop_pass[entry] |-> age_r[entry] != '0 ##1
+      age_r[entry] == $past(age_r[entry]) + ANSWER_AGE_W'($past(i_inv_valid)) - ANSWER_AGE_W'(1));
+    a_age_cover :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && snoop_cover[entry] |=> age_r[entry] == AGE_MAX);
+    a_covered_walks_again :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && snoop_cover[entry] && done[entry] |=> expired[entry]);
+    a_done_epoch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done[entry] && !at_limit_r[entry] |->
+      age_r[entry] <= ANSWER_AGE_W'(2) && (seen_epoch_r - epoch_r[entry]) == EPOCH_W'(age_r[entry]));
   end
 `endif
 

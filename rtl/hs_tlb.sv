@@ -231,7 +231,8 @@ module hs_tlb
     .o_walk_ans         (walk_ans),
     .i_fill_report_valid(fill_report_valid),
     .i_fill_report      (fill_report),
-    .i_inv_valid        (inv_valid)
+    .i_inv_valid        (inv_valid),
+    .i_inv              (inv)
   );
 
   // WALKER POOL

@@ -12,8 +12,8 @@ unset_input_delay -clock core_clock [get_ports i_rst_n]
 # place of the block's port delay, so that it times the paths the block has.
 # The scheduler's inputs all come from registers: the L1 miss ports, the
 # banks' slot-open and the tracker's walk answer. The tracker's fill reports,
-# walk results and broadcast valid come from registers of the banks, the
-# walker pool and the shootdown engine. Its walk answer ready keeps the full
+# walk results and broadcasts come from registers of the banks, the walker
+# pool and the shootdown engine. Its walk answer ready keeps the full
 # port delay, which is its budget behind the scheduler. The whole-block run
 # has none of these ports and is not changed.
 # The L1's fills leave a register of the response network, its broadcasts one
@@ -22,7 +22,7 @@ unset_input_delay -clock core_clock [get_ports i_rst_n]
 set unit_registered_inputs [dict create \
   hs_l1_tlb {i_fill* i_inv* i_miss_credit*} \
   hs_sched {i_miss* i_slot_open* i_walk_ans*} \
-  hs_miss_tracker {i_fill_report* i_walk_done* i_inv_valid}]
+  hs_miss_tracker {i_fill_report* i_walk_done* i_inv*}]
 set unit_name [get_name [current_design]]
 if {[dict exists $unit_registered_inputs $unit_name]} {
   set_input_delay -clock core_clock -max [expr {0.15 * $clock_period}] \

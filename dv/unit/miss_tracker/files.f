@@ -5,6 +5,8 @@ rtl/hs_onehot_index.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv
+rtl/hs_l2_fence_match.sv
+rtl/hs_tracker_snoop.sv
 rtl/hs_miss_tracker.sv
 dv/unit/miss_tracker/tb_miss_tracker_env.sv
 dv/unit/miss_tracker/tb_miss_tracker.sv

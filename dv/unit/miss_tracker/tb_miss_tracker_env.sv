@@ -5,6 +5,8 @@ module tb_miss_tracker_env
   import hs_pkg::mode_e, hs_pkg::MODE_BARE, hs_pkg::ctx_t, hs_pkg::entry_tag_t, hs_pkg::bank_req_t;
   import hs_pkg::waiters_t, hs_pkg::walk_req_t, hs_pkg::walk_done_t, hs_pkg::walk_ans_t;
   import hs_pkg::walk_result_t, hs_pkg::fill_report_t, hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
+  import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::BANK_HISTORY, hs_pkg::PAGE_OFFSET_W, hs_pkg::LEVEL_VPN_W;
+  import hs_pkg::FAULT_NONE, hs_pkg::FENCE_SFENCE_VMA, hs_pkg::FENCE_HFENCE_VVMA, hs_pkg::FENCE_HFENCE_GVMA;
 #(
     parameter int unsigned NUM_BANKS     = 4,
     parameter int unsigned ENTRIES       = 32,
@@ -42,6 +44,7 @@ module tb_miss_tracker_env
   logic         [NUM_BANKS-1:0] report_valid;
   fill_report_t [NUM_BANKS-1:0] report;
   logic                         inv_valid;
+  inv_t                         inv;
 
   hs_miss_tracker #(
       .NUM_BANKS    (NUM_BANKS),
@@ -63,7 +66,8 @@ module tb_miss_tracker_env
       .o_walk_ans         (walk_ans),
       .i_fill_report_valid(report_valid),
       .i_fill_report      (report),
-      .i_inv_valid        (inv_valid)
+      .i_inv_valid        (inv_valid),
+      .i_inv              (inv)
   );
 
   initial clk = 1'b0;
@@ -124,6 +128,30 @@ module tb_miss_tracker_env
     return tag;
   endfunction
 
+  // Coverage of a held answer, from the fill report rules of the
+  // specification. A fault is covered by every fence of its context.
+  function automatic bit model_covers(fence_t fence, key_t key, walk_result_t result);
+    entry_tag_t tag;
+    bit         fault;
+    int         size;
+    bit         addr_ok;
+    bit         asid_ok;
+    bit         vmid_ok;
+    tag     = model_tag(key);
+    fault   = (result.fault != FAULT_NONE);
+    size    = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
+    addr_ok = !fence.has_addr || fault ||
+        ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size));
+    asid_ok = !fence.has_asid || (!(result.xlate.is_global && !fault) && fence.asid == tag.asid);
+    vmid_ok = !fence.has_vmid || (fence.vmid == tag.vmid);
+    case (fence.kind)
+      FENCE_SFENCE_VMA:  return !tag.v && asid_ok && addr_ok;
+      FENCE_HFENCE_VVMA: return tag.v && vmid_ok && asid_ok && addr_ok;
+      FENCE_HFENCE_GVMA: return tag.v && vmid_ok;
+      default:           return 1'b1;
+    endcase
+  endfunction
+
   function automatic logic [PPN_W-1:0] key_hash(key_t key);
     logic [PPN_W-1:0] hash;
     hash = 44'h5a5_a5a5_a5a5;
@@ -172,7 +200,35 @@ module tb_miss_tracker_env
   waiters_t entry_waiters[ENTRIES];  // waiters of the answer in flight, or of the dropped one
   bit entry_has_dropped[ENTRIES];
   int unsigned entry_drop_cycle[ENTRIES];
-  int unsigned entry_age[ENTRIES];  // broadcasts since the walk-done, saturating
+  int unsigned entry_age[ENTRIES];  // broadcasts not yet applied by the snoop, saturating
+  logic [EPOCH_W-1:0] entry_epoch[ENTRIES];
+  bit entry_snooped[ENTRIES];  // a broadcast covered it in the snoop
+  bit entry_stale[ENTRIES];  // a broadcast since the walk-done covers it
+  logic [EPOCH_W-1:0] offer_epoch;
+
+  // BROADCAST MODEL
+  // The snoop compares a broadcast one cycle after it arrives, with the
+  // answers held then, and applies it in the next cycle.
+  typedef struct {
+    bit                 valid;
+    fence_t             fence;
+    logic [EPOCH_W-1:0] epoch;
+    bit                 held[ENTRIES];
+  } snoop_stage_t;
+
+  typedef struct {
+    int unsigned        entry;
+    logic [EPOCH_W-1:0] epoch;
+    int unsigned        age;
+    int unsigned        due;
+  } fill_check_t;
+
+  logic [EPOCH_W-1:0] engine_epoch;
+  snoop_stage_t snoop_compare;
+  snoop_stage_t snoop_apply;
+  fence_t fence_log[$];  // recent broadcasts, newest last
+  logic [EPOCH_W-1:0] epoch_log[$];
+  fill_check_t fill_checks[$];
   bit answer_held;  // the answer on offer was not taken in the last cycle
 
   bit context_busy[MAX_CONTEXTS];
@@ -221,6 +277,14 @@ module tb_miss_tracker_env
   int unsigned  ages_grown_before_offer;
   int unsigned  offers_at_limit;
   int unsigned  expiries;
+  int unsigned  snoop_covers_done;
+  int unsigned  snoop_covers_offered;
+  int unsigned  snoop_passes;
+  int unsigned  fault_covers;
+  int unsigned  global_passes;
+  int unsigned  fills_kept_old;
+  int unsigned  fills_dropped_history;
+  int unsigned  fence_mode;
   int unsigned  reset_left;
   int unsigned  next_reset;
   bit           first_after_reset;
@@ -248,6 +312,40 @@ module tb_miss_tracker_env
     end
   endtask
 
+  // Fences aim at the key set, so that they cover some held answers and miss
+  // others by address, ASID, VMID, kind or size.
+  function automatic fence_t random_fence();
+    fence_t           fence;
+    int unsigned      index;
+    ctx_t             ctx;
+    logic [VPN_W-1:0] vpn;
+    index = $urandom_range(key_count - 1);
+    ctx   = model_normalize(key_ctx[index]);
+    vpn   = key_vpn[index];
+    fence = fence_t'({4{$urandom()}});
+    if (fence_mode == 1) begin
+      fence.kind     = FENCE_HFENCE_GVMA;
+      fence.has_addr = 1'b0;
+      fence.has_asid = 1'b0;
+      fence.has_vmid = 1'b0;
+      return fence;
+    end
+    fence.kind = hs_pkg::fence_e'($urandom_range(2));
+    if (fence_mode == 2) begin
+      fence.kind     = hs_pkg::fence_e'($urandom_range(1));
+      fence.has_addr = 1'b1;
+    end
+    case ($urandom_range(3))
+      0: vpn = vpn ^ VPN_W'(1 << $urandom_range(LEVEL_VPN_W * 3 - 1));
+      1: vpn = VPN_W'($urandom_range(255));
+      default: ;
+    endcase
+    fence.addr = 64'(vpn) << PAGE_OFFSET_W;
+    fence.asid = ($urandom_range(3) != 0) ? ctx.asid : ASID_W'($urandom_range(1));
+    fence.vmid = ($urandom_range(3) != 0) ? ctx.vmid : VMID_W'($urandom_range(1));
+    return fence;
+  endfunction
+
   task automatic new_phase();
     miss_rate         = $urandom_range(60, 2);
     contexts          = $urandom_range(MAX_CONTEXTS, 1);
@@ -266,6 +364,7 @@ module tb_miss_tracker_env
       2: broadcast_rate = $urandom_range(15, 5);
       default: broadcast_rate = $urandom_range(50, 20);
     endcase
+    fence_mode        = $urandom_range(2);
     new_key_set();
   endtask
 
@@ -284,8 +383,17 @@ module tb_miss_tracker_env
       entry_state[entry]       = ENTRY_IDLE;
       entry_has_dropped[entry] = 1'b0;
       entry_age[entry]         = 0;
+      entry_epoch[entry]       = '0;
+      entry_snooped[entry]     = 1'b0;
+      entry_stale[entry]       = 1'b0;
     end
-    answer_held = 1'b0;
+    answer_held         = 1'b0;
+    engine_epoch        = '0;
+    snoop_compare.valid = 1'b0;
+    snoop_apply.valid   = 1'b0;
+    fence_log.delete();
+    epoch_log.delete();
+    fill_checks.delete();
     for (int index = 0; index < MAX_CONTEXTS; index++) begin
       context_busy[index] = 1'b0;
     end
@@ -448,7 +556,7 @@ module tb_miss_tracker_env
     end
     check(entry_state[entry] == ENTRY_DONE, $sformatf(
           "answer for entry %0d in model state %s", entry, entry_state[entry].name()));
-    check(walk_ans.epoch == entry_done[entry].epoch, "answer epoch is not the walk's");
+    fill_checks.push_back('{entry: entry, epoch: walk_ans.epoch, age: 32'(walk_ans.age), due: cycle + 1});
     check(walk_ans.result == entry_done[entry].result, "answer result is not the walk's");
     check(walk_ans.result.xlate.ppn == key_hash(entry_key[entry]),
           "answer result is for another key");
@@ -583,6 +691,14 @@ module tb_miss_tracker_env
     ages_grown_before_offer = 0;
     offers_at_limit         = 0;
     expiries                = 0;
+    snoop_covers_done       = 0;
+    snoop_covers_offered    = 0;
+    snoop_passes            = 0;
+    fault_covers            = 0;
+    global_passes           = 0;
+    fills_kept_old          = 0;
+    fills_dropped_history   = 0;
+    inv                     = '0;
     reset_models();
     new_phase();
   end
@@ -624,8 +740,29 @@ module tb_miss_tracker_env
       end
 
       if (walk_done_valid) begin
-        entry_state[walk_done.entry] = ENTRY_DONE;
-        entry_done[walk_done.entry]  = walk_done;
+        entry_state[walk_done.entry]   = ENTRY_DONE;
+        entry_done[walk_done.entry]    = walk_done;
+        entry_epoch[walk_done.entry]   = walk_done.epoch;
+        entry_snooped[walk_done.entry] = 1'b0;
+        entry_stale[walk_done.entry]   = 1'b0;
+      end
+
+      // STALE ANSWERS
+      // A broadcast from the walk-done cycle on that covers an answer makes
+      // it stale, whatever the snoop does with it.
+      if (inv_valid) begin
+        fence_log.push_back(inv.fence);
+        epoch_log.push_back(inv.epoch);
+        if (fence_log.size() > 16) begin
+          void'(fence_log.pop_front());
+          void'(epoch_log.pop_front());
+        end
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING) &&
+              model_covers(inv.fence, entry_key[entry], entry_done[entry].result)) begin
+            entry_stale[entry] = 1'b1;
+          end
+        end
       end
 
       // AGE OF THE ANSWERS
@@ -635,6 +772,13 @@ module tb_miss_tracker_env
       if (walk_ans_valid && 32'(walk_ans.entry) < ENTRIES) begin
         check(32'(walk_ans.age) == entry_age[walk_ans.entry], $sformatf(
               "answer age %0d, expected %0d", walk_ans.age, entry_age[walk_ans.entry]));
+        if (!answer_held) begin
+          check(walk_ans.epoch == entry_epoch[walk_ans.entry], $sformatf(
+                "answer epoch %0d, expected %0d", walk_ans.epoch, entry_epoch[walk_ans.entry]));
+          offer_epoch = walk_ans.epoch;
+        end else begin
+          check(walk_ans.epoch == offer_epoch, "answer epoch changed on offer");
+        end
         if (!answer_held) begin
           check(32'(walk_ans.age) < ANSWER_AGE_LIMIT, $sformatf(
                 "answer first offered at age %0d", walk_ans.age));
@@ -646,6 +790,8 @@ module tb_miss_tracker_env
         if (entry_state[entry] == ENTRY_DONE && !(walk_ans_valid && 32'(walk_ans.entry) == entry)
             && !(walk_done_valid && 32'(walk_done.entry) == entry)) begin
           if (entry_age[entry] >= ANSWER_AGE_LIMIT) begin
+            check(entry_snooped[entry], $sformatf(
+                  "entry %0d walked again with no broadcast covering its answer", entry));
             entry_state[entry]      = ENTRY_REQUEUED;
             entry_drop_cycle[entry] = cycle;
             expiries++;
@@ -662,6 +808,46 @@ module tb_miss_tracker_env
         check_answer();
       end
 
+      // BANK RULE
+      // A taken answer reaches the bank's epoch check in the next cycle. The
+      // bank keeps it under the age limit when its history holds every
+      // broadcast since its epoch and none covers it. A kept fill must not be
+      // stale, and the report says dropped when the rule drops it.
+      while (fill_checks.size() != 0 && fill_checks[0].due <= cycle) begin
+        fill_check_t        fill;
+        logic [EPOCH_W-1:0] bank_epoch;
+        int unsigned        distance;
+        bit                 kept;
+        fill       = fill_checks.pop_front();
+        bank_epoch = (epoch_log.size() != 0) ? epoch_log[$] : '0;
+        distance   = 32'(EPOCH_W'(bank_epoch - fill.epoch));
+        if (fill.age < ANSWER_AGE_LIMIT) begin
+          check(distance <= BANK_HISTORY, $sformatf(
+                "fill %0d broadcasts old at the bank with age %0d", distance, fill.age));
+        end
+        kept = (fill.age < ANSWER_AGE_LIMIT) && (distance <= BANK_HISTORY) &&
+            (distance <= fence_log.size());
+        for (int back = 1; back <= int'(distance) && kept; back++) begin
+          if (model_covers(fence_log[fence_log.size()-back], entry_key[fill.entry],
+                           entry_done[fill.entry].result)) begin
+            kept = 1'b0;
+          end
+        end
+        check(!(kept && entry_stale[fill.entry]), $sformatf(
+              "entry %0d: a covered answer passes the bank rule", fill.entry));
+        if (kept && distance != 0) begin
+          fills_kept_old++;
+        end
+        if (!kept) begin
+          fills_dropped_history++;
+          foreach (report_plans[index]) begin
+            if (report_plans[index].entry == fill.entry) begin
+              report_plans[index].dropped = 1'b1;
+            end
+          end
+        end
+      end
+
       if ($countones(report_valid) > 1) begin
         multi_report_cycles++;
       end
@@ -674,12 +860,52 @@ module tb_miss_tracker_env
       release_mshrs();
 
       for (int entry = 0; entry < ENTRIES; entry++) begin
+        int unsigned age_before;
+        age_before = entry_age[entry];
         if (walk_done_valid && 32'(walk_done.entry) == entry) begin
           entry_age[entry] = 32'(inv_valid);
         end else if (inv_valid && entry_age[entry] < (1 << ANSWER_AGE_W) - 1) begin
           entry_age[entry]++;
         end
+
+        // SNOOP
+        // A covering broadcast sends a held answer to the maximum age. Any
+        // other moves a done answer that is not on offer to its epoch and
+        // takes back its count.
+        if (snoop_apply.valid && snoop_apply.held[entry] && entry_state[entry] == ENTRY_DONE) begin
+          bit on_offer;
+          on_offer = walk_ans_valid && 32'(walk_ans.entry) == entry;
+          if (model_covers(snoop_apply.fence, entry_key[entry], entry_done[entry].result)) begin
+            entry_age[entry]     = (1 << ANSWER_AGE_W) - 1;
+            entry_snooped[entry] = 1'b1;
+            if (on_offer) begin
+              snoop_covers_offered++;
+            end else begin
+              snoop_covers_done++;
+            end
+            if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr) begin
+              fault_covers++;
+            end
+          end else if (!on_offer && age_before < ANSWER_AGE_LIMIT) begin
+            entry_age[entry]--;
+            entry_epoch[entry] = snoop_apply.epoch;
+            snoop_passes++;
+            if (entry_done[entry].result.xlate.is_global && snoop_apply.fence.has_asid &&
+                snoop_apply.fence.asid == model_tag(entry_key[entry]).asid) begin
+              global_passes++;
+            end
+          end
+        end
       end
+
+      snoop_apply = snoop_compare;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        snoop_apply.held[entry] = entry_state[entry] == ENTRY_DONE &&
+            !(walk_done_valid && 32'(walk_done.entry) == entry);
+      end
+      snoop_compare.valid = inv_valid;
+      snoop_compare.fence = inv.fence;
+      snoop_compare.epoch = inv.epoch;
       answer_held = walk_ans_valid && !walk_ans_ready;
 
       // AGE BOUND
@@ -751,6 +977,7 @@ module tb_miss_tracker_env
       walk_ans_ready  <= 1'b0;
       report_valid    <= '0;
       inv_valid       <= 1'b0;
+      inv             <= inv_t'({4{$urandom()}});
       miss            <= {NUM_BANKS{bank_req_t'({6{$urandom()}})}};
     end else begin
       int free_contexts;
@@ -785,7 +1012,7 @@ module tb_miss_tracker_env
         int unsigned entry;
         entry                 = done_queue.pop_front();
         done.entry            = TRACKER_W'(entry);
-        done.epoch            = EPOCH_W'($urandom());
+        done.epoch            = engine_epoch;
         done.result           = walk_result_t'({4{$urandom()}});
         done.result.xlate.ppn = key_hash(entry_key[entry]);
         walk_done_valid <= 1'b1;
@@ -796,7 +1023,14 @@ module tb_miss_tracker_env
       end
 
       // BROADCASTS, at least two cycles apart
-      inv_valid <= !inv_valid && ($urandom_range(99) < broadcast_rate);
+      if (!inv_valid && ($urandom_range(99) < broadcast_rate)) begin
+        engine_epoch = engine_epoch + EPOCH_W'(1);
+        inv_valid <= 1'b1;
+        inv       <= '{epoch: engine_epoch, fence: random_fence()};
+      end else begin
+        inv_valid <= 1'b0;
+        inv       <= inv_t'({4{$urandom()}});
+      end
 
       // SCHEDULER
       walk_ans_ready <= ($urandom_range(99) < answer_ready_rate);
@@ -838,6 +1072,13 @@ module tb_miss_tracker_env
       check(ages_grown_before_offer > 20, "broadcasts while an answer waits to be offered");
       check(offers_at_limit > 5, "an answer on offer reaching the age limit");
       check(expiries > 20, "done entries walked again at the age limit");
+      check(snoop_covers_done > 20, "covering broadcasts before the offer");
+      check(snoop_covers_offered > 5, "covering broadcasts on offer");
+      check(snoop_passes > 200, "broadcasts that move a done answer forward");
+      check(fault_covers > 5, "faults covered by an address fence elsewhere");
+      check(global_passes > 5, "global answers kept under an ASID fence");
+      check(fills_kept_old > 50, "fills older than the bank kept by its history");
+      check(fills_dropped_history > 20, "fills dropped by the bank rule");
       $display("miss_tracker: %m: %0d misses, %0d coalesced answers, %0d drops, %0d full cycles",
                misses_answered, coalesced_answers, drops, full_cycles);
       $display(
@@ -849,6 +1090,10 @@ module tb_miss_tracker_env
       $display(
           "miss_tracker: ages grown %0d times on offer and %0d before, %0d offers at the limit, %0d walked again at the limit",
           ages_grown_on_offer, ages_grown_before_offer, offers_at_limit, expiries);
+      $display(
+          "miss_tracker: snoop covered %0d done and %0d offered answers (%0d faults), passed %0d (%0d global), bank kept %0d older fills and dropped %0d",
+          snoop_covers_done, snoop_covers_offered, fault_covers, snoop_passes, global_passes,
+          fills_kept_old, fills_dropped_history);
       o_done = 1'b1;
     end
   end

@@ -662,7 +662,7 @@ module hs_miss_tracker
   logic       [ENTRIES-1:0]              snoop_cover;  // covered and still held
   logic       [ENTRIES-1:0]              snoop_pass;  // passed and still done
   logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_r;
-  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_nxt;
+  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_held;
   logic       [EPOCH_W-1:0]              answer_epoch_r;
 
   always_comb begin
@@ -686,7 +686,7 @@ module hs_miss_tracker
       .o_covered  (snoop_covered),
       .o_passed   (snoop_passed),
       .o_epoch    (epoch_r),
-      .o_epoch_nxt(epoch_nxt)
+      .o_epoch_held(epoch_held)
   );
 
   assign snoop_cover = snoop_covered & (done | offered);
@@ -703,15 +703,20 @@ module hs_miss_tracker
     return (broadcast && age != AGE_MAX) ? age + ANSWER_AGE_W'(1) : age;
   endfunction
 
+  // A pass and a broadcast in one cycle leave the count as it is. The
+  // walk-done select comes last because it is the late input, and an entry
+  // that finishes its walk is never held.
+  logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] held_age;
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) :
-          age_step(age_r[entry], i_inv_valid);
+      held_age[entry] = age_step(age_r[entry], i_inv_valid);
       if (snoop_cover[entry]) begin
-        age_nxt[entry] = AGE_MAX;
+        held_age[entry] = AGE_MAX;
       end else if (snoop_pass[entry]) begin
-        age_nxt[entry] = age_nxt[entry] - ANSWER_AGE_W'(1);
+        held_age[entry] = i_inv_valid ? age_r[entry] : age_r[entry] - ANSWER_AGE_W'(1);
       end
+      age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) : held_age[entry];
       expired[entry] = done[entry] && at_limit_r[entry];
     end
   end
@@ -741,7 +746,8 @@ module hs_miss_tracker
   end
 
   // The offered epoch stays fixed, so a broadcast that misses the offered
-  // answer still ages it.
+  // answer still ages it. The pick was chosen a cycle ahead and is done, so
+  // its count and epoch are taken without the walk-done select.
   logic [EPOCH_W-1:0] answer_epoch_nxt;
 
   always_comb begin
@@ -755,8 +761,8 @@ module hs_miss_tracker
       answer_epoch_nxt = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (answer_pick[entry]) begin
-          answer_age_nxt   = answer_age_nxt | age_nxt[entry];
-          answer_epoch_nxt = answer_epoch_nxt | epoch_nxt[entry];
+          answer_age_nxt   = answer_age_nxt | held_age[entry];
+          answer_epoch_nxt = answer_epoch_nxt | epoch_held[entry];
         end
       end
     end
@@ -1107,6 +1113,8 @@ module hs_miss_tracker
 
   assign answer_cover = |(snoop_cover & answer_onehot_r);
 
+  a_pick_not_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_fetch |-> (answer_pick & walk_done_onehot) == '0);
   a_offer_over_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & snoop_cover) == '0);
   a_offered_cover_ages :

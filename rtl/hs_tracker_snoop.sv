@@ -21,7 +21,7 @@ module hs_tracker_snoop
     output logic       [ENTRIES-1:0]              o_covered,       // broadcast applied, covers the answer
     output logic       [ENTRIES-1:0]              o_passed,        // broadcast applied, misses the answer
     output logic       [ENTRIES-1:0][EPOCH_W-1:0] o_epoch,
-    output logic       [ENTRIES-1:0][EPOCH_W-1:0] o_epoch_nxt
+    output logic       [ENTRIES-1:0][EPOCH_W-1:0] o_epoch_held     // next epoch of a held answer
 );
 
   // COMPARE FIELDS
@@ -126,15 +126,12 @@ module hs_tracker_snoop
 
   // ENTRY EPOCHS
   logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_r;
+  logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_nxt;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      o_epoch_nxt[entry] = epoch_r[entry];
-      if (i_walk_done[entry]) begin
-        o_epoch_nxt[entry] = i_done.epoch;
-      end else if (o_passed[entry] && i_follow[entry]) begin
-        o_epoch_nxt[entry] = apply_epoch_r;
-      end
+      o_epoch_held[entry] = (o_passed[entry] && i_follow[entry]) ? apply_epoch_r : epoch_r[entry];
+      epoch_nxt[entry]    = i_walk_done[entry] ? i_done.epoch : o_epoch_held[entry];
     end
   end
 
@@ -142,7 +139,7 @@ module hs_tracker_snoop
     if (!i_rst_n) begin
       epoch_r <= '0;
     end else begin
-      epoch_r <= o_epoch_nxt;
+      epoch_r <= epoch_nxt;
     end
   end
 

@@ -674,18 +674,18 @@ module hs_miss_tracker
   hs_tracker_snoop #(
       .ENTRIES(ENTRIES)
   ) u_snoop (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_inv_valid(i_inv_valid),
-      .i_inv      (i_inv),
-      .i_tag      (entry_tag),
-      .i_held     (done | offered),
-      .i_walk_done(walk_done_onehot),
-      .i_done     (i_walk_done),
-      .i_follow   (done),
-      .o_covered  (snoop_covered),
-      .o_passed   (snoop_passed),
-      .o_epoch    (epoch_r),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_inv_valid (i_inv_valid),
+      .i_inv       (i_inv),
+      .i_tag       (entry_tag),
+      .i_held      (done | offered),
+      .i_walk_done (walk_done_onehot),
+      .i_done      (i_walk_done),
+      .i_follow    (done),
+      .o_covered   (snoop_covered),
+      .o_passed    (snoop_passed),
+      .o_epoch     (epoch_r),
       .o_epoch_held(epoch_held)
   );
 
@@ -1130,7 +1130,11 @@ module hs_miss_tracker
     a_age_pass :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && snoop_pass[entry] |-> age_r[entry] != '0 ##1
-      age_r[entry] == $past(age_r[entry]) + ANSWER_AGE_W'($past(i_inv_valid)) - ANSWER_AGE_W'(1));
+      age_r[entry] == $past(
+        age_r[entry]
+    ) + ANSWER_AGE_W'($past(
+        i_inv_valid
+    )) - ANSWER_AGE_W'(1));
     a_age_cover :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && snoop_cover[entry] |=> age_r[entry] == AGE_MAX);

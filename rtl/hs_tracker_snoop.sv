@@ -13,15 +13,15 @@ module hs_tracker_snoop
     input inv_t i_inv,
 
     // ENTRIES
-    input  entry_tag_t [ENTRIES-1:0]              i_tag,           // stable while an answer is held
-    input  logic       [ENTRIES-1:0]              i_held,          // answer done or on offer
-    input  logic       [ENTRIES-1:0]              i_walk_done,     // one-hot, walk-done this cycle
-    input  walk_done_t                            i_done,
-    input  logic       [ENTRIES-1:0]              i_follow,        // entries whose epoch may move now
-    output logic       [ENTRIES-1:0]              o_covered,       // broadcast applied, covers the answer
-    output logic       [ENTRIES-1:0]              o_passed,        // broadcast applied, misses the answer
-    output logic       [ENTRIES-1:0][EPOCH_W-1:0] o_epoch,
-    output logic       [ENTRIES-1:0][EPOCH_W-1:0] o_epoch_held     // next epoch of a held answer
+    input entry_tag_t [ENTRIES-1:0] i_tag,  // stable while an answer is held
+    input logic [ENTRIES-1:0] i_held,  // answer done or on offer
+    input logic [ENTRIES-1:0] i_walk_done,  // one-hot, walk-done this cycle
+    input walk_done_t i_done,
+    input logic [ENTRIES-1:0] i_follow,  // entries whose epoch may move now
+    output logic [ENTRIES-1:0] o_covered,  // broadcast applied, covers the answer
+    output logic [ENTRIES-1:0] o_passed,  // broadcast applied, misses the answer
+    output logic [ENTRIES-1:0][EPOCH_W-1:0] o_epoch,
+    output logic [ENTRIES-1:0][EPOCH_W-1:0] o_epoch_held  // next epoch of a held answer
 );
 
   // COMPARE FIELDS

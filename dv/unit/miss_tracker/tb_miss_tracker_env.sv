@@ -137,9 +137,9 @@ module tb_miss_tracker_env
     bit         addr_ok;
     bit         asid_ok;
     bit         vmid_ok;
-    tag     = model_tag(key);
-    fault   = (result.fault != FAULT_NONE);
-    size    = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
+    tag = model_tag(key);
+    fault = (result.fault != FAULT_NONE);
+    size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
     addr_ok = !fence.has_addr || fault ||
         ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size));
     asid_ok = !fence.has_asid || (!(result.xlate.is_global && !fault) && fence.asid == tag.asid);
@@ -315,10 +315,10 @@ module tb_miss_tracker_env
   // Fences aim at the key set, so that they cover some held answers and miss
   // others by address, ASID, VMID, kind or size.
   function automatic fence_t random_fence();
-    fence_t           fence;
-    int unsigned      index;
-    ctx_t             ctx;
-    logic [VPN_W-1:0] vpn;
+    fence_t                  fence;
+    int unsigned             index;
+    ctx_t                    ctx;
+    logic        [VPN_W-1:0] vpn;
     index = $urandom_range(key_count - 1);
     ctx   = model_normalize(key_ctx[index]);
     vpn   = key_vpn[index];
@@ -335,7 +335,9 @@ module tb_miss_tracker_env
       fence.kind     = hs_pkg::fence_e'($urandom_range(1));
       fence.has_addr = 1'b1;
     end
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: vpn = vpn ^ VPN_W'(1 << $urandom_range(LEVEL_VPN_W * 3 - 1));
       1: vpn = VPN_W'($urandom_range(255));
       default: ;
@@ -364,7 +366,7 @@ module tb_miss_tracker_env
       2: broadcast_rate = $urandom_range(15, 5);
       default: broadcast_rate = $urandom_range(50, 20);
     endcase
-    fence_mode        = $urandom_range(2);
+    fence_mode = $urandom_range(2);
     new_key_set();
   endtask
 
@@ -556,7 +558,8 @@ module tb_miss_tracker_env
     end
     check(entry_state[entry] == ENTRY_DONE, $sformatf(
           "answer for entry %0d in model state %s", entry, entry_state[entry].name()));
-    fill_checks.push_back('{entry: entry, epoch: walk_ans.epoch, age: 32'(walk_ans.age), due: cycle + 1});
+    fill_checks.push_back('{entry: entry, epoch: walk_ans.epoch, age: 32'(walk_ans.age),
+                          due: cycle + 1});
     check(walk_ans.result == entry_done[entry].result, "answer result is not the walk's");
     check(walk_ans.result.xlate.ppn == key_hash(entry_key[entry]),
           "answer result is for another key");
@@ -759,7 +762,9 @@ module tb_miss_tracker_env
         end
         for (int entry = 0; entry < ENTRIES; entry++) begin
           if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING) &&
-              model_covers(inv.fence, entry_key[entry], entry_done[entry].result)) begin
+              model_covers(
+                  inv.fence, entry_key[entry], entry_done[entry].result
+              )) begin
             entry_stale[entry] = 1'b1;
           end
         end
@@ -814,10 +819,10 @@ module tb_miss_tracker_env
       // broadcast since its epoch and none covers it. A kept fill must not be
       // stale, and the report says dropped when the rule drops it.
       while (fill_checks.size() != 0 && fill_checks[0].due <= cycle) begin
-        fill_check_t        fill;
-        logic [EPOCH_W-1:0] bank_epoch;
-        int unsigned        distance;
-        bit                 kept;
+        fill_check_t               fill;
+        logic        [EPOCH_W-1:0] bank_epoch;
+        int unsigned               distance;
+        bit                        kept;
         fill       = fill_checks.pop_front();
         bank_epoch = (epoch_log.size() != 0) ? epoch_log[$] : '0;
         distance   = 32'(EPOCH_W'(bank_epoch - fill.epoch));
@@ -828,8 +833,11 @@ module tb_miss_tracker_env
         kept = (fill.age < ANSWER_AGE_LIMIT) && (distance <= BANK_HISTORY) &&
             (distance <= fence_log.size());
         for (int back = 1; back <= int'(distance) && kept; back++) begin
-          if (model_covers(fence_log[fence_log.size()-back], entry_key[fill.entry],
-                           entry_done[fill.entry].result)) begin
+          if (model_covers(
+                  fence_log[fence_log.size()-back],
+                  entry_key[fill.entry],
+                  entry_done[fill.entry].result
+              )) begin
             kept = 1'b0;
           end
         end
@@ -891,7 +899,9 @@ module tb_miss_tracker_env
             entry_epoch[entry] = snoop_apply.epoch;
             snoop_passes++;
             if (entry_done[entry].result.xlate.is_global && snoop_apply.fence.has_asid &&
-                snoop_apply.fence.asid == model_tag(entry_key[entry]).asid) begin
+                snoop_apply.fence.asid == model_tag(
+                    entry_key[entry]
+                ).asid) begin
               global_passes++;
             end
           end

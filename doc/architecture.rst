@@ -232,15 +232,21 @@ Epoch limits
 
 Epochs are four bits wide and wrap, so an agent can only judge a translation
 by its epoch while fewer than sixteen broadcasts separate the two. Every
-place that holds a translation for an unbounded time therefore counts
+place that holds a translation for an unbounded time therefore follows the
 broadcasts itself.
 
-* The miss tracker counts the broadcasts it sees for each entry from the
-  cycle its walk-done arrives, saturating at seven, and sends the count with
-  the answer (``age``). The count may grow while the answer waits on offer.
-  An entry whose count reaches ``ANSWER_AGE_LIMIT`` (3) before it is offered
-  is walked again instead. The bank drops a fill whose ``age`` has reached
-  the limit and reports it dropped, so the tracker walks again.
+* The miss tracker compares every broadcast with the walk answers it holds
+  (done or on offer) under the bank's coverage rules, as the walker pool
+  does with its walks. The compare is registered, so a broadcast is applied
+  two cycles after it arrives. A broadcast that covers an answer sets its
+  ``age`` to seven. A done entry is then walked again, and an answer on offer
+  is dropped by the bank, which reports it dropped. Any other broadcast moves
+  the epoch of a done answer forward to its own. ``age`` counts, saturating
+  at seven, the broadcasts not yet applied (at most one while broadcasts are
+  two cycles apart) and every broadcast while the answer is on offer, because
+  the offered epoch stays fixed. An answer that no broadcast covers is never
+  walked again before its offer, but one that waits on offer through
+  ``ANSWER_AGE_LIMIT`` (3) broadcasts is still dropped and walked again.
 * Broadcasts are at least two cycles apart, and a fill reaches the bank's
   epoch check in the cycle after the scheduler takes it. A fill with an
   ``age`` under the limit is therefore at most four broadcasts old at the

@@ -255,12 +255,21 @@ written yet.
        and are walked again, though no fence covers them. The rules bound
        neither the offer delay nor the number of repeats.
      - medium
-     - The tracker snoops every broadcast for the answers it holds, as the
-       walker pool does for walks. A covering broadcast makes the entry
-       walk again and any other moves the answer's epoch forward, so an
-       answer no broadcast covers never ages out.
-     - The top-level test ``age_dense_broadcasts`` passes its bound of
-       2,000 cycles, but makes three reads per walk where the same run
-       without the fences makes 1.1, and its longest lookup takes 779
-       cycles against 508. ``epoch_age_storm`` passes with its longest
-       lookup at 2,918 cycles with 120-cycle memory.
+     - The tracker compares every broadcast with the answers it holds under
+       the bank's coverage rules, two cycles after the broadcast. A covering
+       broadcast sets the answer's ``age`` to seven, so a done entry is
+       walked again and an offered answer is dropped by the bank. Any other
+       broadcast moves a done answer's epoch forward and is not counted in
+       its age, so an answer that no broadcast covers is no longer walked
+       again before its offer. An answer on offer keeps its epoch and still
+       ages.
+     - The unit test ``miss_tracker`` (seeds 1 and 2) drives fences aimed
+       at the held answers (address and size, ASID and global, VMID,
+       HFENCE.GVMA with and without operands, faults), before and during
+       the offer, and checks every offered ``age`` and ``epoch``, that a done
+       entry is walked again only after a covering broadcast, and every
+       taken answer against the bank's fill rule. ``age_dense_broadcasts``
+       passes its bound of 2,000 cycles with three reads per walk and a
+       longest lookup of 779 cycles, the same as before the change, because
+       its extra reads come from walk-cache fills dropped in broadcast
+       cycles, not from the tracker.

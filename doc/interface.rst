@@ -568,10 +568,17 @@ broadcast that covers it is removed by that broadcast.
      - Valid and ready. The scheduler takes it when it places it on a bank
        and leaves its waiters out of that cycle's matching. Waiters can join
        an answer on offer, so ``waiters`` may grow while valid is high and
-       ready low, and so may ``age``. Every other field is stable. ``age``
-       counts the broadcasts since the walk-done arrived at the tracker,
-       saturating, and an answer is never first offered with an ``age`` of
-       ``ANSWER_AGE_LIMIT`` or more. ``i_walk_ans_ready`` is the one
+       ready low, and so may ``age``. Every other field is stable. The
+       tracker compares every broadcast with the answers it holds, under the
+       coverage rules of the fill report, and applies the result two cycles
+       after the broadcast arrives. A broadcast that misses an answer not yet
+       offered sets its ``epoch`` to the broadcast's epoch and is not counted
+       in its ``age``. ``age`` counts, saturating, the broadcasts since
+       ``epoch`` that the tracker has not yet applied and every broadcast
+       while the answer is on offer. A broadcast that covers a held answer
+       sets its ``age`` to seven. An answer is never first offered with an
+       ``age`` of ``ANSWER_AGE_LIMIT`` or more, nor after a broadcast that
+       covers it has been applied. ``i_walk_ans_ready`` is the one
        combinational signal between units. The scheduler forms it from
        ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
        registered ``o_slot_open`` and its own write-slot register, in four
@@ -607,8 +614,9 @@ broadcast that covers it is removed by that broadcast.
        last four) and none of them covers the fill, under the same coverage
        rules as the bank's entries; a fault is covered by every fence of its
        V, ASID and VMID. A kept fill is answered with the bank's epoch. A
-       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped, so no
-       fill older than the history reaches the epoch check.
+       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
+       drops every answer that the tracker found covered while on offer, and
+       no fill older than the history reaches the epoch check.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

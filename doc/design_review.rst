@@ -270,6 +270,7 @@ written yet.
        entry is walked again only after a covering broadcast, and every
        taken answer against the bank's fill rule. ``age_dense_broadcasts``
        passes its bound of 2,000 cycles with three reads per walk and a
-       longest lookup of 779 cycles, the same as before the change, because
-       its extra reads come from walk-cache fills dropped in broadcast
-       cycles, not from the tracker.
+       longest lookup of 779 cycles, the same as before the change. A count
+       in a probe run showed no answer walked again in this test, before or
+       after, so its extra reads do not come from the tracker. That they are
+       walk-cache fills dropped in broadcast cycles was not checked.

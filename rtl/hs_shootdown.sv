@@ -127,6 +127,9 @@ module hs_shootdown
     want[REMOTE] = rx_queued_r;
   end
 
+  // The turn starts at the incoming port after reset. It cannot survive a
+  // reset, and restarting at core 0 lets resets closer than one round of
+  // broadcasts starve the far end.
   always_comb begin
     grant_found = 1'b0;
     grant = '0;
@@ -285,7 +288,7 @@ module hs_shootdown
       older_r        <= '0;
       owed_r         <= '0;
       serve_r        <= '0;
-      turn_r         <= '0;
+      turn_r         <= SOURCE_W'(REMOTE);
       epoch_r        <= '0;
       inv_valid_r    <= 1'b0;
       inv_fence_r    <= '0;

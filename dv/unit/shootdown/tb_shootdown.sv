@@ -118,6 +118,8 @@ module tb_shootdown;
   longint      bcast_complete;  // cycle of its last acknowledge
   longint      bcast_key;
   int          bcast_count;
+  int          bcast_since_reset;  // broadcasts since the last block reset
+  bit          turn_check;  // every core holds a fence from the start of each reset interval
   logic [EPOCH_W-1:0] epoch_expect;
 
   // CORES
@@ -163,6 +165,7 @@ module tb_shootdown;
   longint      ack_key;
   int          stale_sent;
   int          requests_seen;
+  int          resync_old_matches;  // resyncs matched by an answer made before the last reset
 
   // FAR END, SENDING REQUESTS TO THE ENGINE
   typedef struct {
@@ -231,6 +234,7 @@ module tb_shootdown;
     int source;
     if (!inv_valid) return;
     bcast_count++;
+    bcast_since_reset++;
     check(inv.epoch == epoch_expect + EPOCH_W'(1),
           $sformatf("broadcast epoch %0d, expected %0d", inv.epoch, epoch_expect + EPOCH_W'(1)));
     epoch_expect = inv.epoch;
@@ -264,6 +268,10 @@ module tb_shootdown;
           fail($sformatf("core %0d fence broadcast twice", source));
         cores[source].bcast_generation = generation;
         cores[source].bcast_complete   = -1;
+        if (turn_check)
+          check(bcast_since_reset <= source + 2,
+                $sformatf("core %0d fence was broadcast %0d after a reset, bound %0d", source, bcast_since_reset,
+                          source + 2));
       end
     end
   endfunction
@@ -377,6 +385,7 @@ module tb_shootdown;
     if (matched) begin
       if (xc_req_out.resync) begin
         resync_acked = 1;
+        if (!ack_from_queue || ack_generation != generation) resync_old_matches++;
         passed++;
       end else begin
         check(ack_from_queue && ack_generation == generation && ack_key == key_of(xc_req_out.fence),
@@ -537,6 +546,7 @@ module tb_shootdown;
       if (!reset_was) generation++;
       reset_was            = 1;
       bcast_pending        = 0;
+      bcast_since_reset    = 0;
       epoch_expect         = '0;
       out_count_generation = 0;
       resync_acked         = 0;
@@ -667,6 +677,9 @@ module tb_shootdown;
     first_cycle_fences = 0;
     bcast_pending = 0;
     bcast_count = 0;
+    bcast_since_reset = 0;
+    turn_check = 0;
+    resync_old_matches = 0;
     epoch_expect = '0;
     out_prev_valid = 0;
     out_acked_prev = 0;
@@ -773,6 +786,42 @@ module tb_shootdown;
     settle(3000);
     resync_delay = 0;
 
+    // Resets closer than one round of broadcasts, with every core and the far end fencing
+    begin
+      int remote_before;
+      remote_before = remote_done;
+      for (int i = 0; i < 3; i++) begin
+        serial++;
+        remote_queue.push_back(make_fence(1, serial));
+      end
+      wait_cycles(2);
+      raise_request = '1;
+      wait_cycles(2);
+      turn_check = 1;
+      for (int round = 0; round < 12; round++) begin
+        block_reset(2, -1);
+        wait_cycles(16);
+      end
+      turn_check = 0;
+      check(remote_done >= remote_before + 3,
+            $sformatf("far end served %0d of 3 fences under frequent resets", remote_done - remote_before));
+      settle(3000);
+    end
+
+    // A second reset while the first resync is outstanding. The far end answers
+    // that resync late, or while the block is in reset, and then the fences.
+    for (int gap = 2; gap <= 16; gap += 2) begin
+      resync_delay = 12;
+      block_reset(2, -1);
+      wait_cycles(gap);
+      check(!xc_req_valid_out || xc_req_out.resync, "fence sent before the first resync came back");
+      resync_delay = 0;
+      block_reset(1 + gap % 3, gap % CORES);
+      for (int c = 0; c < CORES; c++) if ($urandom_range(1)) raise_request[c] = 1;
+      settle(2000);
+    end
+    check(resync_old_matches > 0, "no resync was matched by the answer to the one before a reset");
+
     // Random traffic with stale acknowledges, far-end resets and block resets
     for (int phase = 0; phase < 6; phase++) begin
       agent_mode       = 1 + (phase % 2);
@@ -803,6 +852,7 @@ module tb_shootdown;
     check(stale_sent > 0, "no stale acknowledge was sent");
     $display("shootdown: %0d broadcasts, %0d fences, %0d remote fences, %0d resyncs, %0d stale acks, %0d resets",
              bcast_count, latencies.size(), remote_done, resyncs_acked, stale_sent, generation);
+    $display("shootdown: %0d resyncs matched by the answer to a resync sent before a reset", resync_old_matches);
     $display("shootdown: %0d passed, %0d failed", passed, failed);
     $finish;
   end

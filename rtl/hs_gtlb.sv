@@ -34,39 +34,22 @@ module hs_gtlb
   localparam int unsigned LEVELS = 4;
 
   // ENTRIES
-  logic      [ENTRIES-1:0] valid_r;
-  logic      [ENTRIES-1:0] leaf_r;
-  level_e    [ENTRIES-1:0] level_r;
-  gtlb_key_t [ENTRIES-1:0] key_r;
-
-  // PRIORITY ENCODER
-  // A tree of two-way selects, so the depth grows with the log of the width.
-  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
-    logic [ENTRIES-1:0]              any;
-    logic [ENTRIES-1:0][INDEX_W-1:0] index;
-    any   = request;
-    index = '0;
-    for (int level = 0; level < INDEX_W; level++) begin
-      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
-        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
-        index[node][level] = !any[2*node];
-        any[node]          = any[2*node] || any[2*node+1];
-      end
-    end
-    return index[0];
-  endfunction
+  logic      [ENTRIES-1:0]              valid_r;
+  logic      [ENTRIES-1:0]              leaf_r;
+  level_e    [ENTRIES-1:0]              level_r;
+  gtlb_key_t [ENTRIES-1:0]              key_r;
 
   // COMPARE
   // The tags are compared in the cycle before the hit is used, and the
   // result is registered by kind of entry. An entry filled or invalidated in
   // the compare cycle drops out.
-  logic [ENTRIES-1:0]              fill_here;
-  logic [ENTRIES-1:0]              inv_clear;
-  logic [ENTRIES-1:0]              match;
-  logic [ LEVELS-1:0][ENTRIES-1:0] leaf_match;
-  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
-  logic [ LEVELS-1:0][ENTRIES-1:0] leaf_match_r;
-  logic [ LEVELS-1:1][ENTRIES-1:0] pointer_match_r;
+  logic      [ENTRIES-1:0]              fill_here;
+  logic      [ENTRIES-1:0]              inv_clear;
+  logic      [ENTRIES-1:0]              match;
+  logic      [ LEVELS-1:0][ENTRIES-1:0] leaf_match;
+  logic      [ LEVELS-1:1][ENTRIES-1:0] pointer_match;  // no pointer at the last level
+  logic      [ LEVELS-1:0][ENTRIES-1:0] leaf_match_r;
+  logic      [ LEVELS-1:1][ENTRIES-1:0] pointer_match_r;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_match
     assign match[entry] = valid_r[entry] && (key_r[entry].vmid == i_lookup_key.vmid)
@@ -97,13 +80,27 @@ module hs_gtlb
   // above the leaf. Leaves are taken smallest first, so that the hit level
   // comes from the match vectors and not from the entry picked.
   logic [ LEVELS-1:0][INDEX_W-1:0] leaf_index;
+  logic [ LEVELS-1:0]              leaf_any;
   logic [ LEVELS-1:1][INDEX_W-1:0] pointer_index;
+  logic [ LEVELS-1:1]              pointer_any;
   logic [INDEX_W-1:0]              hit_index;
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_index
-    assign leaf_index[level] = first_index(leaf_match_r[level]);
+    hs_first_index #(
+        .WIDTH(ENTRIES)
+    ) u_leaf (
+        .i_bits (leaf_match_r[level]),
+        .o_index(leaf_index[level]),
+        .o_any  (leaf_any[level])
+    );
     if (level > 0) begin : g_pointer
-      assign pointer_index[level] = first_index(pointer_match_r[level]);
+      hs_first_index #(
+          .WIDTH(ENTRIES)
+      ) u_pointer (
+          .i_bits (pointer_match_r[level]),
+          .o_index(pointer_index[level]),
+          .o_any  (pointer_any[level])
+      );
     end
   end
 
@@ -112,14 +109,14 @@ module hs_gtlb
     o_hit_level = LEVEL_4K;
     hit_index   = leaf_index[LEVEL_4K];
     for (int level = LEVELS - 1; level > 0; level--) begin
-      if (|pointer_match_r[level]) begin
+      if (pointer_any[level]) begin
         o_hit       = 1'b1;
         o_hit_level = level_e'(level);
         hit_index   = pointer_index[level];
       end
     end
     for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (|leaf_match_r[level]) begin
+      if (leaf_any[level]) begin
         o_hit       = 1'b1;
         o_hit_level = level_e'(level);
         hit_index   = leaf_index[level];
@@ -161,6 +158,10 @@ module hs_gtlb
   logic [ENTRIES-1:0] held_taken;
   logic [INDEX_W-1:0] lru_kept;
   logic [INDEX_W-1:0] lru_taken;
+  logic [INDEX_W-1:0] free_index_kept;
+  logic [INDEX_W-1:0] free_index_taken;
+  logic               free_any_kept;
+  logic               free_any_taken;
   logic [INDEX_W-1:0] victim_kept;
   logic [INDEX_W-1:0] victim_taken;
   logic [INDEX_W-1:0] victim_r;
@@ -182,8 +183,24 @@ module hs_gtlb
     held_taken[victim_r] = 1'b1;
   end
 
-  assign victim_kept  = (&held_kept) ? lru_kept : first_index(~held_kept);
-  assign victim_taken = (&held_taken) ? lru_taken : first_index(~held_taken);
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_free_kept (
+      .i_bits (~held_kept),
+      .o_index(free_index_kept),
+      .o_any  (free_any_kept)
+  );
+
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_free_taken (
+      .i_bits (~held_taken),
+      .o_index(free_index_taken),
+      .o_any  (free_any_taken)
+  );
+
+  assign victim_kept  = free_any_kept ? free_index_kept : lru_kept;
+  assign victim_taken = free_any_taken ? free_index_taken : lru_taken;
   assign victim_nxt   = i_fill ? victim_taken : victim_kept;
 
   always_ff @(posedge i_clk) begin

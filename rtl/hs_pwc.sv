@@ -51,46 +51,33 @@ module hs_pwc
   pwc_key_t [ENTRIES-1:0]            key_r;
   logic     [ENTRIES-1:0][SLOTS-1:0] slot_valid_r;
 
-  // PRIORITY ENCODER
-  // A tree of two-way selects, so the depth grows with the log of the width.
-  function automatic logic [INDEX_W-1:0] first_index(logic [ENTRIES-1:0] request);
-    logic [ENTRIES-1:0]              any;
-    logic [ENTRIES-1:0][INDEX_W-1:0] index;
-    any   = request;
-    index = '0;
-    for (int level = 0; level < INDEX_W; level++) begin
-      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
-        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
-        index[node][level] = !any[2*node];
-        any[node]          = any[2*node] || any[2*node+1];
-      end
-    end
-    return index[0];
-  endfunction
-
   // ALLOCATION
   // A free line goes first, else the pseudo-LRU victim. A victim that is
   // still being filled refuses the new line, which is then not cached. The
   // victim is chosen from the next state and registered, which gives the
   // same line as a choice from the current state and keeps the encoder off
   // the allocation path.
-  logic [ENTRIES-1:0] valid_nxt;
-  logic [ENTRIES-1:0] filling_nxt;
-  logic [ENTRIES-1:0] free_kept;  // next free lines without an allocation
-  logic [ENTRIES-1:0] free_taken;  // and with one
-  logic [INDEX_W-1:0] lru_kept;
-  logic [INDEX_W-1:0] lru_taken;
-  logic [INDEX_W-1:0] victim_kept;
-  logic [INDEX_W-1:0] victim_taken;
-  logic [INDEX_W-1:0] victim_r;
-  logic [ENTRIES-1:0] victim_line_r;  // victim_r decoded
-  logic [INDEX_W-1:0] victim_nxt;
-  logic               alloc_take;
-  logic [ENTRIES-1:0] alloc_here;
-  logic [ENTRIES-1:0] commit_here;
-  logic [ENTRIES-1:0] commit_ready;  // the same before the invalidation
-  logic [ENTRIES-1:0] done_here;
-  logic [ENTRIES-1:0] inv_clear;
+  logic     [ENTRIES-1:0]            valid_nxt;
+  logic     [ENTRIES-1:0]            filling_nxt;
+  logic     [ENTRIES-1:0]            free_kept;  // next free lines without an allocation
+  logic     [ENTRIES-1:0]            free_taken;  // and with one
+  logic     [INDEX_W-1:0]            lru_kept;
+  logic     [INDEX_W-1:0]            lru_taken;
+  logic     [INDEX_W-1:0]            free_index_kept;
+  logic     [INDEX_W-1:0]            free_index_taken;
+  logic                              free_any_kept;
+  logic                              free_any_taken;
+  logic     [INDEX_W-1:0]            victim_kept;
+  logic     [INDEX_W-1:0]            victim_taken;
+  logic     [INDEX_W-1:0]            victim_r;
+  logic     [ENTRIES-1:0]            victim_line_r;  // victim_r decoded
+  logic     [INDEX_W-1:0]            victim_nxt;
+  logic                              alloc_take;
+  logic     [ENTRIES-1:0]            alloc_here;
+  logic     [ENTRIES-1:0]            commit_here;
+  logic     [ENTRIES-1:0]            commit_ready;  // the same before the invalidation
+  logic     [ENTRIES-1:0]            done_here;
+  logic     [ENTRIES-1:0]            inv_clear;
 
   assign o_alloc_ok   = ~|(filling_r & victim_line_r);
   assign o_alloc_line = victim_r;
@@ -110,8 +97,24 @@ module hs_pwc
     free_taken = free_kept & ~victim_line_r;
   end
 
-  assign victim_kept  = (|free_kept) ? first_index(free_kept) : lru_kept;
-  assign victim_taken = (|free_taken) ? first_index(free_taken) : lru_taken;
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_free_kept (
+      .i_bits (free_kept),
+      .o_index(free_index_kept),
+      .o_any  (free_any_kept)
+  );
+
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_free_taken (
+      .i_bits (free_taken),
+      .o_index(free_index_taken),
+      .o_any  (free_any_taken)
+  );
+
+  assign victim_kept  = free_any_kept ? free_index_kept : lru_kept;
+  assign victim_taken = free_any_taken ? free_index_taken : lru_taken;
   assign victim_nxt   = alloc_take ? victim_taken : victim_kept;
 
   // LOOKUP
@@ -144,10 +147,16 @@ module hs_pwc
     line_busy_r  <= line_busy;
   end
 
-  assign hit_line    = first_index(slot_match_r);
+  hs_first_index #(
+      .WIDTH(ENTRIES)
+  ) u_hit_line (
+      .i_bits (slot_match_r),
+      .o_index(hit_line),
+      .o_any  (o_slot_hit)
+  );
+
   assign o_line_hit  = |line_match_r;
   assign o_line_busy = line_busy_r;
-  assign o_slot_hit  = |slot_match_r;
 
   // INVALIDATION
 

@@ -27,21 +27,22 @@ module hs_walk_arbiter #(
     end
   end
 
-  always_comb begin
-    upper_index = '0;
-    lower_index = '0;
-    for (int index = N - 1; index >= 0; index--) begin
-      if (upper[index]) begin
-        upper_index = INDEX_W'(index);
-      end
-      if (i_request[index]) begin
-        lower_index = INDEX_W'(index);
-      end
-    end
-  end
+  hs_first_index #(
+      .WIDTH(N)
+  ) u_upper (
+      .i_bits (upper),
+      .o_index(upper_index),
+      .o_any  (upper_any)
+  );
 
-  assign upper_any = |upper;
-  assign o_valid   = |i_request;
+  hs_first_index #(
+      .WIDTH(N)
+  ) u_lower (
+      .i_bits (i_request),
+      .o_index(lower_index),
+      .o_any  (o_valid)
+  );
+
   assign o_index   = upper_any ? upper_index : lower_index;
   assign last_nxt  = (o_valid && i_advance) ? o_index : last_r;
 

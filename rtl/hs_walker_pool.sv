@@ -51,11 +51,13 @@ module hs_walker_pool
   logic        [NUM_WALKERS-1:0]             idle;
   logic        [NUM_WALKERS-1:0]             ready;
   logic        [NUM_WALKERS-1:0]             issue;
+  logic        [NUM_WALKERS-1:0]             waiting;
 
   for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_status
-    assign idle[k]  = (status_r[k] == STATUS_IDLE);
+    assign idle[k] = (status_r[k] == STATUS_IDLE);
     assign ready[k] = (status_r[k] == STATUS_READY);
     assign issue[k] = (status_r[k] == STATUS_ISSUE);
+    assign waiting[k] = (status_r[k] == STATUS_WAIT);
   end
 
   // DISPATCH
@@ -63,21 +65,15 @@ module hs_walker_pool
   logic        [INDEX_W-1:0] dispatch_index;
   walk_state_t               dispatch_state;
 
-  // A tree of two-way selects finds the lowest idle context.
-  always_comb begin
-    logic [NUM_WALKERS-1:0]              any;
-    logic [NUM_WALKERS-1:0][INDEX_W-1:0] index;
-    any   = idle;
-    index = '0;
-    for (int level = 0; level < INDEX_W; level++) begin
-      for (int node = 0; node < (NUM_WALKERS >> (level + 1)); node++) begin
-        index[node]        = any[2*node] ? index[2*node] : index[2*node+1];
-        index[node][level] = !any[2*node];
-        any[node]          = any[2*node] || any[2*node+1];
-      end
-    end
-    dispatch_index = index[0];
-  end
+  logic                      idle_any;
+
+  hs_first_index #(
+      .WIDTH(NUM_WALKERS)
+  ) u_dispatch (
+      .i_bits (idle),
+      .o_index(dispatch_index),
+      .o_any  (idle_any)
+  );
 
   always_comb begin
     dispatch_state       = '0;
@@ -87,10 +83,10 @@ module hs_walker_pool
     dispatch_state.phase = PHASE_START;
   end
 
-  assign o_walk_req_ready = i_rst_n && (|idle);
+  assign o_walk_req_ready = i_rst_n && idle_any;
   // Reset holds every status at idle, so the state written here in a reset
   // cycle is never used. This keeps the reset input off the state enables.
-  assign dispatch = i_walk_req_valid && (|idle);
+  assign dispatch = i_walk_req_valid && idle_any;
 
   // STEP PIPELINE
   // Pick: a ready context is chosen and its state registered. Check: the PTE
@@ -410,16 +406,14 @@ module hs_walker_pool
   logic                                     fill_beat_ok_r;
   logic [NUM_WALKERS-1:0][LINE_INDEX_W-1:0] fill_line_r;
 
-  always_comb begin
-    beat_index = '0;
-    beat_line  = 1'b0;
-    for (int k = 0; k < NUM_WALKERS; k++) begin
-      if (beat_match[k]) begin
-        beat_index = INDEX_W'(k);
-        beat_line  = rd_line_r[k] && (status_r[k] == STATUS_WAIT);
-      end
-    end
-  end
+  hs_onehot_index #(
+      .WIDTH(NUM_WALKERS)
+  ) u_beat_index (
+      .i_one_hot(beat_match),
+      .o_index  (beat_index)
+  );
+
+  assign beat_line = |(beat_match & rd_line_r & waiting);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

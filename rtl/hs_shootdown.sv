@@ -240,9 +240,12 @@ module hs_shootdown
       rx_queued_nxt = 1'b0;
       rx_active_nxt = 1'b1;
     end
+    // A request withdrawn before its acknowledge gets none. The sender may
+    // have matched it with an older acknowledge, and a late one would then be
+    // taken by its first request after a reset.
     if (finish && serve_r[REMOTE]) begin
       rx_active_nxt     = 1'b0;
-      xc_ack_valid_nxt  = 1'b1;
+      xc_ack_valid_nxt  = rx_seen_r && i_xc_req_valid;
       xc_ack_nxt.resync = 1'b0;
       xc_ack_nxt.toggle = rx_toggle_r;
     end
@@ -404,6 +407,8 @@ module hs_shootdown
   // incoming request
   a_rx_one :
   assert property (@(posedge i_clk) disable iff (check_off) !(rx_queued_r && rx_active_r));
+  a_rx_ack_held :
+  assert property (@(posedge i_clk) disable iff (check_off) xc_ack_valid_nxt |-> i_xc_req_valid);
 
   // fence bus
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_check_core

@@ -145,13 +145,19 @@ module tb_shootdown;
   // It answers in order, one answer a cycle at most, and answers a resync as
   // soon as every earlier answer is out. An answer leaves the moment it is
   // made, so one made during a block reset is lost, as the link rule requires.
+  // A request withdrawn before its answer gets none, unless a phase sets
+  // far_answers_withdrawn to play a far end that breaks that rule.
   typedef struct {
     xc_req_t request;
     int      generation;
+    int      number;
     longint  due;
   } far_item_t;
   far_item_t   far_queue[$];
   int          resync_delay;
+  bit          far_answers_withdrawn;
+  int          out_number;  // number of the request held now, or -1
+  int          far_dropped;  // answers left out for withdrawn requests
   bit          out_prev_valid;
   xc_req_t     out_prev;
   bit          out_acked_prev;  // the request of the cycle before was matched
@@ -171,6 +177,7 @@ module tb_shootdown;
   typedef struct {
     xc_req_t request;
     longint  first;
+    longint  withdrawn;
   } in_item_t;
   fence_t      remote_queue[$];
   in_item_t    abandoned[$];
@@ -332,6 +339,7 @@ module tb_shootdown;
       if (out_prev_valid && !out_acked_prev) fail("outgoing request withdrawn without an acknowledge");
       out_prev_valid = 0;
       out_acked_prev = 0;
+      out_number     = -1;
       return;
     end
     check(xc_enable, "outgoing request with the port disabled");
@@ -372,6 +380,8 @@ module tb_shootdown;
       out_last_toggle = xc_req_out.toggle;
       item.request    = xc_req_out;
       item.generation = generation;
+      item.number     = requests_seen;
+      out_number      = requests_seen;
       item.due        = now + (xc_req_out.resync ? resync_delay : $urandom_range(far_delay_max, far_delay_min));
       far_queue.push_back(item);
       out_held_since = now;
@@ -400,6 +410,7 @@ module tb_shootdown;
     out_prev_valid = 1;
     out_prev       = xc_req_out;
     out_acked_prev = matched;
+    if (matched) out_number = -1;
   endfunction
 
   // Answers for this cycle: the far end's, in order, or a stale one.
@@ -407,6 +418,11 @@ module tb_shootdown;
     valid          = 1'b0;
     ack            = '0;
     ack_from_queue = 0;
+    while (!far_answers_withdrawn && far_queue.size() != 0 && far_queue[0].due <= cycle
+           && far_queue[0].number != out_number) begin
+      void'(far_queue.pop_front());
+      far_dropped++;
+    end
     if (far_queue.size() != 0 && far_queue[0].due <= cycle && cycle > far_last_ack) begin
       far_item_t item;
       item           = far_queue.pop_front();
@@ -455,6 +471,10 @@ module tb_shootdown;
       if (found < 0) begin
         fail($sformatf("incoming acknowledge %s matches no request", bits_of(xc_ack_out.resync, xc_ack_out.toggle)));
       end else begin
+        // One made in the cycle the request fell is legal, later ones are not
+        check(cycle <= abandoned[found].withdrawn + 1,
+              $sformatf("incoming acknowledge %s for a request withdrawn %0d cycles before",
+                        bits_of(xc_ack_out.resync, xc_ack_out.toggle), cycle - abandoned[found].withdrawn));
         for (int i = 0; i <= found; i++) void'(abandoned.pop_front());
         passed++;
       end
@@ -472,8 +492,9 @@ module tb_shootdown;
     end
     if (xc_enable && in_presenting && $urandom_range(999) < withdraw_percent) begin
       in_item_t item;
-      item.request = in_request;
-      item.first   = in_since;
+      item.request   = in_request;
+      item.first     = in_since;
+      item.withdrawn = cycle;
       abandoned.push_back(item);
       in_presenting  = 0;
       in_toggle_next = 1'b0;
@@ -552,6 +573,7 @@ module tb_shootdown;
       resync_acked         = 0;
       out_prev_valid       = 0;
       out_acked_prev       = 0;
+      out_number           = -1;
       foreach (agent_due[agent]) agent_due[agent] = -1;
       foreach (cores[c]) cores[c].taken = cycle;
       in_since = cycle;
@@ -680,6 +702,9 @@ module tb_shootdown;
     bcast_since_reset = 0;
     turn_check = 0;
     resync_old_matches = 0;
+    far_answers_withdrawn = 0;
+    out_number = -1;
+    far_dropped = 0;
     epoch_expect = '0;
     out_prev_valid = 0;
     out_acked_prev = 0;
@@ -765,6 +790,7 @@ module tb_shootdown;
     agent_mode = 0;
 
     // Stale acknowledge after a reset that dropped an outgoing request
+    far_answers_withdrawn = 1;
     far_delay_min = 60;
     far_delay_max = 60;
     raise_now(1);
@@ -774,6 +800,7 @@ module tb_shootdown;
     far_delay_min = FAR_DELAY;
     far_delay_max = FAR_DELAY;
     settle(1000);
+    far_answers_withdrawn = 0;
 
     // Resync answered late, fences waiting behind it
     resync_delay = 200;
@@ -810,6 +837,7 @@ module tb_shootdown;
 
     // A second reset while the first resync is outstanding. The far end answers
     // that resync late, or while the block is in reset, and then the fences.
+    far_answers_withdrawn = 1;
     for (int gap = 2; gap <= 16; gap += 2) begin
       resync_delay = 12;
       block_reset(2, -1);
@@ -821,6 +849,30 @@ module tb_shootdown;
       settle(2000);
     end
     check(resync_old_matches > 0, "no resync was matched by the answer to the one before a reset");
+    far_answers_withdrawn = 0;
+
+    // Two close resets and a third while a fence is out, every answer late. A
+    // far end that answered withdrawn requests would retire the fence after
+    // the third reset on the answer to the one before it.
+    for (int round = 0; round < 4; round++) begin
+      int dropped_before;
+      dropped_before = far_dropped;
+      resync_delay   = 30;
+      far_delay_min  = 50;
+      far_delay_max  = 50;
+      block_reset(2, -1);
+      wait_cycles(6);
+      resync_delay = 60;
+      block_reset(2, -1);
+      raise_request[round%CORES] = 1;
+      wait_cycles(36 + 2 * round);
+      block_reset(2, (round + 1) % CORES);
+      settle(2000);
+      check(far_dropped >= dropped_before + 2, "the far end answered a withdrawn request");
+    end
+    resync_delay  = 0;
+    far_delay_min = FAR_DELAY;
+    far_delay_max = FAR_DELAY;
 
     // Random traffic with stale acknowledges, far-end resets and block resets
     for (int phase = 0; phase < 6; phase++) begin
@@ -853,6 +905,7 @@ module tb_shootdown;
     $display("shootdown: %0d broadcasts, %0d fences, %0d remote fences, %0d resyncs, %0d stale acks, %0d resets",
              bcast_count, latencies.size(), remote_done, resyncs_acked, stale_sent, generation);
     $display("shootdown: %0d resyncs matched by the answer to a resync sent before a reset", resync_old_matches);
+    $display("shootdown: %0d answers left out for withdrawn requests", far_dropped);
     $display("shootdown: %0d passed, %0d failed", passed, failed);
     $finish;
   end

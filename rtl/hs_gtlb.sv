@@ -165,22 +165,18 @@ module hs_gtlb
   logic [INDEX_W-1:0] victim_kept;
   logic [INDEX_W-1:0] victim_taken;
   logic [INDEX_W-1:0] victim_r;
+  logic [ENTRIES-1:0] victim_line_r;  // victim_r decoded
   logic [INDEX_W-1:0] victim_nxt;
 
-  always_comb begin
-    fill_here = '0;
-    fill_here[victim_r] = i_fill;
-  end
+  assign fill_here = victim_line_r & {ENTRIES{i_fill}};
 
   // The next victim is found for both outcomes of the fill, which then only
   // selects one.
   always_comb begin
-    valid_kept = valid_r & ~inv_clear;
-    valid_taken = valid_kept;
-    valid_taken[victim_r] = 1'b1;
-    held_kept = valid_r;
-    held_taken = valid_r;
-    held_taken[victim_r] = 1'b1;
+    valid_kept  = valid_r & ~inv_clear;
+    valid_taken = valid_kept | victim_line_r;
+    held_kept   = valid_r;
+    held_taken  = valid_r | victim_line_r;
   end
 
   hs_first_index #(
@@ -205,19 +201,23 @@ module hs_gtlb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      victim_r <= '0;
+      valid_r       <= '0;
+      victim_r      <= '0;
+      victim_line_r <= ENTRIES'(1);
     end else begin
-      valid_r  <= i_fill ? valid_taken : valid_kept;
-      victim_r <= victim_nxt;
+      valid_r       <= i_fill ? valid_taken : valid_kept;
+      victim_r      <= victim_nxt;
+      victim_line_r <= ENTRIES'(1) << victim_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fill) begin
-      key_r[victim_r]   <= i_fill_key;
-      level_r[victim_r] <= i_fill_level;
-      leaf_r[victim_r]  <= i_fill_leaf;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (fill_here[entry]) begin
+        key_r[entry]   <= i_fill_key;
+        level_r[entry] <= i_fill_level;
+        leaf_r[entry]  <= i_fill_leaf;
+      end
     end
   end
 

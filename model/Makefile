@@ -2,6 +2,7 @@
 
 BUILD := ../build/model
 LIMIT := 300
+THREADS ?= 2
 CONFIGS := $(sort $(wildcard config/*.m))
 
 .PHONY: model clean
@@ -10,7 +11,7 @@ model:
 	@mkdir -p $(BUILD)
 	@passed=0; failed=0; \
 	for config in $(CONFIGS); do \
-	  if ./run.sh $$config $(BUILD) $(LIMIT); then passed=$$((passed + 1)); \
+	  if ./run.sh $$config $(BUILD) $(LIMIT) $(THREADS); then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "model: $$passed passed, $$failed failed"; \

@@ -4,6 +4,7 @@ set -u
 config=$1
 build=$2
 limit=$3
+threads=${4:-2}
 name=$(basename "$config" .m)
 case $name in
   bank*) model=bank.m ;;
@@ -13,7 +14,7 @@ expect=$(sed -n 's/^-- expect: //p' "$config")
 log=$build/$name.log
 
 cat "$config" "$model" > "$build/$name.m" || exit 1
-rumur --quiet --deadlock-detection off --output "$build/$name.c" "$build/$name.m" || exit 1
+rumur --quiet --deadlock-detection off --threads "$threads" --output "$build/$name.c" "$build/$name.m" || exit 1
 cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || exit 1
 
 start=$(date +%s)

@@ -1,0 +1,22 @@
+-- As epoch_xc_near with two near resets, the far end answering requests withdrawn by a reset.
+-- expect: fence done before the far end finished it
+const
+  FENCE_CORES: 2;
+  MAX_FENCES: 1;
+  FAR_FENCES: 1;
+  MAX_RESETS: 2;
+  ACKS_DIE_AT_RESET: false;
+  SUPPRESS: false;
+  RESYNC: true;
+  OLD_SNOOP: false;
+  STORM: false;
+  XC_ENABLE: true;
+  ALLOW_ADDR: false;
+  ALLOW_WIDE: true;
+  ALLOW_GVMA: false;
+  LOOKUPS: false;
+  WRITE_LEAF: false;
+  WRITE_NONLEAF: false;
+  WRITE_GSTAGE: false;
+  RESET_LOCAL: true;
+  RESET_FAR: false;

@@ -1,0 +1,22 @@
+-- Two near resets, acknowledges in flight lost at the near reset, as when withdrawn requests go unanswered.
+-- expect: No error found.
+const
+  FENCE_CORES: 2;
+  MAX_FENCES: 1;
+  FAR_FENCES: 1;
+  MAX_RESETS: 2;
+  ACKS_DIE_AT_RESET: true;
+  SUPPRESS: false;
+  RESYNC: true;
+  OLD_SNOOP: false;
+  STORM: false;
+  XC_ENABLE: true;
+  ALLOW_ADDR: false;
+  ALLOW_WIDE: true;
+  ALLOW_GVMA: false;
+  LOOKUPS: false;
+  WRITE_LEAF: false;
+  WRITE_NONLEAF: false;
+  WRITE_GSTAGE: false;
+  RESET_LOCAL: true;
+  RESET_FAR: false;

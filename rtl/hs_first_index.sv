@@ -16,8 +16,9 @@ module hs_first_index #(
   logic [PADDED-1:0][INDEX_W-1:0] index;
 
   always_comb begin
-    any   = PADDED'(i_bits);
-    index = '0;
+    any            = '0;
+    any[WIDTH-1:0] = i_bits;
+    index          = '0;
     for (int level = 0; level < INDEX_W; level++) begin
       for (int node = 0; node < (PADDED >> (level + 1)); node++) begin
         index[node]        = any[2*node] ? index[2*node] : index[2*node+1];

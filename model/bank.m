@@ -15,6 +15,9 @@ type
   Epoch: 0..EPOCH_MOD-1;
   Bit: 0..1;
   Step: 0..LAST_STEP;
+  HistoryIndex: 0..BANK_HISTORY-1;
+  HistoryCount: 0..BANK_HISTORY;
+  Age: 0..AGE_LIMIT;
 
   -- FENCE_ADDR_V1 is an address fence at page 1, FENCE_ADDR_V0 one at page 2,
   -- FENCE_ALL_V1 clears through the V copy, FENCE_SWEEP reads every set
@@ -65,12 +68,14 @@ var
   engine_epoch: Epoch;
   engine_busy: boolean;
 
-  -- walk answer waiting for a fill slot
-  walk_ans: record valid: boolean; page: PageId; version: Bit; epoch: Epoch; end;
+  -- walk answer waiting for a fill slot, with the broadcasts it has seen there
+  walk_ans: record valid: boolean; page: PageId; version: Bit; epoch: Epoch; age: Age; end;
 
   -- bank
   table: array[SetId] of array[WayId] of Way;
   epoch: Epoch;
+  history: array[HistoryIndex] of FenceKind;  -- 0 made the current epoch
+  history_count: HistoryCount;
   cleaning: boolean;
   clean_kind: FenceKind;
   step: Step;  -- cycles since the broadcast
@@ -136,6 +141,25 @@ begin
   return (e + 1) % EPOCH_MOD;
 end;
 
+-- broadcasts from epoch e to epoch now
+function epoch_distance(e: Epoch; now: Epoch): Epoch;
+begin
+  return (now + EPOCH_MOD - e) % EPOCH_MOD;
+end;
+
+-- the history as the fill check sees it, with the incoming broadcast in
+-- front when the check takes the incoming epoch
+function history_kind(i: HistoryIndex; shifted: boolean): FenceKind;
+begin
+  if !shifted then
+    return history[i];
+  elsif i = 0 then
+    return raised_kind;
+  else
+    return history[i - 1];
+  end;
+end;
+
 procedure clear_way(var w: Way);
 begin
   w.valid := false;
@@ -173,6 +197,8 @@ begin
     end;
   end;
   epoch := 0;
+  undefine history;
+  history_count := 0;
   cleaning := false;
   undefine clean_kind;
   step := 0;
@@ -202,7 +228,9 @@ end;
 
 ruleset k: FenceKind do
   rule "core raises fence"
-    !raised & fences < MAX_FENCES
+    !raised & fences < MAX_FENCES &
+    (FENCE_SET != 1 | k = FENCE_ADDR_V1 | k = FENCE_ALL_V1) &
+    (FENCE_SET != 2 | k = FENCE_SWEEP | k = FENCE_ADDR_V0)
   ==>
   begin
     raised := true;
@@ -223,6 +251,7 @@ ruleset p: PageId do
     walk_ans.page := p;
     walk_ans.version := mem[p];
     walk_ans.epoch := engine_epoch;
+    walk_ans.age := 0;
   end;
 end;
 
@@ -241,6 +270,10 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
     new_epoch: Epoch;
     next: Compare;
     fill_epoch: Epoch;
+    fill_distance: Epoch;
+    fill_held: HistoryCount;
+    fill_keep: boolean;
+    shifted: boolean;
     hit: boolean;
     hit_way: WayId;
     filtered: boolean;
@@ -353,12 +386,34 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       next.set := set_of(lookup_page);
       next.page := lookup_page;
     elsif input = 2 then
+      -- an older fill is kept when the history holds every broadcast since
+      -- its epoch and none of them covers it
+      shifted := FILL_CHECK_BYPASS & incoming;
       if FILL_CHECK_BYPASS then
         fill_epoch := new_epoch;
       else
         fill_epoch := epoch;
       end;
-      if walk_ans.epoch != fill_epoch then
+      fill_held := history_count;
+      if shifted & fill_held < BANK_HISTORY then
+        fill_held := fill_held + 1;
+      end;
+      fill_distance := epoch_distance(walk_ans.epoch, fill_epoch);
+      if walk_ans.age >= AGE_LIMIT then
+        fill_keep := false;
+      elsif fill_distance > fill_held then
+        error "fill older than the bank history at its check";
+      else
+        fill_keep := true;
+        for i: HistoryIndex do
+          if i < fill_distance & !HISTORY_COVER_BYPASS then
+            if covers(history_kind(i, shifted), walk_ans.page) then
+              fill_keep := false;
+            end;
+          end;
+        end;
+      end;
+      if !fill_keep then
         next.kind := SLOT_DROP;
       else
         found := false;
@@ -387,7 +442,7 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
         next.set := set_of(walk_ans.page);
         next.page := walk_ans.page;
         next.version := walk_ans.version;
-        next.epoch := walk_ans.epoch;
+        next.epoch := fill_epoch;
       end;
       undefine walk_ans;
       walk_ans.valid := false;
@@ -433,6 +488,20 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       end;
     end;
     if incoming then
+      for i: HistoryIndex do
+        if BANK_HISTORY - 1 - i > 0 then
+          if BANK_HISTORY - 2 - i < history_count then
+            history[BANK_HISTORY - 1 - i] := history[BANK_HISTORY - 2 - i];
+          end;
+        end;
+      end;
+      history[0] := raised_kind;
+      if history_count < BANK_HISTORY then
+        history_count := history_count + 1;
+      end;
+      if walk_ans.valid & walk_ans.age < AGE_LIMIT then
+        walk_ans.age := walk_ans.age + 1;
+      end;
       engine_epoch := new_epoch;
       engine_busy := true;
       epoch := new_epoch;

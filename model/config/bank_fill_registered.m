@@ -6,3 +6,7 @@ const
   ANSWER_EPOCH_BYPASS: false;
   FILTER_BYPASS: false;
   CLEAR_WINS: false;
+  BANK_HISTORY: 2;
+  AGE_LIMIT: 2;
+  FENCE_SET: 0;
+  HISTORY_COVER_BYPASS: false;

@@ -1,4 +1,4 @@
--- Far-end fences against local lookups, walks and leaf writes, no local fences, no reset.
+-- Far-end fences against local lookups, walks and leaf writes, no local fences, no reset, withdrawn requests left unanswered.
 -- expect: No error found.
 const
   FENCE_CORES: 0;
@@ -6,7 +6,7 @@ const
   FAR_FENCES: 1;
   MAX_RESETS: 0;
   ACKS_DIE_AT_RESET: true;
-  SUPPRESS: false;
+  SUPPRESS: true;
   RESYNC: true;
   OLD_SNOOP: false;
   STORM: false;

@@ -1,4 +1,4 @@
--- Two clusters fencing each other across resets, no lookups, acknowledges in flight lost at the receiving reset.
+-- Two clusters fencing each other across resets, no lookups, acknowledges in flight lost at the receiving reset, withdrawn requests left unanswered.
 -- expect: No error found.
 const
   FENCE_CORES: 2;
@@ -6,7 +6,7 @@ const
   FAR_FENCES: 1;
   MAX_RESETS: 1;
   ACKS_DIE_AT_RESET: true;
-  SUPPRESS: false;
+  SUPPRESS: true;
   RESYNC: true;
   OLD_SNOOP: false;
   STORM: false;

@@ -1,4 +1,4 @@
--- As epoch_xc, with only the near cluster reset and acknowledges kept across it.
+-- As epoch_xc, with only the near cluster reset and acknowledges kept across it, withdrawn requests left unanswered.
 -- expect: No error found.
 const
   FENCE_CORES: 2;
@@ -6,7 +6,7 @@ const
   FAR_FENCES: 1;
   MAX_RESETS: 1;
   ACKS_DIE_AT_RESET: false;
-  SUPPRESS: false;
+  SUPPRESS: true;
   RESYNC: true;
   OLD_SNOOP: false;
   STORM: false;

@@ -1,4 +1,4 @@
--- Two near resets, acknowledges in flight lost at the near reset, as when withdrawn requests go unanswered.
+-- As epoch_xc_near with two near resets, acknowledges in flight lost at the near reset and withdrawn requests left unanswered.
 -- expect: No error found.
 const
   FENCE_CORES: 2;
@@ -6,7 +6,7 @@ const
   FAR_FENCES: 1;
   MAX_RESETS: 2;
   ACKS_DIE_AT_RESET: true;
-  SUPPRESS: false;
+  SUPPRESS: true;
   RESYNC: true;
   OLD_SNOOP: false;
   STORM: false;

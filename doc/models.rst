@@ -6,9 +6,9 @@ shootdown engine is written. ``model/epoch.m`` holds the messages between the
 engine, the agents and the far cluster. ``model/bank.m`` holds one L2 bank
 cycle by cycle. Each model is run in several configurations, one small file
 each in ``model/config/``, which sets the constants and names the verdict
-we expect. ``make model`` runs them all with rumur and fails if a
-configuration gives another verdict or none within 300 seconds. It is not
-part of CI.
+we expect. ``make model`` runs them all with rumur on two verifier threads
+and fails if a configuration gives another verdict or none within 300
+seconds. It is not part of CI.
 
 Epoch and acknowledge model
 ---------------------------
@@ -19,7 +19,12 @@ with one walk context, a VS-stage walk cache line and a G-stage TLB entry. The
 far cluster has only its engine, one core and an abstract set of agents that
 finish some time after each broadcast. The cross-cluster port carries the
 toggle and resync bits both ways, and acknowledges travel in order through a
-link of three places.
+link of three places. Acknowledges that the link still holds when a cluster
+is reset either die there, as the link rule requires, or survive it. A
+surviving acknowledge also stands for an answer that a far end still owes
+for a request the reset withdrew and sends late. A receiver either answers a
+request that was withdrawn before its acknowledge or leaves it unanswered,
+as the engine does.
 
 Memory holds one non-leaf PTE, a leaf PTE for each of two guest pages, and the
 G-stage leaf of the guest page-table page. A page-table write bumps one of
@@ -70,10 +75,21 @@ L1. The invalidations are:
 The hit filter holds every covered hit back as a miss until the cleanup
 acknowledges. A finished walk is abstracted as an answer that reads memory
 when it finishes and carries the pool's epoch, and that waits any number of
-cycles for a fill slot. The model checks that no valid unfiltered entry and no
-answer the L1 accepts is older than a completed fence, that a page has at
-most one valid way, and that every fence retires and every walk answer is
-written or dropped.
+cycles for a fill slot. While it waits it counts the broadcasts it sees, and
+it is dropped and walked again once the count reaches the age limit.
+
+The bank keeps the kinds of its last broadcasts. A fill of the bank's epoch
+is written. An older fill is written when the history holds every broadcast
+since the fill's epoch and none of them covers its page, and it is then
+answered with the epoch it was checked against. Otherwise it is dropped. A
+fill whose epoch is further back than the history stops the run, because
+the age limit must keep it from reaching the check. In the broadcast cycle
+the check sees the incoming broadcast as the newest of the history.
+
+The model checks that no valid unfiltered entry and no answer the L1
+accepts is older than a completed fence, that a page has at most one valid
+way, and that every fence retires and every walk answer is written or
+dropped.
 
 What the models leave out
 -------------------------
@@ -90,7 +106,37 @@ What the models leave out
   except in the storm configurations, where walk answers are delivered
   before the next broadcast.
 * The engine's turn between local and remote requests. It picks any waiting
-  request, so liveness shows a path to retirement, not fairness.
+  request, so liveness shows a path to retirement, not fairness. The turn
+  after reset is tested in the engine's unit test instead.
+* The far end as a pipeline. The model's far engine takes one request at a
+  time, like ours, and a far end that takes a request while it still owes an
+  answer is stood in for by acknowledges that survive the near reset
+  (``epoch_xc_late_answer``).
+* Resets. Only ``epoch_xc_late_answer`` and ``epoch_xc_near_twice`` reset
+  one cluster twice, and only the near one.
+* The bank's sizes. The model keeps two broadcasts of history and an age
+  limit of two (one and one in ``bank_sweep``), where the bank keeps four
+  and the limit is three. The rule checked is the same: an answer under the
+  limit meets at most one more broadcast at the check in the model, and at
+  most two in the block (in the walk-done's path to the tracker and in the
+  cycle after the scheduler takes it), so the history reaches back far
+  enough in both.
+* Faults and the L1's history. Fills carry no fault, so the rule that every
+  fence of a fault's context covers it is not modelled, and the L1 drops
+  every answer of an older epoch instead of checking its own two broadcasts.
+* The bank model was cut down to finish within 300 seconds. With the fill
+  history, the age limit and every kind of fence in one run it passed 2.4
+  million states with half a million still queued after 229 seconds on two
+  threads. The runs therefore split the fences: ``bank`` has the V=1 address
+  fence and the fence covering every V=1 entry, and ``bank_sweep`` has the
+  sweep and the V=0 address fence. A sweep or a V=0 fence never meets a V=1
+  fence in one run. With two broadcasts of history ``bank_sweep`` passed
+  once in 262 seconds (2,417,715 states) and gave no verdict within 300
+  seconds in the next run, so it keeps one broadcast and an age limit of
+  one, and only ``bank`` checks a fill against two broadcasts.
+* The tracker's own age check. An answer that reaches the limit is dropped
+  at the bank input, which is where the model's tracker would also give it
+  up.
 * The epoch model was cut down to finish within 300 seconds. With two
   fencing cores, three kinds of fence and every write in one run it passed
   48 million states without finishing, so the runs split the traffic:
@@ -104,9 +150,10 @@ What the models leave out
 Results
 -------
 
-The figures below are from ``make model`` on an eight-thread machine that
-was running other jobs at the same time. Seconds are the verifier's own time,
-liveness included.
+The figures below are from ``make model`` on two verifier threads, on an
+eight-core machine that other jobs kept at a load average of 10 to 20.
+Seconds are the verifier's own time, liveness included. A run that takes
+more than about 200 seconds here may miss the limit on a busier machine.
 
 .. list-table::
    :header-rows: 1
@@ -117,64 +164,89 @@ liveness included.
      - States
      - Seconds
    * - ``bank``
-     - bank pipeline, fill checked against the incoming epoch
+     - bank pipeline with fill history (two broadcasts) and age limit (two), V=1 fences
      - no error
-     - 2,699,636
-     - 195
+     - 1,391,242
+     - 235
+   * - ``bank_sweep``
+     - as bank with sweeps and the V=0 address fence, history of one and age limit of one
+     - no error
+     - 2,042,628
+     - 175
    * - ``bank_answer_incoming``
      - hit in the broadcast cycle stamped with the incoming epoch
      - counterexample, as expected
-     - 99,622
-     - 1
+     - 242,246
+     - 7
    * - ``bank_fill_registered``
      - fill in the broadcast cycle checked against the registered epoch
      - counterexample, as expected
-     - 16,130
-     - 0
+     - 11,079
+     - 1
+   * - ``bank_history_short``
+     - history of one broadcast under an age limit of two
+     - counterexample, as expected
+     - 21,501
+     - 1
+   * - ``bank_history_uncovered``
+     - older fill kept without checking the broadcasts since its epoch
+     - counterexample, as expected
+     - 11,679
+     - 1
    * - ``epoch_gvma``
      - G-stage remap, address fences and HFENCE.GVMA, one reset
      - no error
      - 4,266,074
-     - 137
+     - 174
    * - ``epoch_leaf``
      - leaf and non-leaf writes, address and wide fences, one reset
      - no error
      - 4,778,311
-     - 189
+     - 219
    * - ``epoch_remote``
      - far fences against local lookups, walks and leaf writes, no reset
      - no error
      - 1,510,328
-     - 65
+     - 66
    * - ``epoch_xc``
      - port protocol with resync, acknowledges lost at the receiving reset
      - no error
-     - 1,943,308
-     - 86
+     - 1,611,642
+     - 65
+   * - ``epoch_xc_late_answer``
+     - two near resets, answers to withdrawn requests arriving late
+     - counterexample, as expected
+     - 393,544
+     - 4
    * - ``epoch_xc_near``
      - resync, only the near cluster reset
      - no error
-     - 322,383
-     - 18
+     - 297,532
+     - 12
+   * - ``epoch_xc_near_twice``
+     - two near resets, withdrawn requests unanswered
+     - no error
+     - 1,227,063
+     - 53
    * - ``epoch_xc_resync_only``
      - resync, acknowledges kept across the receiving reset
      - counterexample, as expected
-     - 863,572
-     - 6
+     - 705,044
+     - 8
    * - ``epoch_xc_suppress``
      - as above, acknowledge dropped once its request is withdrawn
      - counterexample, as expected
-     - 1,290,045
-     - 10
+     - 364,160
+     - 4
    * - ``epoch_xc_toggle``
      - toggle bit alone
      - counterexample, as expected
-     - 17,938
-     - 0
+     - 55,322
+     - 1
    * - ``epoch_xc_toggle_die``
      - toggle bit alone, acknowledges lost at the receiving reset
      - counterexample, as expected
-     - 24,788
+     - 19,126
      - 0
    * - ``storm``
      - unrelated address fences during every walk read
@@ -186,6 +258,11 @@ liveness included.
      - counterexample, as expected
      - 1,237
      - 0
+
+In the full run ``epoch_gvma`` gave no verdict within 300 seconds at a load
+average near 20, and its figures above are from a second run of that
+configuration alone. ``bank_sweep`` is given at its cut-down size, run
+alone after the full run.
 
 Findings
 --------
@@ -204,6 +281,22 @@ Findings
   shorter than the reset pulse. With only the near cluster reset the resync
   rule holds as specified (``epoch_xc_near``), and the toggle bit alone fails
   even with that link rule (``epoch_xc_toggle_die``).
+* Two near resets defeat the resync when the far end answers requests that
+  a reset withdrew. The first resync after the second reset is matched by
+  the late answer to the resync before it, so its own answer is still owed.
+  A fence that leaves next is taken by the far end, and a third reset then
+  withdraws it. The owed resync answer matches the resync after that reset,
+  and the fence answer matches the next fence, which retires although the
+  far end never saw it (``epoch_xc_late_answer``). One near reset is not
+  enough (``epoch_xc_near``). The protocol holds with two near resets once a
+  receiver leaves a request withdrawn before its acknowledge unanswered and
+  acknowledges in flight die at the reset (``epoch_xc_near_twice``).
+* The bank's fill history must reach back as far as the age limit lets a
+  fill through. With one broadcast of history and an age limit of two, an
+  answer that has seen one broadcast meets a second in its fill cycle and is
+  older than the history (``bank_history_short``).
+* An older fill kept without checking the broadcasts since its epoch writes
+  a translation that a completed fence removed (``bank_history_uncovered``).
 * With the leaf-only address rule a walk completes under an endless stream
   of unrelated address fences, one landing during each of its reads
   (``storm``). Replaying on every address fence before the leaf is known
@@ -227,6 +320,12 @@ Decisions taken in the models
   toggle 1.
 * The far end acknowledges a resync as soon as it has no earlier request in
   progress, and acknowledges requests in the order it took them.
+* A receiver never acknowledges a request whose valid fell before the
+  acknowledge was sent. The sender is no longer waiting for it, whether a
+  reset withdrew it or an older acknowledge matched it.
+* A bank fill older than the bank's epoch is answered with the epoch it was
+  checked against, which holds the incoming broadcast in the broadcast
+  cycle.
 * A local fence is sent to the far end independently of its local broadcast,
   and completes when both are done.
 * A walk with an address fence pending clears it on a valid non-leaf PTE and
@@ -275,6 +374,69 @@ mapping.
 5. After reset, core 1 raises a fence. Expected: both old acknowledges
    arrive during reset and are lost. Core 1's fence is done only after the
    responder has acknowledged the new resync and then core 1's request.
+
+**Late answers across three resets.**
+
+The responder takes requests while it still owes answers and answers in
+order. Acknowledges travel for fewer cycles than a reset pulse.
+
+1. Reset the block. The resync request leaves with toggle 0, and the
+   responder takes it and holds its answer.
+2. Reset the block again six cycles after the first reset ends. The second
+   resync leaves with toggle 0 and the responder takes it too.
+3. Core 0 raises HFENCE.VVMA without address.
+4. About 30 cycles after the first reset the responder answers the first
+   resync. Under the old rule the block takes it as the second resync's
+   answer and sends core 0's fence with toggle 1, which the responder takes.
+5. Reset the block a third time while core 0's fence is out and before the
+   responder has answered the second resync.
+6. After the reset core 1 raises a fence.
+7. Expected: the responder answers neither the second resync nor core 0's
+   fence, because the block withdrew both before their answers. Neither core
+   is done until the responder has answered a request that carries its
+   fence after the third reset. A responder that still answers them makes a
+   fence retire on the answer to another request.
+
+**Incoming fence withdrawn before its acknowledge.**
+
+1. The responder raises a fence request to the block and the block starts
+   its broadcast.
+2. The responder drops valid before the block has acknowledged, as at its
+   own reset, and raises a resync a few cycles later.
+3. Expected: the block sends no acknowledge for the withdrawn fence and
+   acknowledges the resync once its broadcast is done.
+
+**Fill older than the history** (``bank_history_short``, needs a build whose
+bank history is shorter than the age limit lets through, so it is a check
+of the bank's assertion rather than of the block).
+
+1. A walk answer for a V=1 page waits for a fill slot.
+2. A fence of any kind is broadcast while it waits, so its age is one.
+3. The scheduler places it in the cycle of the next broadcast.
+4. Expected: at full size the fill is at most four broadcasts old and the
+   bank's assertion holds. The fill is kept or dropped by the history, and a
+   lookup after the second fence is done gets the mapping in memory.
+
+**Old fill across an unrelated and a covering fence**
+(``bank_history_uncovered``).
+
+1. Port 0 misses on a V=1 splintered page, and its walk answer waits for a
+   fill slot (hold the scheduler's walk answer ready low).
+2. The guest leaf of that page is rewritten.
+3. A core raises HFENCE.VVMA without address, which covers every V=1 entry,
+   and the fence completes.
+4. The walk answer is then placed.
+5. Expected: the bank drops the fill and reports it dropped, the tracker
+   walks again, and port 0 and every later lookup of the page get the new
+   mapping.
+
+**Walk answer over the age limit.**
+
+1. A walk answer waits for a fill slot (walk answer ready held low).
+2. Three unrelated address fences are broadcast while it waits.
+3. Expected: the tracker does not offer it with ``age`` 3 but walks again,
+   and the lookup gets the mapping in memory. Placed with ``age`` 3 or more,
+   the bank drops it and reports it dropped.
 
 **Cold walk under an address-fence loop.**
 

@@ -1,4 +1,4 @@
--- Fill checked against the incoming epoch, answers stamped with the registered epoch, sweeps and the V=0 address fence only.
+-- As bank, with sweeps and the V=0 address fence only, one broadcast of history and an age limit of one.
 -- expect: No error found.
 const
   MAX_FENCES: 2;
@@ -6,7 +6,7 @@ const
   ANSWER_EPOCH_BYPASS: false;
   FILTER_BYPASS: false;
   CLEAR_WINS: false;
-  BANK_HISTORY: 2;
-  AGE_LIMIT: 2;
+  BANK_HISTORY: 1;
+  AGE_LIMIT: 1;
   FENCE_SET: 2;
   HISTORY_COVER_BYPASS: false;

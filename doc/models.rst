@@ -22,9 +22,9 @@ toggle and resync bits both ways, and acknowledges travel in order through a
 link of three places. Acknowledges that the link still holds when a cluster
 is reset either die there, as the link rule requires, or survive it. A
 surviving acknowledge also stands for an answer that a far end still owes
-for a request the reset withdrew and sends late. A receiver either answers a
-request that was withdrawn before its acknowledge or leaves it unanswered,
-as the engine does.
+for a request the reset withdrew and sends late. Each configuration also
+sets whether a receiver still answers a request that was withdrawn before
+its acknowledge, or leaves it unanswered as the engine does.
 
 Memory holds one non-leaf PTE, a leaf PTE for each of two guest pages, and the
 G-stage leaf of the guest page-table page. A page-table write bumps one of
@@ -109,7 +109,7 @@ What the models leave out
   request, so liveness shows a path to retirement, not fairness. The turn
   after reset is tested in the engine's unit test instead.
 * The far end as a pipeline. The model's far engine takes one request at a
-  time, like ours, and a far end that takes a request while it still owes an
+  time, like the engine, and a far end that takes a request while it still owes an
   answer is stood in for by acknowledges that survive the near reset
   (``epoch_xc_late_answer``).
 * Resets. Only ``epoch_xc_late_answer`` and ``epoch_xc_near_twice`` reset

@@ -375,27 +375,25 @@ mapping.
    arrive during reset and are lost. Core 1's fence is done only after the
    responder has acknowledged the new resync and then core 1's request.
 
-**Late answers across three resets.**
+**Late answers across three resets** (``epoch_xc_late_answer``).
 
-The responder takes requests while it still owes answers and answers in
-order. Acknowledges travel for fewer cycles than a reset pulse.
+The responder takes requests while it still owes answers and answers them
+in order, about 30 cycles after taking each. Acknowledges travel for fewer
+cycles than a reset pulse.
 
-1. Reset the block. The resync request leaves with toggle 0, and the
-   responder takes it and holds its answer.
-2. Reset the block again six cycles after the first reset ends. The second
-   resync leaves with toggle 0 and the responder takes it too.
-3. Core 0 raises HFENCE.VVMA without address.
-4. About 30 cycles after the first reset the responder answers the first
-   resync. Under the old rule the block takes it as the second resync's
-   answer and sends core 0's fence with toggle 1, which the responder takes.
-5. Reset the block a third time while core 0's fence is out and before the
-   responder has answered the second resync.
-6. After the reset core 1 raises a fence.
-7. Expected: the responder answers neither the second resync nor core 0's
-   fence, because the block withdrew both before their answers. Neither core
-   is done until the responder has answered a request that carries its
-   fence after the third reset. A responder that still answers them makes a
-   fence retire on the answer to another request.
+1. Reset the block. The responder takes the resync request (toggle 0).
+2. Reset the block again six cycles after the first reset ends, and raise a
+   fence on core 0. The responder takes the second resync (toggle 0).
+3. When an acknowledge matches the second resync, core 0's fence leaves
+   with toggle 1 and the responder takes it.
+4. Reset the block a third time while core 0's fence is out, and raise a
+   fence on core 1 in the first cycle after it.
+5. Expected: the responder sends no answer for a request that the block
+   withdrew (the first resync, core 0's fence before the third reset, and a
+   second resync matched by the first resync's answer). No core is done
+   until the responder has answered a request carrying its fence after the
+   third reset. A responder that answers withdrawn requests makes one of the
+   fences retire on the answer to another request.
 
 **Incoming fence withdrawn before its acknowledge.**
 
@@ -406,16 +404,19 @@ order. Acknowledges travel for fewer cycles than a reset pulse.
 3. Expected: the block sends no acknowledge for the withdrawn fence and
    acknowledges the resync once its broadcast is done.
 
-**Fill older than the history** (``bank_history_short``, needs a build whose
-bank history is shorter than the age limit lets through, so it is a check
-of the bank's assertion rather than of the block).
+**Walk answer placed in a broadcast cycle after earlier broadcasts**
+(``bank_history_short``).
 
-1. A walk answer for a V=1 page waits for a fill slot.
-2. A fence of any kind is broadcast while it waits, so its age is one.
-3. The scheduler places it in the cycle of the next broadcast.
-4. Expected: at full size the fill is at most four broadcasts old and the
-   bank's assertion holds. The fill is kept or dropped by the history, and a
-   lookup after the second fence is done gets the mapping in memory.
+1. A walk answer for a V=1 page waits for a fill slot (walk answer ready
+   held low).
+2. Two V=0 address fences are broadcast while it waits, so its ``age`` is
+   two.
+3. The scheduler places it in the broadcast cycle of a third V=0 address
+   fence.
+4. Expected: the fill is three broadcasts old at the check, which the
+   bank's history of four still holds, so the bank's assertion holds. None
+   of the fences covers it, so it is written and answered, and the lookup
+   gets the mapping in memory without a second walk.
 
 **Old fill across an unrelated and a covering fence**
 (``bank_history_uncovered``).

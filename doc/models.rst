@@ -167,86 +167,86 @@ more than about 200 seconds here may miss the limit on a busier machine.
      - bank pipeline with fill history (two broadcasts) and age limit (two), V=1 fences
      - no error
      - 1,391,242
-     - 235
+     - 126
    * - ``bank_sweep``
      - as bank with sweeps and the V=0 address fence, history of one and age limit of one
      - no error
      - 2,042,628
-     - 175
+     - 196
    * - ``bank_answer_incoming``
      - hit in the broadcast cycle stamped with the incoming epoch
      - counterexample, as expected
-     - 242,246
-     - 7
+     - 85,447
+     - 2
    * - ``bank_fill_registered``
      - fill in the broadcast cycle checked against the registered epoch
      - counterexample, as expected
-     - 11,079
-     - 1
+     - 16,551
+     - 0
    * - ``bank_history_short``
      - history of one broadcast under an age limit of two
      - counterexample, as expected
-     - 21,501
-     - 1
+     - 12,803
+     - 0
    * - ``bank_history_uncovered``
      - older fill kept without checking the broadcasts since its epoch
      - counterexample, as expected
-     - 11,679
-     - 1
+     - 13,495
+     - 0
    * - ``epoch_gvma``
      - G-stage remap, address fences and HFENCE.GVMA, one reset
      - no error
      - 4,266,074
-     - 174
+     - 193
    * - ``epoch_leaf``
      - leaf and non-leaf writes, address and wide fences, one reset
      - no error
      - 4,778,311
-     - 219
+     - 173
    * - ``epoch_remote``
      - far fences against local lookups, walks and leaf writes, no reset
      - no error
      - 1,510,328
-     - 66
+     - 91
    * - ``epoch_xc``
      - port protocol with resync, acknowledges lost at the receiving reset
      - no error
      - 1,611,642
-     - 65
+     - 94
    * - ``epoch_xc_late_answer``
      - two near resets, answers to withdrawn requests arriving late
      - counterexample, as expected
-     - 393,544
-     - 4
+     - 248,169
+     - 5
    * - ``epoch_xc_near``
      - resync, only the near cluster reset
      - no error
      - 297,532
-     - 12
+     - 15
    * - ``epoch_xc_near_twice``
      - two near resets, withdrawn requests unanswered
      - no error
      - 1,227,063
-     - 53
+     - 62
    * - ``epoch_xc_resync_only``
      - resync, acknowledges kept across the receiving reset
      - counterexample, as expected
-     - 705,044
+     - 393,994
      - 8
    * - ``epoch_xc_suppress``
      - as above, acknowledge dropped once its request is withdrawn
      - counterexample, as expected
-     - 364,160
-     - 4
+     - 446,438
+     - 7
    * - ``epoch_xc_toggle``
      - toggle bit alone
      - counterexample, as expected
-     - 55,322
-     - 1
+     - 11,141
+     - 0
    * - ``epoch_xc_toggle_die``
      - toggle bit alone, acknowledges lost at the receiving reset
      - counterexample, as expected
-     - 19,126
+     - 25,466
      - 0
    * - ``storm``
      - unrelated address fences during every walk read
@@ -257,12 +257,11 @@ more than about 200 seconds here may miss the limit on a busier machine.
      - as storm, replay on every address fence before the leaf
      - counterexample, as expected
      - 1,237
-     - 0
+     - 1
 
-In the full run ``epoch_gvma`` gave no verdict within 300 seconds at a load
-average near 20, and its figures above are from a second run of that
-configuration alone. ``bank_sweep`` is given at its cut-down size, run
-alone after the full run.
+In an earlier full run, at a load average near 20, ``epoch_gvma`` gave no
+verdict within 300 seconds and passed in 174 seconds when run alone. It is
+the run most likely to miss the limit.
 
 Findings
 --------

@@ -271,11 +271,13 @@ broadcasts itself.
   acknowledges after its set read, at the earliest four cycles after the
   broadcast.
 
-Reset returns every epoch to zero. The shootdown engine's round robin starts
-from the cross-cluster port after reset, so frequent resets cannot starve
-the incoming port. A core's fence that is held across resets is taken within
-one round of the sources once resets are further apart than one round of
-broadcasts.
+Reset returns every epoch to zero. After a reset the engine serves the
+incoming port first and then the cores from core 0 upwards, so frequent
+resets cannot starve the incoming port. Fences held across a reset are taken
+in one cycle and leave for the far end in core order. Core c's fence
+therefore completes within any reset interval that holds c + 2 broadcasts
+and, with a far end, c + 2 round trips to it. Resets closer than that can
+still starve the highest cores.
 
 RAMs
 ----

@@ -373,7 +373,11 @@ the next (a resync request toggles too), and a resync flag. A sender holds
 valid until a matching acknowledge and then leaves valid low for at least one
 cycle, and a receiver takes a request when valid rises. The acknowledge echoes both bits. An acknowledge
 whose toggle or resync bit does not match the request outstanding, or that
-arrives with none outstanding, is ignored. After reset, the first outgoing
+arrives with none outstanding, is ignored. A receiver never sends an
+acknowledge for a request whose valid fell before the acknowledge was sent,
+whether a reset withdrew it or an older acknowledge matched it. An
+acknowledge sent in the cycle in which valid falls is allowed. After reset,
+the first outgoing
 request is a resync request that carries no fence, and no fence is sent until
 its acknowledge returns. The toggle starts at 0 after reset, so the resync
 carries toggle 0 and the first fence after it toggle 1. The far end answers requests in the order it took
@@ -383,9 +387,10 @@ has acknowledged it. An incoming fence is acknowledged once the local agents
 are done with it. The engine never waits on the far end before taking its
 next request, so two clusters that fence each other do not deadlock.
 
-The acknowledge path between two clusters must be shorter than a reset
-pulse, so that every acknowledge launched before a cluster's reset reaches it
-while it is still in reset. Without that, a far end reset while it holds an
+A request's valid and its acknowledge must cross between the clusters,
+there and back, in less than a reset pulse, so that every acknowledge sent
+before the far end sees a cluster's reset reaches that cluster while it is
+still in reset. Without that, a far end reset while it holds an
 acknowledged request acknowledges it twice, and a near reset that follows
 lets the resync request take the duplicate as its own acknowledge. The
 protocol model shows both the failure and that the rule removes it.
@@ -613,7 +618,8 @@ broadcast that covers it is removed by that broadcast.
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
        rules as the bank's entries; a fault is covered by every fence of its
-       V, ASID and VMID. A kept fill is answered with the bank's epoch. A
+       V, ASID and VMID. A kept fill is answered with the epoch it was checked against, which in
+       the broadcast cycle is the incoming one. A
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
        drops every answer that the tracker found covered while on offer, and
        no fill older than the history reaches the epoch check.

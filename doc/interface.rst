@@ -618,8 +618,8 @@ broadcast that covers it is removed by that broadcast.
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
        rules as the bank's entries; a fault is covered by every fence of its
-       V, ASID and VMID. A kept fill is answered with the epoch it was checked against, which in
-       the broadcast cycle is the incoming one. A
+       V, ASID and VMID. A kept fill is answered with the epoch it was
+       checked against, which in the broadcast cycle is the incoming one. A
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
        drops every answer that the tracker found covered while on offer, and
        no fill older than the history reaches the epoch check.

@@ -5,7 +5,6 @@ module hs_l1_miss
     parameter  int unsigned MSHRS    = L1_MSHRS,
     parameter  int unsigned WAITERS  = 2 * L1_MSHRS,
     parameter  int unsigned CREDITS  = PORT_QUEUE_DEPTH,
-    localparam int unsigned WAITER_W = (WAITERS > 1) ? $clog2(WAITERS) : 1,
     localparam int unsigned COUNT_W  = $clog2(WAITERS + 1),
     localparam int unsigned CREDIT_W = $clog2(CREDITS + 1)
 ) (
@@ -13,10 +12,12 @@ module hs_l1_miss
     input logic i_rst_n,
 
     // LOOKUP STAGE
-    input  logic        i_s1_miss,     // lookup needs a walk answer
-    input  logic        i_s1_refetch,
-    input  lookup_req_t i_s1_req,
-    output logic        o_s1_park,     // no MSHR for it, replay later
+    input  logic                    i_s1_miss,     // lookup needs a walk answer
+    input  logic                    i_s1_refetch,
+    input  lookup_req_t             i_s1_req,
+    input  logic        [VPN_W-1:0] i_s1_vpn,      // copies of the lookup's key
+    input  ctx_t                    i_s1_ctx,      // normalized
+    output logic                    o_s1_park,     // no MSHR for it, replay later
 
     // STATUS
     output logic               o_mshr_free,
@@ -81,6 +82,8 @@ module hs_l1_miss
   // WAITING LOOKUPS
   logic         [ WAITERS-1:0]                    waiter_valid_r;
   logic         [ WAITERS-1:0]                    waiter_valid_nxt;
+  logic         [   MSHRS-1:0][      WAITERS-1:0] own_ready_r;  // valid, unflagged and owned
+  logic         [   MSHRS-1:0][      WAITERS-1:0] own_ready_nxt;
   logic         [ WAITERS-1:0]                    waiter_flag_r;  // waits for a refetch
   logic         [ WAITERS-1:0]                    waiter_flag_nxt;
   logic         [ WAITERS-1:0][       MSHR_W-1:0] waiter_mshr_r;
@@ -121,11 +124,11 @@ module hs_l1_miss
   logic         [  MSHR_W-1:0]                    s1_mshr;
   logic         [  MSHR_W-1:0]                    alloc_mshr;
   logic         [  MSHR_W-1:0]                    key_mshr;
-  logic         [WAITER_W-1:0]                    slot;
+  logic         [ WAITERS-1:0]                    slot_first;
   logic                                           slot_any;
 
-  assign s1_vpn = i_s1_req.vaddr[VPN_MSB:VPN_LSB];
-  assign s1_ctx = ctx_normalize(i_s1_req.ctx);
+  assign s1_vpn = i_s1_vpn;
+  assign s1_ctx = i_s1_ctx;
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
@@ -157,18 +160,23 @@ module hs_l1_miss
   assign o_s1_park   = i_s1_miss && !(|key_hit) && !free_any;
   assign o_mshr_free = free_any;
 
-  hs_first_index #(
+  // The slot select and the count read a copy of the valid flags of their
+  // own, so that the flags themselves drive only the answer side.
+  (* dont_touch = "true" *)
+  logic [WAITERS-1:0] waiter_free_r;  // ~waiter_valid_r
+
+  hs_first_one #(
       .WIDTH(WAITERS)
   ) u_slot (
-      .i_bits (~waiter_valid_r),
-      .o_index(slot),
+      .i_bits (waiter_free_r),
+      .o_first(slot_first),
       .o_any  (slot_any)
   );
 
   always_comb begin
     o_waiters_free = '0;
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
-      o_waiters_free = o_waiters_free + COUNT_W'(!waiter_valid_r[waiter]);
+      o_waiters_free = o_waiters_free + COUNT_W'(waiter_free_r[waiter]);
     end
   end
 
@@ -306,12 +314,7 @@ module hs_l1_miss
     logic                     s1_deny;
     logic                     g_deny;
 
-    always_comb begin
-      for (int waiter = 0; waiter < WAITERS; waiter++) begin
-        own_ready[mshr][waiter] = waiter_valid_r[waiter] && !waiter_flag_r[waiter] &&
-                                  waiter_owner_r[waiter][mshr];
-      end
-    end
+    assign own_ready[mshr] = own_ready_r[mshr];
 
     hs_first_one #(
         .WIDTH(WAITERS)
@@ -608,7 +611,23 @@ module hs_l1_miss
       end
     end
     if (s1_take) begin
-      waiter_valid_nxt[slot] = 1'b1;
+      waiter_valid_nxt = waiter_valid_nxt | slot_first;
+    end
+  end
+
+  // Ready flags of the next cycle, one set per MSHR, so that the pick of
+  // each MSHR starts from registers that nothing else reads.
+  logic [MSHRS-1:0] s1_owner;
+
+  assign s1_owner = MSHRS'(1) << s1_mshr;
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        own_ready_nxt[mshr][waiter] = waiter_valid_nxt[waiter] && !waiter_flag_nxt[waiter] &&
+                                      (slot_first[waiter] ? s1_owner[mshr] :
+                                                            waiter_owner_r[waiter][mshr]);
+      end
     end
   end
 
@@ -618,6 +637,8 @@ module hs_l1_miss
       state_r         <= {MSHRS{MSHR_FREE}};
       wait_r          <= '0;
       waiter_valid_r  <= '0;
+      waiter_free_r   <= '1;
+      own_ready_r     <= '0;
       waiter_flag_r   <= '0;
       miss_valid_r    <= 1'b0;
       credit_r        <= CREDIT_W'(CREDITS);
@@ -629,6 +650,8 @@ module hs_l1_miss
         wait_r[mshr] <= (state_nxt[mshr] == MSHR_WAIT);
       end
       waiter_valid_r  <= waiter_valid_nxt;
+      waiter_free_r   <= ~waiter_valid_nxt;
+      own_ready_r     <= own_ready_nxt;
       waiter_flag_r   <= waiter_flag_nxt;
       miss_valid_r    <= miss_valid_nxt;
       credit_r        <= credit_nxt;
@@ -661,20 +684,22 @@ module hs_l1_miss
       end
     end
 
-    if (slot_any) begin
-      waiter_mshr_r[slot]     <= s1_mshr;
-      waiter_owner_r[slot]    <= MSHRS'(1) << s1_mshr;
-      waiter_tag_r[slot]      <= i_s1_req.tag;
-      waiter_offset_r[slot]   <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
-      waiter_access_r[slot]   <= i_s1_req.access;
-      waiter_priv_s_r[slot]   <= i_s1_req.priv_s;
-      waiter_sum_r[slot]      <= i_s1_req.sum;
-      waiter_mxr_r[slot]      <= i_s1_req.mxr;
-      waiter_vs_mxr_r[slot]   <= i_s1_req.vs_mxr;
-      waiter_hlvx_r[slot]     <= i_s1_req.hlvx;
-      waiter_v_r[slot]        <= s1_ctx.v;
-      waiter_s1_paged_r[slot] <= (s1_ctx.s1_mode != MODE_BARE);
-      waiter_g_paged_r[slot]  <= s1_ctx.v && (s1_ctx.g_mode != MODE_BARE);
+    for (int waiter = 0; waiter < WAITERS; waiter++) begin
+      if (slot_first[waiter]) begin
+        waiter_mshr_r[waiter]     <= s1_mshr;
+        waiter_owner_r[waiter]    <= s1_owner;
+        waiter_tag_r[waiter]      <= i_s1_req.tag;
+        waiter_offset_r[waiter]   <= i_s1_req.vaddr[PAGE_OFFSET_W-1:0];
+        waiter_access_r[waiter]   <= i_s1_req.access;
+        waiter_priv_s_r[waiter]   <= i_s1_req.priv_s;
+        waiter_sum_r[waiter]      <= i_s1_req.sum;
+        waiter_mxr_r[waiter]      <= i_s1_req.mxr;
+        waiter_vs_mxr_r[waiter]   <= i_s1_req.vs_mxr;
+        waiter_hlvx_r[waiter]     <= i_s1_req.hlvx;
+        waiter_v_r[waiter]        <= s1_ctx.v;
+        waiter_s1_paged_r[waiter] <= (s1_ctx.s1_mode != MODE_BARE);
+        waiter_g_paged_r[waiter]  <= s1_ctx.v && (s1_ctx.g_mode != MODE_BARE);
+      end
     end
 
     install_tag_r   <= ctx_tag(ctx_r[i_fill.mshr], vpn_r[i_fill.mshr]);
@@ -741,7 +766,28 @@ module hs_l1_miss
   a_one_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(key_hit));
   a_waiter_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_take |-> !waiter_valid_r[slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_take |-> ((slot_first & waiter_valid_r) == '0));
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_first));
+  a_free_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiter_free_r == ~waiter_valid_r);
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_ready_check
+    for (genvar waiter = 0; waiter < WAITERS; waiter++) begin : g_waiter
+      a_ready_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        own_ready_r[mshr][waiter] ==
+          (waiter_valid_r[waiter] && !waiter_flag_r[waiter] && waiter_owner_r[waiter][mshr]));
+    end
+  end
+
+  ctx_t key_ctx;
+
+  assign key_ctx = ctx_normalize(i_s1_req.ctx);
+
+  a_key_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s1_miss |->
+    (i_s1_vpn == i_s1_req.vaddr[VPN_MSB:VPN_LSB]) && (i_s1_ctx == key_ctx));
   a_busy_has_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (~free_vector & ~has_waiter) == '0);
   a_waiter_busy_mshr :

@@ -81,6 +81,14 @@ module hs_l1_tlb
   xlate_t                    install_xlate;
   lookup_req_t               s1_req_r;
 
+  // The miss unit's key has registers of its own, normalized a cycle ahead,
+  // because the mode bits of s1_req_r would otherwise fan out to every field
+  // that the normalization clears.
+  (* dont_touch = "true" *)
+  logic        [  VPN_W-1:0] s1_vpn_r;
+  (* dont_touch = "true" *)
+  ctx_t                      s1_ctx_r;
+
   hs_l1_miss #(
       .MSHRS  (MSHRS),
       .WAITERS(WAITERS),
@@ -91,6 +99,8 @@ module hs_l1_tlb
       .i_s1_miss        (s1_miss),
       .i_s1_refetch     (s1_refetch),
       .i_s1_req         (s1_req_r),
+      .i_s1_vpn         (s1_vpn_r),
+      .i_s1_ctx         (s1_ctx_r),
       .o_s1_park        (s1_park),
       .o_mshr_free      (mshr_free),
       .o_waiters_free   (waiters_free),
@@ -306,6 +316,8 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (s0_valid) begin
       s1_req_r          <= s0_req;
+      s1_vpn_r          <= s0_req.vaddr[VPN_MSB:VPN_LSB];
+      s1_ctx_r          <= ctx_normalize(s0_req.ctx);
       s1_passthrough_r  <= s0_passthrough;
       s1_pass_fault_r   <= s0_pass_fault;
       s1_noncanonical_r <= s0_noncanonical;

@@ -54,15 +54,17 @@ module hs_sched #(
   end
 
   // PORT QUEUES AND NOMINATION
-  logic              [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               dequeue;
-  hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               queue_entry;
-  logic              [NUM_PORTS-1:0][  NUM_BANKS-1:0]               bank_request;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]               nominee_valid;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0]               nominee_taken;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][NOMINEES-1:0] nominee_over;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][  SLOT_W-1:0] nominee_slot;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][  BANK_W-1:0] nominee_bank;
-  logic              [NUM_PORTS-1:0][   NOMINEES-1:0][   KEY_W-1:0] nominee_key_nxt;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] dequeue;
+  hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_request;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_valid;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_taken;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] nominee_slot;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][BANK_W-1:0] nominee_bank;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_BANKS-1:0] nominee_to_bank;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_BANKS-1:0] nominee_to_bank_copy;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][NOMINEES-1:0][NUM_BANKS-1:0] nominee_rival;
+  logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] nominee_key_nxt;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue
     hs_sched_queue #(
@@ -74,20 +76,22 @@ module hs_sched #(
         .GRANT_BOUND(GRANT_BOUND),
         .INSTRUCTION(port % 2 == 1)
     ) u_queue (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_miss_valid     (i_miss_valid[port]),
-        .i_miss           (i_miss[port]),
-        .i_tie            (tie[port]),
-        .i_dequeue        (dequeue[port]),
-        .o_entry          (queue_entry[port]),
-        .o_bank_request   (bank_request[port]),
-        .o_nominee_valid  (nominee_valid[port]),
-        .o_nominee_taken  (nominee_taken[port]),
-        .o_nominee_over   (nominee_over[port]),
-        .o_nominee_slot   (nominee_slot[port]),
-        .o_nominee_bank   (nominee_bank[port]),
-        .o_nominee_key_nxt(nominee_key_nxt[port])
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_miss_valid          (i_miss_valid[port]),
+        .i_miss                (i_miss[port]),
+        .i_tie                 (tie[port]),
+        .i_dequeue             (dequeue[port]),
+        .o_entry               (queue_entry[port]),
+        .o_bank_request        (bank_request[port]),
+        .o_nominee_valid       (nominee_valid[port]),
+        .o_nominee_taken       (nominee_taken[port]),
+        .o_nominee_slot        (nominee_slot[port]),
+        .o_nominee_bank        (nominee_bank[port]),
+        .o_nominee_to_bank     (nominee_to_bank[port]),
+        .o_nominee_to_bank_copy(nominee_to_bank_copy[port]),
+        .o_nominee_rival       (nominee_rival[port]),
+        .o_nominee_key_nxt     (nominee_key_nxt[port])
     );
   end
 
@@ -127,22 +131,22 @@ module hs_sched #(
       .NOMINEES   (NOMINEES),
       .KEY_W      (KEY_W)
   ) u_rank (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_nominee_valid  (nominee_valid),
-      .i_nominee_taken  (nominee_taken),
-      .i_nominee_over   (nominee_over),
-      .i_nominee_slot   (nominee_slot),
-      .i_nominee_bank   (nominee_bank),
-      .i_nominee_key_nxt(nominee_key_nxt),
-      .i_bank_count     (bank_count_r),
-      .o_position_bank  (position_bank),
-      .o_list_valid     (list_valid),
-      .o_list_port      (list_port),
-      .o_list_nominee   (list_nominee),
-      .o_bank_list_port (bank_list_port),
-      .o_bank_list_slot (bank_list_slot),
-      .o_candidate_slot (candidate_slot)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_nominee_taken       (nominee_taken),
+      .i_nominee_slot        (nominee_slot),
+      .i_nominee_to_bank     (nominee_to_bank),
+      .i_nominee_to_bank_copy(nominee_to_bank_copy),
+      .i_nominee_rival       (nominee_rival),
+      .i_nominee_key_nxt     (nominee_key_nxt),
+      .i_bank_count          (bank_count_r),
+      .o_position_bank       (position_bank),
+      .o_list_valid          (list_valid),
+      .o_list_port           (list_port),
+      .o_list_nominee        (list_nominee),
+      .o_bank_list_port      (bank_list_port),
+      .o_bank_list_slot      (bank_list_slot),
+      .o_candidate_slot      (candidate_slot)
   );
 
   // RESOLUTION AND BANK SLOTS
@@ -216,6 +220,10 @@ module hs_sched #(
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         nominee_valid[p][n] |-> nominee_taken[p][n] == (grant_valid[p]
           && grant_slot[p] == nominee_slot[p][n]));
+
+      a_to_bank_decode :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        nominee_to_bank[p][n] == (nominee_valid[p][n] ? NUM_BANKS'(1) << nominee_bank[p][n] : '0));
     end
   end
 `endif

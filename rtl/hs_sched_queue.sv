@@ -22,9 +22,11 @@ module hs_sched_queue #(
     output logic [NUM_BANKS-1:0] o_bank_request,  // banks named by the next nominees
     output logic [NOMINEES-1:0] o_nominee_valid,
     output logic [NOMINEES-1:0] o_nominee_taken,  // granted in the cycle they were nominated
-    output logic [NOMINEES-1:0][NOMINEES-1:0] o_nominee_over,  // [n][m]: n beats m
     output logic [NOMINEES-1:0][SLOT_W-1:0] o_nominee_slot,
     output logic [NOMINEES-1:0][BANK_W-1:0] o_nominee_bank,
+    output logic [NOMINEES-1:0][NUM_BANKS-1:0] o_nominee_to_bank,  // valid and bank as one-hot
+    output logic [NOMINEES-1:0][NUM_BANKS-1:0] o_nominee_to_bank_copy,
+    output logic [NOMINEES-1:0][NOMINEES-1:0][NUM_BANKS-1:0] o_nominee_rival,  // [n][m][b]: m beats n at b
     output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key_nxt  // keys of the next nominees
 );
 
@@ -209,7 +211,41 @@ module hs_sched_queue #(
   always_ff @(posedge i_clk) begin
     o_nominee_slot <= nominee_slot_nxt;
     o_nominee_bank <= nominee_bank_nxt;
-    o_nominee_over <= nominee_over_nxt;
+  end
+
+  // BANK DECODE
+  // The bank of each nominee is decoded here, a cycle ahead of the ranking,
+  // together with the nominee that would beat it at that bank. Only the
+  // grant of this cycle is left for the ranking to apply. Two copies of the
+  // decode are kept because each bit drives the compares of every port pair.
+  logic [NOMINEES-1:0][NUM_BANKS-1:0]                to_bank_nxt;
+  logic [NOMINEES-1:0][ NOMINEES-1:0][NUM_BANKS-1:0] rival_nxt;
+
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        to_bank_nxt[n][b] = nominee_valid_nxt[n] && nominee_bank_nxt[n] == BANK_W'(b);
+      end
+    end
+    for (int n = 0; n < NOMINEES; n++) begin
+      for (int m = 0; m < NOMINEES; m++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          rival_nxt[n][m][b] = m != n && to_bank_nxt[m][b] && !nominee_over_nxt[n][m];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_nominee_to_bank      <= '0;
+      o_nominee_to_bank_copy <= '0;
+      o_nominee_rival        <= '0;
+    end else begin
+      o_nominee_to_bank      <= to_bank_nxt;
+      o_nominee_to_bank_copy <= to_bank_nxt;
+      o_nominee_rival        <= rival_nxt;
+    end
   end
 
   // ASSERTIONS
@@ -244,6 +280,9 @@ module hs_sched_queue #(
 
   a_taken_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_nominee_taken & ~o_nominee_valid) == '0);
+
+  a_to_bank_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nominee_to_bank_copy == o_nominee_to_bank);
 
   a_nominee_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,11 +11,11 @@ module hs_sched_rank #(
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_valid,
     input logic [NUM_PORTS-1:0][NOMINEES-1:0] i_nominee_taken,  // granted last cycle
-    input logic [NUM_PORTS-1:0][NOMINEES-1:0][NOMINEES-1:0] i_nominee_over,  // [p][n][m]: n beats m
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] i_nominee_slot,
-    input logic [NUM_PORTS-1:0][NOMINEES-1:0][BANK_W-1:0] i_nominee_bank,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_BANKS-1:0] i_nominee_to_bank,  // valid and bank
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_BANKS-1:0] i_nominee_to_bank_copy,
+    input logic [NUM_PORTS-1:0][NOMINEES-1:0][NOMINEES-1:0][NUM_BANKS-1:0] i_nominee_rival,  // [p][n][m][b]
     input logic [NUM_PORTS-1:0][NOMINEES-1:0][KEY_W-1:0] i_nominee_key_nxt,
     input logic [NUM_BANKS-1:0][COUNT_W-1:0] i_bank_count,
     output logic [NUM_BANKS-1:0][BANK_W-1:0] o_position_bank,
@@ -35,14 +35,6 @@ module hs_sched_rank #(
     else rotation_r <= rotation_r + BANK_W'(1);
   end
 
-  // GRANTED LAST CYCLE
-  // Those requests are still among the nominations, so they are dropped
-  // before ranking and the lists keep room for live candidates. Each queue
-  // marks them on its dequeue, which keeps a slot compare off this stage.
-  logic [NUM_PORTS-1:0][NOMINEES-1:0] live;
-
-  assign live = i_nominee_valid & ~i_nominee_taken;
-
   // KEY COMPARES
   // Keys are compared a cycle early, on the next nominations, and the results
   // are registered in place of the keys. The compares and their wide fan-out
@@ -50,9 +42,6 @@ module hs_sched_rank #(
   // compared in their queue.
   logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above_nxt;  // [q][m][p][n]
   logic [NUM_PORTS-1:0][NOMINEES-1:0][NUM_PORTS-1:0][NOMINEES-1:0] key_above;
-  logic [NUM_PORTS-1:0][NOMINEES-1:0][ NOMINEES-1:0]               nominee_over;
-
-  assign nominee_over = i_nominee_over;
 
   always_comb begin
     key_above_nxt = '0;
@@ -73,8 +62,14 @@ module hs_sched_rank #(
   end
 
   // CANDIDATE PER PORT AND BANK
+  // Nominees granted last cycle are still named by the queues, so they are
+  // dropped here and the lists keep room for live candidates. The queues
+  // decode the banks and the rival nominees a cycle ahead, which leaves only
+  // the grant to apply. The second copy of the choice feeds the compares in
+  // which the port is the rival, to halve the load on each copy.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NOMINEES-1:0] for_bank;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NOMINEES-1:0] choice;  // one-hot nominee
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0][NOMINEES-1:0] rival_choice;  // copy of choice
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0]               candidate;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0][  SLOT_W-1:0] candidate_slot;
 
@@ -83,12 +78,16 @@ module hs_sched_rank #(
       for (int p = 0; p < NUM_PORTS; p++) begin
         candidate_slot[b][p] = '0;
         for (int n = 0; n < NOMINEES; n++) begin
-          for_bank[b][p][n] = live[p][n] && i_nominee_bank[p][n] == BANK_W'(b);
+          for_bank[b][p][n] = i_nominee_to_bank[p][n][b] && !i_nominee_taken[p][n];
+          rival_choice[b][p][n] = i_nominee_to_bank_copy[p][n][b] && !i_nominee_taken[p][n];
+          for (int m = 0; m < NOMINEES; m++) begin
+            if (i_nominee_rival[p][n][m][b] && !i_nominee_taken[p][m]) rival_choice[b][p][n] = 1'b0;
+          end
         end
         for (int n = 0; n < NOMINEES; n++) begin
           choice[b][p][n] = for_bank[b][p][n];
           for (int m = 0; m < NOMINEES; m++) begin
-            if (m != n && for_bank[b][p][m] && !nominee_over[p][n][m]) choice[b][p][n] = 1'b0;
+            if (i_nominee_rival[p][n][m][b] && !i_nominee_taken[p][m]) choice[b][p][n] = 1'b0;
           end
           if (choice[b][p][n]) candidate_slot[b][p] = candidate_slot[b][p] | i_nominee_slot[p][n];
         end
@@ -139,10 +138,10 @@ module hs_sched_rank #(
           above = 1'b0;
           for (int m = 0; m < NOMINEES; m++) begin
             for (int n = 0; n < NOMINEES; n++) begin
-              above = above | (choice[b][q][m] && choice[b][p][n] && key_above[q][m][p][n]);
+              above = above | (rival_choice[b][q][m] && choice[b][p][n] && key_above[q][m][p][n]);
             end
           end
-          ahead_of[b][p][q] = q != p && candidate[b][q] && above;
+          ahead_of[b][p][q] = q != p && above;
         end
         ahead[b][p] = count_ahead(ahead_of[b][p]);
       end
@@ -230,6 +229,9 @@ module hs_sched_rank #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_choice_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rival_choice == choice);
+
   logic [NUM_BANKS-1:0] position_seen;
 
   always_comb begin

@@ -34,10 +34,6 @@ module hs_tracker_rr #(
     logic [WIDTH-1:0] grant_above_r;  // requesters after grant_r
     logic [1:0][WIDTH-1:0] request;  // [move]
     logic [1:0][WIDTH-1:0] masked;
-    logic [1:0][WIDTH-1:0] first_masked;
-    logic [1:0][WIDTH-1:0] first_request;
-    logic [1:0] any_masked;
-    logic [1:0] any_request;
     logic [1:0][WIDTH-1:0] grant_next;
     logic [1:0][WIDTH-1:0] above_next;
     logic move;
@@ -48,33 +44,42 @@ module hs_tracker_rr #(
     assign request[1] = i_request & ~grant_r;
     assign masked[1]  = i_request & grant_above_r;
 
+    // The masked requests, all requests and the fallback are searched as one
+    // vector, lowest segment first, so that no select waits on the search of
+    // a lower segment. The prefix OR is a Kogge-Stone tree of OR2 gates.
+    localparam int unsigned SEGMENTS = 3;
+    localparam int unsigned OFFER_W = SEGMENTS * WIDTH;
+
     for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
-      hs_first_one #(
-          .WIDTH(WIDTH)
-      ) u_first_masked (
-          .i_bits (masked[outcome]),
-          .o_first(first_masked[outcome]),
-          .o_any  (any_masked[outcome])
-      );
+      logic [OFFER_W-1:0] offer;
+      logic [OFFER_W-1:0] below;  // some offer at a lower position
+      logic [OFFER_W-1:0] first;
+      logic [  WIDTH-1:0] grant;
+      logic [  WIDTH-1:0] above;
 
-      hs_first_one #(
-          .WIDTH(WIDTH)
-      ) u_first_request (
-          .i_bits (request[outcome]),
-          .o_first(first_request[outcome]),
-          .o_any  (any_request[outcome])
-      );
+      assign offer = {i_fallback, request[outcome], masked[outcome]};
 
-      // Selects rather than branches, so that an unknown mask shows on the grant
-      assign grant_next[outcome] = any_masked[outcome] ? first_masked[outcome] :
-          any_request[outcome] ? first_request[outcome] : i_fallback;
-      assign above_next[outcome] = any_masked[outcome] ? bits_above(
-          masked[outcome]
-      ) : any_request[outcome] ? bits_above(
-          request[outcome]
-      ) : bits_above(
-          i_fallback
-      );
+      always_comb begin
+        below = offer << 1;
+        for (int shift = 1; shift < OFFER_W; shift = shift * 2) begin
+          below = below | (below << shift);
+        end
+      end
+
+      assign first = offer & ~below;
+
+      // A segment above the first offer adds nothing, since its lowest prefix bit is set
+      always_comb begin
+        grant = '0;
+        above = '0;
+        for (int s = 0; s < SEGMENTS; s++) begin
+          grant = grant | first[s*WIDTH+:WIDTH];
+          above = above | (below[s*WIDTH+:WIDTH] & {WIDTH{!below[s*WIDTH]}});
+        end
+      end
+
+      assign grant_next[outcome] = grant;
+      assign above_next[outcome] = above;
     end
 
     always_ff @(posedge i_clk) begin

@@ -218,6 +218,7 @@ module hs_sched_queue #(
   // together with the nominee that would beat it at that bank. Only the
   // grant of this cycle is left for the ranking to apply. Two copies of the
   // decode are kept because each bit drives the compares of every port pair.
+  // The copy is marked keep, since synthesis would otherwise join equal registers.
   logic [NOMINEES-1:0][NUM_BANKS-1:0]                to_bank_nxt;
   logic [NOMINEES-1:0][ NOMINEES-1:0][NUM_BANKS-1:0] rival_nxt;
 
@@ -236,17 +237,21 @@ module hs_sched_queue #(
     end
   end
 
+  (* keep *) logic [NOMINEES-1:0][NUM_BANKS-1:0] to_bank_copy_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_nominee_to_bank      <= '0;
-      o_nominee_to_bank_copy <= '0;
-      o_nominee_rival        <= '0;
+      o_nominee_to_bank <= '0;
+      to_bank_copy_r    <= '0;
+      o_nominee_rival   <= '0;
     end else begin
-      o_nominee_to_bank      <= to_bank_nxt;
-      o_nominee_to_bank_copy <= to_bank_nxt;
-      o_nominee_rival        <= rival_nxt;
+      o_nominee_to_bank <= to_bank_nxt;
+      to_bank_copy_r    <= to_bank_nxt;
+      o_nominee_rival   <= rival_nxt;
     end
   end
+
+  assign o_nominee_to_bank_copy = to_bank_copy_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

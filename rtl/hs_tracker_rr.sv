@@ -44,34 +44,48 @@ module hs_tracker_rr #(
     assign request[1] = i_request & ~grant_r;
     assign masked[1]  = i_request & grant_above_r;
 
-    // The masked requests, all requests and the fallback are searched as one
-    // vector, lowest segment first, so that no select waits on the search of
-    // a lower segment. The prefix OR is a Kogge-Stone tree of OR2 gates.
-    localparam int unsigned SEGMENTS = 3;
+    // The masked requests and all requests are searched as one vector, masked
+    // first, so that no select waits on the search of the masked ones. The
+    // prefix OR is a Kogge-Stone tree whose levels are kept, because synthesis
+    // would otherwise fold it into a chain. The fallback is taken aside.
+    localparam int unsigned SEGMENTS = 2;
     localparam int unsigned OFFER_W = SEGMENTS * WIDTH;
+    localparam int unsigned LEVELS = $clog2(OFFER_W);
+
+    logic [WIDTH-1:0] fallback_above;
+
+    assign fallback_above = bits_above(i_fallback);
 
     for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
+      logic [LEVELS:0][OFFER_W-1:0] level;
       logic [OFFER_W-1:0] offer;
       logic [OFFER_W-1:0] below;  // some offer at a lower position
       logic [OFFER_W-1:0] first;
-      logic [  WIDTH-1:0] grant;
-      logic [  WIDTH-1:0] above;
+      logic [WIDTH-1:0] grant;
+      logic [WIDTH-1:0] above;
+      logic any_request;
 
-      assign offer = {i_fallback, request[outcome], masked[outcome]};
+      assign offer    = {request[outcome], masked[outcome]};
+      assign level[0] = offer << 1;
+      assign any_request = |request[outcome];
 
-      always_comb begin
-        below = offer << 1;
-        for (int shift = 1; shift < OFFER_W; shift = shift * 2) begin
-          below = below | (below << shift);
-        end
+      // Bits below the span of a step pass through and are not kept. The lowest
+      // masked bit is always clear, which moves the span up by one.
+      for (genvar step = 0; step < LEVELS; step++) begin : g_level
+        localparam int unsigned LOW = (1 << step) + 2;
+        (* keep *) logic [OFFER_W-1:LOW] joined;
+
+        assign joined = level[step][OFFER_W-1:LOW] | level[step][OFFER_W-1-(1<<step):2];
+        assign level[step+1] = {joined, level[step][LOW-1:0]};
       end
 
+      assign below = level[LEVELS];
       assign first = offer & ~below;
 
-      // A segment above the first offer adds nothing, since its lowest prefix bit is set
+      // The requests segment adds nothing above a masked offer, since its lowest prefix bit is set
       always_comb begin
-        grant = '0;
-        above = '0;
+        grant = i_fallback & {WIDTH{!any_request}};
+        above = fallback_above & {WIDTH{!any_request}};
         for (int s = 0; s < SEGMENTS; s++) begin
           grant = grant | first[s*WIDTH+:WIDTH];
           above = above | (below[s*WIDTH+:WIDTH] & {WIDTH{!below[s*WIDTH]}});

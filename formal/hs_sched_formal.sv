@@ -6,7 +6,7 @@ module hs_sched_formal
     parameter int unsigned NUM_BANKS   = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned BOUND       = QUEUE_DEPTH * NUM_PORTS,
-    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound
+    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound alone
     localparam int unsigned BANK_W     = $clog2(NUM_BANKS)
 ) (
     input logic i_clk,
@@ -295,7 +295,7 @@ module hs_sched_formal
   end
 
   always @(posedge i_clk) begin
-    if (CHECK != 0 && i_rst_n && !start_r && past_rst_n_r) begin
+    if (CHECK == 1 && i_rst_n && !start_r && past_rst_n_r) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert ((CREDIT_W + 1)'(credits_r[port]) + held[port] == (CREDIT_W + 1)'(QUEUE_DEPTH));
       end
@@ -317,7 +317,8 @@ module hs_sched_formal
   // slot with the same bank, or is the grant registered at the last edge. The
   // lists by bank match those by position, and a listed entry's nominee is
   // marked granted exactly when it is that grant. These make the properties
-  // above provable by induction.
+  // above provable by induction. The grant bound task leaves them out, because
+  // it is a bounded search and they only slow each step.
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0]  queue_bank;
   logic [NUM_PORTS-1:0][1:0]                          nominee_valid;
   logic [NUM_PORTS-1:0][1:0][$clog2(QUEUE_DEPTH)-1:0] nominee_slot;
@@ -362,7 +363,7 @@ module hs_sched_formal
   endfunction
 
   always @(posedge i_clk) begin
-    if (i_rst_n && !start_r && past_rst_n_r) begin
+    if (CHECK != 2 && i_rst_n && !start_r && past_rst_n_r) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int n = 0; n < 2; n++) begin
           if (nominee_valid[port][n]) begin

@@ -12,6 +12,7 @@ module hs_miss_tracker_formal
     parameter  int unsigned WALK_WAIT     = 2,
     parameter  int unsigned TAKE_WAIT     = 2,
     parameter  int unsigned BOUND         = 40,
+    parameter  bit          PLACE_CHECKS  = BOUNDED,
     localparam int unsigned BANK_W        = $clog2(NUM_BANKS),
     localparam int unsigned PAGE_W        = BANK_W + 1,  // two pages per bank
     localparam int unsigned PORT_SEL_W    = $clog2(NUM_PORTS),
@@ -125,9 +126,15 @@ module hs_miss_tracker_formal
   logic [NUM_BANKS-1:0] offer_new;
   int unsigned          busy_slots;
 
+  logic [NUM_BANKS-1:0][PAGE_W-1:0] miss_page_q;
+  logic [NUM_BANKS-1:0]              bank_offer;  // the offer of the last cycle is still held
+
+  assign bank_offer = past_rst_n_r ? miss_hold_q : '0;
+
   always @(posedge i_clk) begin
     miss_hold_q <= i_miss_valid & ~miss_ready;
     miss_q      <= miss;
+    miss_page_q <= miss_page;
   end
 
   always_comb begin
@@ -326,6 +333,375 @@ module hs_miss_tracker_formal
                                      && 32'(u_dut.retry_miss.port) < NUM_PORTS);
       if (u_dut.answer_valid_r) assert (u_dut.answer_tag_r.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0
                                         && u_dut.answer_tag_r == hs_pkg::ctx_tag('0, u_dut.key_r[u_dut.answer_entry_r].vpn));
+    end
+  end
+
+  // MISS PLACES
+  // Where each L1 MSHR's miss sits inside the tracker: the two intake
+  // registers, the pending head, the word behind it, the RAM words, or the
+  // waiters of an open entry.
+  localparam int unsigned PLACES = 4 + PENDING_DEPTH + ENTRIES;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [MSHR_W-1:0] mshr;
+    logic [hs_pkg::VPN_W-1:0] vpn;
+    hs_pkg::ctx_t ctx;
+  } held_miss_t;
+
+  held_miss_t [PENDING_DEPTH-1:0] ram_word;
+  logic [PENDING_DEPTH-1:0]       ram_word_valid;
+  held_miss_t                     head_word;
+  held_miss_t                     next_word;
+  logic [ENTRIES-1:0]             entry_open;
+
+  for (genvar word = 0; word < PENDING_DEPTH; word++) begin : g_ram_word
+    assign ram_word[word] = held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word]);
+  end
+
+  assign head_word = held_miss_t'(u_dut.u_pending.head_r);
+  assign next_word = held_miss_t'(u_dut.u_pending.u_ram.o_rdata);
+
+  always_comb begin
+    for (int word = 0; word < PENDING_DEPTH; word++) begin
+      ram_word_valid[word] = 1'b0;
+      for (int ahead = 0; ahead < PENDING_DEPTH; ahead++) begin
+        if (ahead < 32'(u_dut.u_pending.count_r)
+            && (32'(u_dut.u_pending.read_ptr_r) + ahead) % PENDING_DEPTH == word) begin
+          ram_word_valid[word] = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_open[entry] = u_dut.state_r[entry] != 3'd0 && u_dut.state_r[entry] != 3'd6;
+    end
+  end
+
+  function automatic logic names_slot(logic valid, logic [PORT_W-1:0] port, logic [MSHR_W-1:0] mshr, int slot);
+    return valid && 32'(port) == slot / NUM_MSHRS && 32'(mshr) == slot % NUM_MSHRS;
+  endfunction
+
+  function automatic logic names_any(logic [PORT_W-1:0] port, logic [MSHR_W-1:0] mshr);
+    return 32'(port) < NUM_PORTS && 32'(mshr) < NUM_MSHRS;
+  endfunction
+
+  function automatic logic page_ok(logic [hs_pkg::VPN_W-1:0] vpn, hs_pkg::ctx_t ctx, logic [PAGE_W-1:0] page);
+    return vpn == hs_pkg::VPN_W'(page) && ctx == '0;
+  endfunction
+
+  logic [SLOTS-1:0][PLACES-1:0] slot_place;
+  logic [SLOTS-1:0]             slot_page_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_place[slot] = '0;
+      slot_page_ok[slot] = 1'b1;
+      slot_place[slot][0] = names_slot(u_dut.compare_valid_r, u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr, slot);
+      slot_place[slot][1] = names_slot(u_dut.new_valid_r, u_dut.new_miss_r.port, u_dut.new_miss_r.mshr, slot);
+      slot_place[slot][2] = names_slot(u_dut.u_pending.head_valid_r, head_word.port, head_word.mshr, slot);
+      slot_place[slot][3] = names_slot(u_dut.u_pending.next_valid_r, next_word.port, next_word.mshr, slot);
+      if (slot_place[slot][0] && !page_ok(u_dut.compare_miss_r.key.vpn, u_dut.compare_miss_r.key.ctx, slot_page_r[slot]))
+        slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][1] && !page_ok(u_dut.new_miss_r.key.vpn, u_dut.new_miss_r.key.ctx, slot_page_r[slot]))
+        slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][2] && !page_ok(head_word.vpn, head_word.ctx, slot_page_r[slot])) slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][3] && !page_ok(next_word.vpn, next_word.ctx, slot_page_r[slot])) slot_page_ok[slot] = 1'b0;
+      for (int word = 0; word < PENDING_DEPTH; word++) begin
+        slot_place[slot][4+word] = names_slot(ram_word_valid[word], ram_word[word].port, ram_word[word].mshr, slot);
+        if (slot_place[slot][4+word] && !page_ok(ram_word[word].vpn, ram_word[word].ctx, slot_page_r[slot]))
+          slot_page_ok[slot] = 1'b0;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        slot_place[slot][4+PENDING_DEPTH+entry] = entry_open[entry]
+            && u_dut.waiters_r[entry].valid[slot/NUM_MSHRS]
+            && 32'(u_dut.waiters_r[entry].mshr[slot/NUM_MSHRS]) == slot % NUM_MSHRS;
+        if (slot_place[slot][4+PENDING_DEPTH+entry]
+            && !page_ok(u_dut.key_r[entry].vpn, u_dut.key_r[entry].ctx, slot_page_r[slot]))
+          slot_page_ok[slot] = 1'b0;
+      end
+    end
+  end
+
+  // PLACE INVARIANTS
+  // A waiting miss sits in exactly one place, on its own page, and nothing
+  // else is held anywhere. A filling entry has one answered miss and one fill
+  // report on its way, and the request, answer and pick registers agree with
+  // the entry states. These make the answer bound provable by induction.
+  logic [ENTRIES-1:0][REPORT_DELAY:0] reports_due;
+  logic [ENTRIES-1:0][SLOTS:0]        answered_slots;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      reports_due[entry] = '0;
+      answered_slots[entry] = '0;
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage] && 32'(report_entry_r[stage]) == entry) reports_due[entry] = reports_due[entry] + 1'b1;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry) answered_slots[entry] = answered_slots[entry] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    logic held;
+    if (PLACE_CHECKS && i_rst_n) begin
+      a_capacity : assert (busy_slots <= CAPACITY);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_offer[bank]) begin
+          assert (names_any(miss_q[bank].port, miss_q[bank].miss.mshr) && miss_q[bank].miss.vpn == hs_pkg::VPN_W'(miss_page_q[bank])
+                  && slot_page_r[slot_of(PORT_SEL_W'(miss_q[bank].port), MSHR_SEL_W'(miss_q[bank].miss.mshr))] == miss_page_q[bank]);
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        held = 1'b0;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (bank_offer[bank] && names_slot(1'b1, miss_q[bank].port, miss_q[bank].miss.mshr, slot)) held = 1'b1;
+        end
+        assert ((slot_r[slot] == SLOT_QUEUED) == held);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int other = 0; other < SLOTS; other++) begin
+          if (other != slot && other / NUM_MSHRS == slot / NUM_MSHRS && slot_r[slot] != SLOT_FREE
+              && slot_r[other] != SLOT_FREE) begin
+            assert (slot_page_r[slot] != slot_page_r[other]);
+          end
+        end
+        if (slot_r[slot] == SLOT_WAITING) assert (slot_place[slot] != '0 && (slot_place[slot] & (slot_place[slot] - 1'b1)) == '0 && slot_page_ok[slot]);
+        else assert (slot_place[slot] == '0);
+        if (slot_r[slot] == SLOT_ANSWERED) begin
+          assert (32'(slot_entry_r[slot]) < ENTRIES && u_dut.state_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]] == 3'd6
+                  && u_dut.waiters_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].valid[slot/NUM_MSHRS]
+                  && 32'(u_dut.waiters_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].mshr[slot/NUM_MSHRS]) == slot % NUM_MSHRS
+                  && page_ok(u_dut.key_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].vpn,
+                             u_dut.key_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].ctx, slot_page_r[slot]));
+        end
+      end
+      if (u_dut.compare_valid_r) assert (names_any(u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr));
+      if (u_dut.new_valid_r) assert (names_any(u_dut.new_miss_r.port, u_dut.new_miss_r.mshr));
+      if (u_dut.u_pending.head_valid_r) assert (names_any(head_word.port, head_word.mshr));
+      if (u_dut.u_pending.next_valid_r) assert (names_any(next_word.port, next_word.mshr));
+      for (int word = 0; word < PENDING_DEPTH; word++) begin
+        if (ram_word_valid[word]) assert (names_any(ram_word[word].port, ram_word[word].mshr));
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (entry_open[entry]) assert (u_dut.waiters_r[entry].valid[NUM_PORTS-1:0] != '0);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (entry_open[entry] && u_dut.waiters_r[entry].valid[port]) assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
+          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port]) begin
+            assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS
+                    && slot_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS] == SLOT_ANSWERED
+                    && 32'(slot_entry_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS]) == entry);
+          end
+        end
+        if (u_dut.state_r[entry] == 3'd6) begin
+          assert (reports_due[entry] == 1 && answered_slots[entry] != '0);
+        end else begin
+          assert (reports_due[entry] == 0);
+        end
+        assert ((u_dut.state_r[entry] == 3'd5) == (u_dut.answer_valid_r && 32'(u_dut.answer_entry_r) == entry));
+        assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.new_valid_r) assert (u_dut.new_match_r[entry] == (u_dut.key_r[entry] == u_dut.new_miss_r.key));
+        if (u_dut.u_pending.head_valid_r) assert (u_dut.retry_match_r[entry] == (u_dut.key_r[entry] == u_dut.retry_miss.key));
+      end
+      if (u_dut.walk_req_valid_r) a_request_entry : assert (32'(u_dut.walk_req_entry_r) < ENTRIES);
+      if (u_dut.answer_valid_r) begin
+        a_answer_copy : assert (32'(u_dut.answer_entry_r) < ENTRIES && u_dut.answer_onehot_r == ENTRIES'(1) << u_dut.answer_entry_r
+                                && u_dut.answer_waiters_r == u_dut.waiters_r[u_dut.answer_entry_r]);
+      end
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage]) assert (32'(report_entry_r[stage]) < ENTRIES);
+      end
+      a_walk_pick : assert ((u_dut.walk_pick_r & ~u_dut.queued) == '0 && (|u_dut.queued) == (|u_dut.walk_pick_r)
+                            && (u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
+      a_free_pick : assert ((u_dut.free_pick_r & ~u_dut.free) == '0 && (|u_dut.free) == (|u_dut.free_pick_r)
+                            && (u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);
+      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0 && (|u_dut.done) == (|u_dut.answer_pick));
+      if (!u_dut.u_pending.next_valid_r) a_pending_read : assert (32'(u_dut.u_pending.count_r) <= 1);
+      a_pending_count : assert (32'(u_dut.u_pending.count_r) <= PENDING_DEPTH
+                                && 32'(u_dut.u_pending.write_ptr_r) == (32'(u_dut.u_pending.read_ptr_r)
+                                                                         + 32'(u_dut.u_pending.count_r)) % PENDING_DEPTH);
+    end
+  end
+
+  // REMAINING TIME
+  // An upper bound on the edges left before each entry is free again, from
+  // its state and the harness timers. It falls by at least one every cycle.
+  localparam int unsigned QUEUED_MAX = 0;  // cycles an entry stays queued, less one
+  localparam int unsigned DONE_MAX = 4;  // cycles an entry stays done, less one
+  localparam int unsigned WALK_MAX = WALK_WAIT + ENTRIES - 1;  // one walk ends per cycle
+  localparam int unsigned FILL_EDGES = REPORT_DELAY;
+  localparam int unsigned OFFER_EDGES = TAKE_WAIT + 1 + FILL_EDGES;
+  localparam int unsigned DONE_EDGES = DONE_MAX + 1 + OFFER_EDGES;
+  localparam int unsigned WALK_EDGES = WALK_MAX + 1 + DONE_EDGES;
+  localparam int unsigned REQUEST_EDGES = 1 + WALK_EDGES;
+  localparam int unsigned ENTRY_EDGES = QUEUED_MAX + 1 + REQUEST_EDGES;  // a new entry's whole life
+  localparam int unsigned RANK_W = 8;
+
+  logic [ENTRIES-1:0][2:0]        state_q;
+  logic [ENTRIES-1:0][3:0]        state_age_r;
+  logic [ENTRIES-1:0][RANK_W-1:0] remaining;
+  logic [ENTRIES-1:0][1:0]        fill_stage;
+
+  always @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      state_q[entry] <= u_dut.state_r[entry];
+      if (u_dut.state_nxt[entry] != u_dut.state_r[entry] || !i_rst_n) state_age_r[entry] <= '0;
+      else if (state_age_r[entry] != '1) state_age_r[entry] <= state_age_r[entry] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      fill_stage[entry] = '0;
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage] && 32'(report_entry_r[stage]) == entry) fill_stage[entry] = 2'(stage);
+      end
+      case (u_dut.state_r[entry])
+        3'd1: remaining[entry] = RANK_W'(QUEUED_MAX - 32'(state_age_r[entry]) + 1 + REQUEST_EDGES);
+        3'd2: remaining[entry] = RANK_W'(REQUEST_EDGES);
+        3'd3: remaining[entry] = RANK_W'(WALK_MAX - 32'(walk_age_r[entry]) + 1 + DONE_EDGES);
+        3'd4: remaining[entry] = RANK_W'(DONE_MAX - 32'(state_age_r[entry]) + 1 + OFFER_EDGES);
+        3'd5: remaining[entry] = RANK_W'(TAKE_WAIT - 32'(offer_age_r) + 1 + FILL_EDGES);
+        3'd6: remaining[entry] = RANK_W'(FILL_EDGES - 32'(fill_stage[entry]));
+        default: remaining[entry] = '0;
+      endcase
+    end
+  end
+
+  // A miss not yet in an entry is allocated in order, once it has reached the
+  // pending head (or is the registered miss with nothing pending) and an entry
+  // is free. The first two misses in line take the two entries as they free,
+  // and the next two take them again after a whole entry life. Every miss in
+  // line is also at least an edge behind the one ahead of it.
+  localparam int unsigned INTAKE_WAIT = 5;  // cycles a bank waits for intake, less one
+  localparam int unsigned LINE = 6;  // head, next word, two RAM words, registered and compared miss
+
+  logic [RANK_W-1:0]                 remaining_min;
+  logic [RANK_W-1:0]                 remaining_max;
+  logic [LINE-1:0]                   line_valid;
+  logic [LINE-1:0][RANK_W-1:0]       line_steps;
+  logic [LINE-1:0][RANK_W-1:0]       line_rank;
+  logic [LINE:0][2:0]                line_count;  // misses in line before each place
+  logic [LINE:0][RANK_W-1:0]         line_last;  // rank of the last miss before each place
+  logic [3:0][RANK_W-1:0]            taken_rank;  // rank of the first, second, ... miss in line
+  logic [SLOTS-1:0][RANK_W-1:0]      slot_rank;
+  logic [SLOTS-1:0]                  slot_rank_valid;
+  logic [2:0]                        pending_items;
+
+  function automatic logic [RANK_W-1:0] max_of(logic [RANK_W-1:0] a, logic [RANK_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [RANK_W-1:0] line_free(logic [2:0] count, logic [3:0][RANK_W-1:0] taken,
+                                                  logic [RANK_W-1:0] first, logic [RANK_W-1:0] last);
+    case (count)
+      3'd0: return first + 1'b1;
+      3'd1: return last + 1'b1;
+      3'd2: return taken[0] + RANK_W'(ENTRY_EDGES + 1);
+      3'd3: return taken[1] + RANK_W'(ENTRY_EDGES + 1);
+      default: return '1;
+    endcase
+  endfunction
+
+  always_comb begin
+    remaining_min = remaining[0];
+    remaining_max = remaining[0];
+    for (int entry = 1; entry < ENTRIES; entry++) begin
+      if (remaining[entry] < remaining_min) remaining_min = remaining[entry];
+      if (remaining[entry] > remaining_max) remaining_max = remaining[entry];
+    end
+    pending_items = 3'(u_dut.u_pending.head_valid_r) + 3'(u_dut.u_pending.next_valid_r) + 3'(u_dut.u_pending.count_r);
+
+    line_valid[0] = u_dut.u_pending.head_valid_r;
+    line_valid[1] = u_dut.u_pending.next_valid_r;
+    line_valid[2] = u_dut.u_pending.count_r != '0;
+    line_valid[3] = 32'(u_dut.u_pending.count_r) > 1;
+    line_valid[4] = u_dut.new_valid_r;
+    line_valid[5] = u_dut.compare_valid_r;
+    line_steps[0] = RANK_W'(1);
+    line_steps[1] = RANK_W'(2);
+    line_steps[2] = RANK_W'(3);
+    line_steps[3] = RANK_W'(4);
+    line_steps[4] = (pending_items == '0 && remaining_min == '0) ? RANK_W'(1) : RANK_W'(4);
+    line_steps[5] = (pending_items == '0 && !u_dut.new_valid_r && remaining_min <= RANK_W'(1)) ? RANK_W'(2) : RANK_W'(5);
+
+    taken_rank = '0;
+    line_count[0] = '0;
+    line_last[0] = '0;
+    for (int place = 0; place < LINE; place++) begin
+      line_rank[place] = max_of(line_steps[place], line_free(line_count[place], taken_rank, remaining_min, remaining_max));
+      if (line_count[place] != '0) line_rank[place] = max_of(line_rank[place], line_last[place] + 1'b1);
+      line_count[place+1] = line_count[place];
+      line_last[place+1] = line_last[place];
+      if (line_valid[place]) begin
+        if (line_count[place] < 3'd4) taken_rank[line_count[place][1:0]] = line_rank[place];
+        line_count[place+1] = line_count[place] + 1'b1;
+        line_last[place+1] = line_rank[place];
+      end
+    end
+
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [2:0] count;
+      logic [RANK_W-1:0] steps;
+      slot_rank_valid[slot] = 1'b1;
+      slot_rank[slot] = '1;
+      if (slot_place[slot][2]) slot_rank[slot] = line_rank[0];
+      else if (slot_place[slot][3]) slot_rank[slot] = line_rank[1];
+      else if (slot_place[slot][4+32'(u_dut.u_pending.read_ptr_r)]) slot_rank[slot] = line_rank[2];
+      else if (slot_place[slot][4+:PENDING_DEPTH] != '0) slot_rank[slot] = line_rank[3];
+      else if (slot_place[slot][1]) slot_rank[slot] = line_rank[4];
+      else if (slot_place[slot][0]) slot_rank[slot] = line_rank[5];
+      else if (slot_r[slot] == SLOT_QUEUED) begin
+        // a miss offered by another bank, now or later, may be taken first
+        count = line_count[LINE];
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if ((bank_offer[bank] && !names_slot(1'b1, miss_q[bank].port, miss_q[bank].miss.mshr, slot))
+              || (!bank_offer[bank] && busy_slots < CAPACITY)) begin
+            count = count + 1'b1;
+          end
+        end
+        steps = RANK_W'(INTAKE_WAIT - 32'(slot_age_r[slot]) + 6);
+        slot_rank[slot] = max_of(steps, line_free(count, taken_rank, remaining_min, remaining_max));
+        if (count != '0) slot_rank[slot] = max_of(slot_rank[slot], line_last[LINE] + RANK_W'(count - line_count[LINE]));
+      end else begin
+        slot_rank_valid[slot] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (BOUNDED && i_rst_n) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.state_r[entry] == 3'd1) assert (32'(state_age_r[entry]) <= QUEUED_MAX);
+        if (u_dut.state_r[entry] == 3'd2) assert (state_age_r[entry] == '0);
+        if (u_dut.state_r[entry] == 3'd3) assert (32'(walk_age_r[entry]) <= WALK_MAX);
+        if (u_dut.state_r[entry] == 3'd4) begin
+          assert (32'(state_age_r[entry]) <= DONE_MAX);
+          if (!u_dut.answer_valid_r) assert (state_age_r[entry] <= 4'd1);
+          else assert (32'(state_age_r[entry]) <= 32'(offer_age_r) + 2);
+        end
+        if (u_dut.state_r[entry] == 3'd5) assert (32'(offer_age_r) <= TAKE_WAIT);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        // in an entry, or answered and waiting for the fill report
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (slot_place[slot][4+PENDING_DEPTH+entry]
+              || (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry)) begin
+            assert (32'(slot_age_r[slot]) + 32'(remaining[entry]) <= BOUND);
+          end
+        end
+        // at the bank, in the intake registers or in the pending FIFO
+        if (slot_r[slot] == SLOT_QUEUED) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT);
+        if (slot_place[slot][0]) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT + 1);
+        if (slot_place[slot][1]) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT + 2);
+        if ((slot_r[slot] == SLOT_WAITING && slot_place[slot][4+PENDING_DEPTH+:ENTRIES] == '0)
+            || slot_r[slot] == SLOT_QUEUED) begin
+          assert (slot_rank_valid[slot] && 32'(slot_age_r[slot]) + 32'(slot_rank[slot]) + ENTRY_EDGES <= BOUND);
+        end
+      end
     end
   end
 

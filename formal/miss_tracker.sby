@@ -4,20 +4,20 @@ bound
 cover
 
 [options]
-prove: mode bmc
-prove: depth 11
+prove: mode prove
+prove: depth 4
 bound: mode prove
 bound: depth 10
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc bitwuzla
+prove: smtbmc yices
 bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal
+prove: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G PLACE_CHECKS=1
 bound: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G BOUNDED=1
 cover: read_slang hs_pkg.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal
 prep -top hs_miss_tracker_formal

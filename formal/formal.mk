@@ -38,6 +38,8 @@ $(BUILD)/formal/%.result: FORCE
 	  kind="full proof, pdr"
 	elif grep -q 'reached cover statement' $$log; then
 	  kind="cover points reached: $$(grep -c 'summary: *reached cover statement' $$log)"
+	elif grep -q 'engine_0 (abc bmc3) returned' $$log; then
+	  kind="bounded, steps 0 to $$(sed -n 's/.*engine_0: \([0-9]*\) + :.*/\1/p' $$log | tail -n 1)"
 	else
 	  kind="bounded, steps 0 to $$(sed -n 's/.*Checking assertions in step \([0-9]*\).*/\1/p' $$log | tail -n 1)"
 	fi

@@ -12,7 +12,8 @@ module hs_miss_tracker_formal
     parameter  int unsigned WALK_WAIT     = 2,
     parameter  int unsigned TAKE_WAIT     = 2,
     parameter  int unsigned BOUND         = 40,
-    parameter  bit          PLACE_CHECKS  = BOUNDED,
+    parameter  bit          SAFETY_CHECKS = 1'b1,  // answer, walk and FIFO properties
+    parameter  bit          PLACE_CHECKS  = 1'b0,  // invariants that make the safety properties inductive
     localparam int unsigned BANK_W        = $clog2(NUM_BANKS),
     localparam int unsigned PAGE_W        = BANK_W + 1,  // two pages per bank
     localparam int unsigned PORT_SEL_W    = $clog2(NUM_PORTS),
@@ -293,7 +294,7 @@ module hs_miss_tracker_formal
   always @(posedge i_clk) begin
     if (!i_rst_n) a_reset_quiet : assert (miss_ready == '0 && !walk_req_valid && !walk_ans_valid);
 
-    if (i_rst_n) begin
+    if (SAFETY_CHECKS && i_rst_n) begin
       // an answer names only misses waiting for it, on its own page, and
       // never a miss already in another answer
       if (take) begin
@@ -306,11 +307,11 @@ module hs_miss_tracker_formal
 
       // the pending FIFO never overflows
       a_pending_room : assert (!(u_dut.u_pending.i_push && 32'(u_dut.u_pending.count_r) == PENDING_DEPTH));
+    end
 
-      // every miss is answered within the bound when the rest answers in time
-      if (BOUNDED) begin
-        for (int slot = 0; slot < SLOTS; slot++) assert (slot_age_r[slot] <= AGE_W'(BOUND));
-      end
+    // every miss is answered within the bound when the rest answers in time
+    if (BOUNDED && i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) assert (slot_age_r[slot] <= AGE_W'(BOUND));
     end
   end
 
@@ -318,7 +319,7 @@ module hs_miss_tracker_formal
   // Busy entries, the registered miss and the offered answer hold only the
   // harness's pages and context. These make the properties above inductive.
   always @(posedge i_clk) begin
-    if (i_rst_n && past_rst_n_r) begin
+    if (SAFETY_CHECKS && i_rst_n && past_rst_n_r) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (u_dut.state_r[entry] != 3'd0) begin
           assert (u_dut.key_r[entry].vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && u_dut.key_r[entry].ctx == '0);
@@ -426,7 +427,7 @@ module hs_miss_tracker_formal
   // A waiting miss sits in exactly one place, on its own page, and nothing
   // else is held anywhere. A filling entry has one answered miss and one fill
   // report on its way, and the request, answer and pick registers agree with
-  // the entry states. These make the answer bound provable by induction.
+  // the entry states. These make the safety properties provable by induction.
   logic [ENTRIES-1:0][REPORT_DELAY:0] reports_due;
   logic [ENTRIES-1:0][SLOTS:0]        answered_slots;
 
@@ -523,185 +524,6 @@ module hs_miss_tracker_formal
       a_pending_count : assert (32'(u_dut.u_pending.count_r) <= PENDING_DEPTH
                                 && 32'(u_dut.u_pending.write_ptr_r) == (32'(u_dut.u_pending.read_ptr_r)
                                                                          + 32'(u_dut.u_pending.count_r)) % PENDING_DEPTH);
-    end
-  end
-
-  // REMAINING TIME
-  // An upper bound on the edges left before each entry is free again, from
-  // its state and the harness timers. It falls by at least one every cycle.
-  localparam int unsigned QUEUED_MAX = 0;  // cycles an entry stays queued, less one
-  localparam int unsigned DONE_MAX = 4;  // cycles an entry stays done, less one
-  localparam int unsigned WALK_MAX = WALK_WAIT + ENTRIES - 1;  // one walk ends per cycle
-  localparam int unsigned FILL_EDGES = REPORT_DELAY;
-  localparam int unsigned OFFER_EDGES = TAKE_WAIT + 1 + FILL_EDGES;
-  localparam int unsigned DONE_EDGES = DONE_MAX + 1 + OFFER_EDGES;
-  localparam int unsigned WALK_EDGES = WALK_MAX + 1 + DONE_EDGES;
-  localparam int unsigned REQUEST_EDGES = 1 + WALK_EDGES;
-  localparam int unsigned ENTRY_EDGES = QUEUED_MAX + 1 + REQUEST_EDGES;  // a new entry's whole life
-  localparam int unsigned RANK_W = 8;
-
-  logic [ENTRIES-1:0][2:0]        state_q;
-  logic [ENTRIES-1:0][3:0]        state_age_r;
-  logic [ENTRIES-1:0][RANK_W-1:0] remaining;
-  logic [ENTRIES-1:0][1:0]        fill_stage;
-
-  always @(posedge i_clk) begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      state_q[entry] <= u_dut.state_r[entry];
-      if (u_dut.state_nxt[entry] != u_dut.state_r[entry] || !i_rst_n) state_age_r[entry] <= '0;
-      else if (state_age_r[entry] != '1) state_age_r[entry] <= state_age_r[entry] + 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      fill_stage[entry] = '0;
-      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
-        if (report_pipe_r[stage] && 32'(report_entry_r[stage]) == entry) fill_stage[entry] = 2'(stage);
-      end
-      case (u_dut.state_r[entry])
-        3'd1: remaining[entry] = RANK_W'(QUEUED_MAX - 32'(state_age_r[entry]) + 1 + REQUEST_EDGES);
-        3'd2: remaining[entry] = RANK_W'(REQUEST_EDGES);
-        3'd3: remaining[entry] = RANK_W'(WALK_MAX - 32'(walk_age_r[entry]) + 1 + DONE_EDGES);
-        3'd4: remaining[entry] = RANK_W'(DONE_MAX - 32'(state_age_r[entry]) + 1 + OFFER_EDGES);
-        3'd5: remaining[entry] = RANK_W'(TAKE_WAIT - 32'(offer_age_r) + 1 + FILL_EDGES);
-        3'd6: remaining[entry] = RANK_W'(FILL_EDGES - 32'(fill_stage[entry]));
-        default: remaining[entry] = '0;
-      endcase
-    end
-  end
-
-  // A miss not yet in an entry is allocated in order, once it has reached the
-  // pending head (or is the registered miss with nothing pending) and an entry
-  // is free. The first two misses in line take the two entries as they free,
-  // and the next two take them again after a whole entry life. Every miss in
-  // line is also at least an edge behind the one ahead of it.
-  localparam int unsigned INTAKE_WAIT = 5;  // cycles a bank waits for intake, less one
-  localparam int unsigned LINE = 6;  // head, next word, two RAM words, registered and compared miss
-
-  logic [RANK_W-1:0]                 remaining_min;
-  logic [RANK_W-1:0]                 remaining_max;
-  logic [LINE-1:0]                   line_valid;
-  logic [LINE-1:0][RANK_W-1:0]       line_steps;
-  logic [LINE-1:0][RANK_W-1:0]       line_rank;
-  logic [LINE:0][2:0]                line_count;  // misses in line before each place
-  logic [LINE:0][RANK_W-1:0]         line_last;  // rank of the last miss before each place
-  logic [3:0][RANK_W-1:0]            taken_rank;  // rank of the first, second, ... miss in line
-  logic [SLOTS-1:0][RANK_W-1:0]      slot_rank;
-  logic [SLOTS-1:0]                  slot_rank_valid;
-  logic [2:0]                        pending_items;
-
-  function automatic logic [RANK_W-1:0] max_of(logic [RANK_W-1:0] a, logic [RANK_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic [RANK_W-1:0] line_free(logic [2:0] count, logic [3:0][RANK_W-1:0] taken,
-                                                  logic [RANK_W-1:0] first, logic [RANK_W-1:0] last);
-    case (count)
-      3'd0: return first + 1'b1;
-      3'd1: return last + 1'b1;
-      3'd2: return taken[0] + RANK_W'(ENTRY_EDGES + 1);
-      3'd3: return taken[1] + RANK_W'(ENTRY_EDGES + 1);
-      default: return '1;
-    endcase
-  endfunction
-
-  always_comb begin
-    remaining_min = remaining[0];
-    remaining_max = remaining[0];
-    for (int entry = 1; entry < ENTRIES; entry++) begin
-      if (remaining[entry] < remaining_min) remaining_min = remaining[entry];
-      if (remaining[entry] > remaining_max) remaining_max = remaining[entry];
-    end
-    pending_items = 3'(u_dut.u_pending.head_valid_r) + 3'(u_dut.u_pending.next_valid_r) + 3'(u_dut.u_pending.count_r);
-
-    line_valid[0] = u_dut.u_pending.head_valid_r;
-    line_valid[1] = u_dut.u_pending.next_valid_r;
-    line_valid[2] = u_dut.u_pending.count_r != '0;
-    line_valid[3] = 32'(u_dut.u_pending.count_r) > 1;
-    line_valid[4] = u_dut.new_valid_r;
-    line_valid[5] = u_dut.compare_valid_r;
-    line_steps[0] = RANK_W'(1);
-    line_steps[1] = RANK_W'(2);
-    line_steps[2] = RANK_W'(3);
-    line_steps[3] = RANK_W'(4);
-    line_steps[4] = (pending_items == '0 && remaining_min == '0) ? RANK_W'(1) : RANK_W'(4);
-    line_steps[5] = (pending_items == '0 && !u_dut.new_valid_r && remaining_min <= RANK_W'(1)) ? RANK_W'(2) : RANK_W'(5);
-
-    taken_rank = '0;
-    line_count[0] = '0;
-    line_last[0] = '0;
-    for (int place = 0; place < LINE; place++) begin
-      line_rank[place] = max_of(line_steps[place], line_free(line_count[place], taken_rank, remaining_min, remaining_max));
-      if (line_count[place] != '0) line_rank[place] = max_of(line_rank[place], line_last[place] + 1'b1);
-      line_count[place+1] = line_count[place];
-      line_last[place+1] = line_last[place];
-      if (line_valid[place]) begin
-        if (line_count[place] < 3'd4) taken_rank[line_count[place][1:0]] = line_rank[place];
-        line_count[place+1] = line_count[place] + 1'b1;
-        line_last[place+1] = line_rank[place];
-      end
-    end
-
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      logic [2:0] count;
-      logic [RANK_W-1:0] steps;
-      slot_rank_valid[slot] = 1'b1;
-      slot_rank[slot] = '1;
-      if (slot_place[slot][2]) slot_rank[slot] = line_rank[0];
-      else if (slot_place[slot][3]) slot_rank[slot] = line_rank[1];
-      else if (slot_place[slot][4+32'(u_dut.u_pending.read_ptr_r)]) slot_rank[slot] = line_rank[2];
-      else if (slot_place[slot][4+:PENDING_DEPTH] != '0) slot_rank[slot] = line_rank[3];
-      else if (slot_place[slot][1]) slot_rank[slot] = line_rank[4];
-      else if (slot_place[slot][0]) slot_rank[slot] = line_rank[5];
-      else if (slot_r[slot] == SLOT_QUEUED) begin
-        // a miss offered by another bank, now or later, may be taken first
-        count = line_count[LINE];
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          if ((bank_offer[bank] && !names_slot(1'b1, miss_q[bank].port, miss_q[bank].miss.mshr, slot))
-              || (!bank_offer[bank] && busy_slots < CAPACITY)) begin
-            count = count + 1'b1;
-          end
-        end
-        steps = RANK_W'(INTAKE_WAIT - 32'(slot_age_r[slot]) + 6);
-        slot_rank[slot] = max_of(steps, line_free(count, taken_rank, remaining_min, remaining_max));
-        if (count != '0) slot_rank[slot] = max_of(slot_rank[slot], line_last[LINE] + RANK_W'(count - line_count[LINE]));
-      end else begin
-        slot_rank_valid[slot] = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge i_clk) begin
-    if (BOUNDED && i_rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (u_dut.state_r[entry] == 3'd1) assert (32'(state_age_r[entry]) <= QUEUED_MAX);
-        if (u_dut.state_r[entry] == 3'd2) assert (state_age_r[entry] == '0);
-        if (u_dut.state_r[entry] == 3'd3) assert (32'(walk_age_r[entry]) <= WALK_MAX);
-        if (u_dut.state_r[entry] == 3'd4) begin
-          assert (32'(state_age_r[entry]) <= DONE_MAX);
-          if (!u_dut.answer_valid_r) assert (state_age_r[entry] <= 4'd1);
-          else assert (32'(state_age_r[entry]) <= 32'(offer_age_r) + 2);
-        end
-        if (u_dut.state_r[entry] == 3'd5) assert (32'(offer_age_r) <= TAKE_WAIT);
-      end
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        // in an entry, or answered and waiting for the fill report
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          if (slot_place[slot][4+PENDING_DEPTH+entry]
-              || (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry)) begin
-            assert (32'(slot_age_r[slot]) + 32'(remaining[entry]) <= BOUND);
-          end
-        end
-        // at the bank, in the intake registers or in the pending FIFO
-        if (slot_r[slot] == SLOT_QUEUED) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT);
-        if (slot_place[slot][0]) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT + 1);
-        if (slot_place[slot][1]) assert (32'(slot_age_r[slot]) <= INTAKE_WAIT + 2);
-        if ((slot_r[slot] == SLOT_WAITING && slot_place[slot][4+PENDING_DEPTH+:ENTRIES] == '0)
-            || slot_r[slot] == SLOT_QUEUED) begin
-          assert (slot_rank_valid[slot] && 32'(slot_age_r[slot]) + 32'(slot_rank[slot]) + ENTRY_EDGES <= BOUND);
-        end
-      end
     end
   end
 

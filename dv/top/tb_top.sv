@@ -406,6 +406,8 @@ module tb_top;
     axi_rlast <= axi.r_last;
   endtask
 
+  tb_top_props u_props ();
+
 `include "tb_top_tests.svh"
 
 endmodule

@@ -1,0 +1,138 @@
+// Whole-block properties of hs_tlb as concurrent assertions, checked in every top-level test.
+module tb_top_props;
+  import hs_pkg::*;
+  import tb_model_pkg::*;
+
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned GRANT_BOUND = PORT_QUEUE_DEPTH * NUM_PORTS;
+  localparam int unsigned AGE_W = 32;
+
+  logic clk;
+  logic rst_n;
+
+  assign clk   = tb_top.clk;
+  assign rst_n = tb_top.rst_n;
+
+  // LOOKUPS IN FLIGHT
+  // The cycle count matches the testbench's, which the memory history uses.
+  longint unsigned                        cycle;
+  logic            [NUM_PORTS-1:0][TAGS-1:0] outstanding_r;
+  longint unsigned                        accept_cycle[NUM_PORTS][TAGS];
+  lookup_req_t                            request[NUM_PORTS][TAGS];
+  logic            [NUM_PORTS-1:0]        checked_r;  // an answer was checked at the last edge
+  logic            [NUM_PORTS-1:0]        legal_r;
+  logic            [NUM_PORTS-1:0]        stale_r;
+  logic            [NUM_PORTS-1:0][AGE_W-1:0] oldest_age;
+
+  function automatic bit answer_in(lookup_req_t lookup, longint unsigned first, longint unsigned last,
+                                   lookup_rsp_t answer);
+    model_rsp_t legal[$];
+    lookup_rsp_t seen;
+    seen = answer;
+    seen.tag = '0;
+    tb_top.sb.model.legal_answers(lookup, first, last, legal);
+    foreach (legal[i]) if (legal[i].rsp == seen) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    checked_r <= '0;
+    if (!rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (tb_top.answer_valid[port] && outstanding_r[port][tb_top.answer[port].tag]) begin
+          int unsigned tag;
+          bit legal;
+          tag = tb_top.answer[port].tag;
+          legal = answer_in(request[port][tag], accept_cycle[port][tag], cycle, tb_top.answer[port]);
+          checked_r[port] <= 1'b1;
+          legal_r[port] <= legal;
+          // an illegal answer that some older mapping would give is a stale translation
+          stale_r[port] <= !legal && answer_in(request[port][tag], 0, cycle, tb_top.answer[port]);
+          outstanding_r[port][tag] <= 1'b0;
+        end
+        if (tb_top.lookup_valid[port] && tb_top.lookup_ready[port]) begin
+          outstanding_r[port][tb_top.lookup[port].tag] <= 1'b1;
+          accept_cycle[port][tb_top.lookup[port].tag] = cycle;
+          request[port][tb_top.lookup[port].tag] = tb_top.lookup[port];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      oldest_age[port] = '0;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (outstanding_r[port][tag] && AGE_W'(cycle - accept_cycle[port][tag]) > oldest_age[port]) begin
+          oldest_age[port] = AGE_W'(cycle - accept_cycle[port][tag]);
+        end
+      end
+    end
+  end
+
+  // MISSES ON THEIR WAY TO A BANK
+  logic [NUM_PORTS-1:0][L1_MSHRS-1:0]             waiting_r;
+  logic [NUM_PORTS-1:0][L1_MSHRS-1:0][AGE_W-1:0]  wait_r;
+  logic [NUM_PORTS-1:0][L1_MSHRS-1:0]             granted;
+
+  always_comb begin
+    granted = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (tb_top.dut.bank_lookup_valid[bank]) begin
+        granted[tb_top.dut.bank_lookup[bank].port][tb_top.dut.bank_lookup[bank].miss.mshr] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int mshr = 0; mshr < L1_MSHRS; mshr++) begin
+        if (!rst_n) begin
+          waiting_r[port][mshr] <= 1'b0;
+        end else if (tb_top.dut.miss_valid[port] && 32'(tb_top.dut.miss[port].mshr) == mshr) begin
+          waiting_r[port][mshr] <= 1'b1;
+          wait_r[port][mshr] <= '0;
+        end else if (granted[port][mshr]) begin
+          waiting_r[port][mshr] <= 1'b0;
+        end else begin
+          wait_r[port][mshr] <= wait_r[port][mshr] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // no translation older than a completed sync is returned
+    a_no_stale :
+    assert property (@(posedge clk) disable iff (!rst_n) checked_r[port] |-> !stale_r[port]);
+
+    // every answer is the translation or fault of the page tables in memory
+    a_answer_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) checked_r[port] |-> legal_r[port]);
+
+    // every accepted lookup gets exactly one answer, within the test's bound
+    a_answer_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tb_top.answer_valid[port] |-> outstanding_r[port][tb_top.answer[port].tag]);
+    a_tag_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tb_top.lookup_valid[port] && tb_top.lookup_ready[port] |-> !outstanding_r[port][tb_top.lookup[port].tag]);
+    a_answer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 64'(oldest_age[port]) <= tb_top.no_answer_cycles);
+
+    // every miss reaches its bank within the grant bound
+    for (genvar mshr = 0; mshr < L1_MSHRS; mshr++) begin : g_mshr
+      a_one_miss :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tb_top.dut.miss_valid[port] && 32'(tb_top.dut.miss[port].mshr) == mshr |-> !waiting_r[port][mshr]);
+      a_grant_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        waiting_r[port][mshr] |-> wait_r[port][mshr] < AGE_W'(GRANT_BOUND));
+    end
+  end
+
+endmodule

@@ -7,7 +7,8 @@ FORMAL_PROOFS := \
   resp_net-prove resp_net-cover \
   sched-slots sched-credits sched-bound sched-cover \
   shootdown-prove shootdown-bound shootdown-cover \
-  miss_tracker-prove miss_tracker-bound miss_tracker-cover
+  miss_tracker-prove miss_tracker-bound miss_tracker-cover \
+  tlb-prove
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 

@@ -2,10 +2,14 @@ rtl/hs_pkg.sv
 rtl/hs_walk_pkg.sv
 rtl/hs_ram_1p.sv
 rtl/hs_ram_2p.sv
+rtl/hs_first_one.sv
+rtl/hs_first_index.sv
+rtl/hs_onehot_index.sv
 rtl/hs_l1_cover.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_answer.sv
+rtl/hs_l1_history.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_tlb.sv
 rtl/hs_sched_queue.sv

@@ -31,7 +31,8 @@ module hs_miss_tracker_formal
     input logic                                 i_walk_done_valid,
     input logic [TRACKER_W-1:0]                 i_walk_done_entry,
     input logic                                 i_walk_ans_ready,
-    input logic                                 i_report_dropped
+    input logic                                 i_report_dropped,
+    input logic                                 i_inv_valid
 );
 
   localparam int unsigned SLOTS = NUM_PORTS * NUM_MSHRS;  // one per L1 MSHR
@@ -68,7 +69,8 @@ module hs_miss_tracker_formal
       .i_walk_ans_ready   (i_walk_ans_ready),
       .o_walk_ans         (walk_ans),
       .i_fill_report_valid(report_valid),
-      .i_fill_report      (report)
+      .i_fill_report      (report),
+      .i_inv_valid        (i_inv_valid)
   );
 
   // RESET AT THE START
@@ -211,7 +213,7 @@ module hs_miss_tracker_formal
   always_comb begin
     if (BOUNDED) begin
       if (walk_ans_valid && offer_age_r >= 3'(TAKE_WAIT)) assume (i_walk_ans_ready);
-      assume (!i_report_dropped);
+      assume (!i_report_dropped && !i_inv_valid);
     end
   end
 
@@ -504,8 +506,12 @@ module hs_miss_tracker_formal
         assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (u_dut.new_valid_r) assert (u_dut.new_match_r[entry] == (u_dut.key_r[entry] == u_dut.new_miss_r.key));
-        if (u_dut.u_pending.head_valid_r) assert (u_dut.retry_match_r[entry] == (u_dut.key_r[entry] == u_dut.retry_miss.key));
+        if (u_dut.new_valid_r && u_dut.state_r[entry] != 3'd0) begin
+          assert (u_dut.new_match_r[entry] == (u_dut.key_r[entry] == u_dut.new_miss_r.key));
+        end
+        if (u_dut.u_pending.head_valid_r && u_dut.state_r[entry] != 3'd0) begin
+          assert (u_dut.retry_match_r[entry] == (u_dut.key_r[entry] == u_dut.retry_miss.key));
+        end
       end
       if (u_dut.walk_req_valid_r) a_request_entry : assert (32'(u_dut.walk_req_entry_r) < ENTRIES);
       if (u_dut.answer_valid_r) begin
@@ -519,7 +525,12 @@ module hs_miss_tracker_formal
                             && (u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
       a_free_pick : assert ((u_dut.free_pick_r & ~u_dut.free) == '0 && (|u_dut.free) == (|u_dut.free_pick_r)
                             && (u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);
-      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0 && (|u_dut.done) == (|u_dut.answer_pick));
+      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0
+                              && (!(|(u_dut.done & ~u_dut.at_limit_r)) || (|u_dut.answer_pick)));
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        assert (u_dut.at_limit_r[entry] == (32'(u_dut.age_r[entry]) >= 32'(u_dut.AGE_LIMIT))
+                && u_dut.offerable_r[entry] == (u_dut.done[entry] && !u_dut.at_limit_r[entry]));
+      end
       if (!u_dut.u_pending.next_valid_r) a_pending_read : assert (32'(u_dut.u_pending.count_r) <= 1);
       a_pending_count : assert (32'(u_dut.u_pending.count_r) <= PENDING_DEPTH
                                 && 32'(u_dut.u_pending.write_ptr_r) == (32'(u_dut.u_pending.read_ptr_r)

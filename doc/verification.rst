@@ -9,10 +9,12 @@ likely to hit: exclusive use of a bank slot, nothing lost or duplicated,
 ordering of the cross-cluster handshake and progress within a bound. Each
 unit is proved alone in a harness of its own (``formal/hs_<unit>_formal.sv``)
 at the formal size of the interface specification, two cores, two banks and
-two walkers, because the whole block is too large for the solvers. ``make
-formal`` runs every task in ``formal/*.sby`` and records one result per task
-in ``build/formal/``. A task passes only when SymbiYosys reports PASS. A
-failed property, an undecided induction, an error and the time limit of
+two walkers. The whole block is also checked at that size in
+``formal/hs_tlb_formal.sv``, but only as a bounded search, and it does not
+get deep enough to decide anything (see the results). ``make formal`` runs
+every task listed in ``formal/formal.mk`` and records one result per task in
+``build/formal/``. A task passes only when SymbiYosys reports PASS. A failed
+property, an undecided induction, an error and the time limit of
 ``FORMAL_TIMEOUT`` (600 s) each fail it.
 
 The harnesses read the RTL through Yosys' slang front end, which defines
@@ -21,8 +23,8 @@ proofs. Every property is written again in the harness as an immediate
 assertion in a clocked block, and each harness keeps its own models of the
 neighbouring units:
 
-* Reset is asserted in the first cycle and may return in any later cycle,
-  in the middle of traffic.
+* Reset is asserted in the first cycle. In the unit harnesses it may return
+  in any later cycle, in the middle of traffic.
 * Payload fields that no property reads are tied to zero in the harness, so
   the solver does not carry them. The fields that steer the unit (bank bits,
   page bits, ports, MSHRs, prefetch hints, the fence operands that name a
@@ -33,11 +35,19 @@ neighbouring units:
 * To check that each request is served exactly once, the harness marks one
   request, chosen freely by the solver, and follows it.
 
-A full proof is a k-induction (``smtbmc`` with Bitwuzla) or a property
-directed reachability run (``abc pdr``). Where the plain properties are not
-inductive, the harness adds invariants over the unit's own registers (queue
-order, credit count, the place of the marked request). They are proved with
-the rest and are part of the result.
+A full proof is a k-induction (``smtbmc`` with Yices or Bitwuzla) or a
+property directed reachability run (``abc pdr``). Where the plain
+properties are not inductive, the harness adds invariants over the unit's
+own registers (queue order, credit count, the place of every miss). They
+are proved with the rest and are part of the result. A bounded run
+(``smtbmc`` or ``abc bmc3``) checks every trace from reset up to its depth,
+and it counts only where the depth exceeds the bound it checks.
+
+The whole-block properties are also written as concurrent assertions in
+``dv/top/tb_top_props.sv``, which every top-level test runs. There the
+expected answers come from the testbench's reference model, and the answer
+bound is the test's own limit (``no_answer_cycles``, 20,000 cycles unless a
+test sets another).
 
 Environment of each harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -45,19 +55,21 @@ Environment of each harness
 * ``hs_sched`` (4 ports, 2 banks, queue depth 4): every L1 starts with four
   credits and sends a miss only with a credit in hand. Slots may close in
   any cycle. A walk answer is held until taken with a fixed bank, and only
-  its waiters may grow. The grant bound is proved with every slot open and no
-  walk answer, under any miss traffic the credits allow.
+  its waiters may grow. The grant bound task opens every slot, sends no walk
+  answer and allows any miss traffic the credits allow.
 * ``hs_resp_net`` (4 ports, 2 banks): at most one bank answer names a port
   in a cycle, which is the scheduler's placement rule.
 * ``hs_miss_tracker`` (2 banks, 2 entries, 2 pending slots, 4 ports with 2
-  MSHRs each): one context and four pages. A bank offers a miss only for a
-  free MSHR, never for a page its port already waits on, and never beyond
-  the tracker's capacity (entries plus pending slots), which covers every
-  MSHR at full size. Walks end once, for an entry that was sent to walk. The
-  answer's bank reports the fill three cycles after the scheduler takes it,
-  and the report may be dropped, which sends the entry to walk again. The
-  bound task adds a walk time of at most 2 cycles, a take within 2 cycles
-  and no dropped report.
+  MSHRs each): one context and four pages. A bank holds a miss until taken,
+  offers one only for a free MSHR, never for a page its port already waits
+  on, and never beyond the tracker's capacity (entries plus pending slots),
+  which covers every MSHR at full size. Walks end once, for an entry that
+  was sent to walk. The answer's bank reports the fill three cycles after
+  the scheduler takes it, and the report may be dropped, which sends the
+  entry to walk again. Broadcasts may come in any cycle, so done answers
+  age and may be walked again. The bound task adds a walk time of at most
+  2 cycles (one walk ends per cycle), a take within 2 cycles, no dropped
+  report and no broadcast.
 * ``hs_shootdown`` (2 cores, 2 banks, so 7 agents): every agent acknowledges
   every broadcast once, at least a cycle after it. A core holds its fence
   until done and drops valid in the next cycle. The far end holds its own
@@ -69,6 +81,30 @@ Environment of each harness
 * ``hs_axi_rd`` (2 IDs): the slave ends each read with RLAST on its last
   beat and may send beats for IDs with nothing outstanding. The walker pool
   holds a request until ready, names its own IDs and aligns its addresses.
+* ``hs_tlb`` (2 cores so 4 ports, 2 banks, 2 walkers): the other parameters
+  are reduced to keep the model small, and the specification's rules still
+  hold at that size. L1s have 4 entries, banks 4 sets, and the tracker 4
+  entries and 12 pending slots, which with 4 ports of 4 MSHRs still cover
+  every MSHR. The walk caches keep their full size, and the 128-entry
+  G-stage TLB reads a formal model of its RAM macro
+  (``formal/fakeram7_128x64.sv``). Reset is only at the start. Lookups use
+  one Sv39 context (ASID 0, S mode, loads on data ports and fetches on
+  instruction ports) on two pages, one per bank, with two-bit tags that a
+  core reuses only after the answer. Memory is one symbolic page table: a
+  root and a second-level table at fixed frames, a leaf for page 0 that is
+  watched and may change once from one free frame to another, a fixed leaf
+  with a free frame for page 1, and zero everywhere else. Every leaf is
+  valid with R, W, X, A and D set. The memory serves one read at a time,
+  with each beat in the cycle after the last, so every read ends within
+  nine cycles of its address. Core 0 raises one SFENCE.VMA without
+  operands, only after the change, and holds it until done. The far end is
+  disabled.
+
+The whole-block model leaves out: resets after the first cycle, faults and
+superpages (every leaf is a valid 4 KiB page), stores, AMOs and U-mode
+lookups, the G stage and every context but one, ASID and address fences,
+fences from core 1 and the far end, read errors, reads answered out of
+order or in parallel, prefetch hints and tags above 3.
 
 Results
 ~~~~~~~
@@ -80,92 +116,137 @@ Results
      - Unit
      - Size
      - Kind
+     - Depth
      - Result
    * - Slots quiet in reset, at most one grant per port per cycle, a credit
        with every grant, the lookup on its own bank
      - ``hs_sched``
      - 4 ports, 2 banks
-     - full, k-induction depth 7 (``sched-slots``)
+     - k-induction (``sched-slots``)
+     - 7
      - pass
    * - No lookup or fill on a bank whose slot was closed the cycle before
      - ``hs_sched``
      - 4 ports, 2 banks
-     - full, k-induction depth 7 (``sched-slots``)
+     - k-induction (``sched-slots``)
+     - 7
      - pass
    * - At most one fill per cycle, never with a lookup on its bank, on the
        answer's own bank, and no lookup to a waiter of the placed fill
      - ``hs_sched``
      - 4 ports, 2 banks
-     - full, k-induction depth 7 (``sched-slots``)
+     - k-induction (``sched-slots``)
+     - 7
      - pass
    * - Credits returned never exceed requests taken, and every queued request
        is granted at most once, from its own port and bank
      - ``hs_sched``
      - 4 ports, 2 banks
-     - full, k-induction depth 7 (``sched-credits``)
+     - k-induction (``sched-credits``)
+     - 7
      - pass
    * - A request reaches its bank within 16 cycles
        (``PORT_QUEUE_DEPTH * NUM_PORTS``) of the miss, every slot open
      - ``hs_sched``
      - 4 ports, 2 banks
-     - full, k-induction depth 7 attempted (``sched-bound``)
-     - not decided: the base case holds to depth 7, the induction step fails
-       from an unreachable state
+     - bounded search from reset, ``abc bmc3`` (``sched-bound``)
+     - 20
+     - fail: counterexample at step 19
    * - A bank answer reaches exactly its waiters one cycle later, with its
        own MSHR, epoch and result, and nothing in reset
      - ``hs_resp_net``
      - 4 ports, 2 banks
-     - full, k-induction depth 4 (``resp_net-prove``)
+     - k-induction (``resp_net-prove``)
+     - 4
      - pass
    * - An answer names only misses that wait for it, on its page, never a
        miss already answered, and never an empty waiter set; the pending
        FIFO never overflows
      - ``hs_miss_tracker``
      - 2 banks, 2 entries, 2 pending
-     - bounded, steps 0 to 10 from reset (``miss_tracker-prove``)
+     - k-induction (``miss_tracker-prove``)
+     - 4
      - pass
    * - Every miss is answered within 40 cycles when walks, takes and
        reports come in time
      - ``hs_miss_tracker``
      - 2 banks, 2 entries, 2 pending
-     - full, k-induction depth 10 attempted (``miss_tracker-bound``)
-     - not decided: the base case holds to depth 10, the induction step
-       fails from an unreachable state
+     - bounded from reset, ``abc bmc3`` (``miss_tracker-bound``)
+     - 44
+     - pass, bounded only
    * - One broadcast outstanding; a fence is done only after every agent
        acknowledged its broadcast and, with the far end enabled, after an
        acknowledge matching its own request; done once per fence; the
        outgoing request is held until a matching acknowledge
      - ``hs_shootdown``
      - 2 cores, 2 banks
-     - full, pdr (``shootdown-prove``)
+     - pdr (``shootdown-prove``)
+     - unbounded
      - pass
    * - A fence is done within 24 cycles of being raised when agents and far
        end answer within 3 cycles
      - ``hs_shootdown``
      - 2 cores, 2 banks
-     - full, pdr (``shootdown-bound``)
+     - pdr (``shootdown-bound``)
+     - unbounded
      - pass
    * - One read per ID on the bus, ARVALID held until ARREADY with a stable
        payload, RREADY high outside reset, every beat of an open read passed
        on once and a stray beat dropped
      - ``hs_axi_rd``
      - 2 IDs
-     - full, pdr (``axi_rd-prove``)
+     - pdr (``axi_rd-prove``)
+     - unbounded
      - pass
+   * - Every accepted lookup gets exactly one answer, equal to the
+       translation the page table gives (old or new frame for the watched
+       page); a lookup for the watched page accepted after the fence's done
+       gets the new frame; every miss reaches its bank within 16 cycles;
+       every lookup is answered within 48 cycles
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset (``tlb-prove``)
+     - 60 attempted
+     - not decided: no result within the time limit, steps 0 to 7
+       checked
 
-The two undecided tasks fail ``make formal``, as any undecided proof does.
-The grant bound and the tracker's answer bound still rest on the simulator's
-assertions and the measurements of ``make test``. The tracker's safety
-properties are only bounded, because property directed reachability did not
-finish within nine minutes and the induction needs more invariants over the
-entries and the pending FIFO than the harness has.
+The scheduler's grant bound does not hold at this size. The counterexample
+sends a prefetch miss in the first cycle after reset, and it is still
+waiting at step 19 while its bank takes the newer demand misses of the
+other ports, because the specification's class weights let them pass it. The invariants that the induction used to lack cannot help
+a bound that is false, so the task is a bounded search, which finds the
+trace in about two minutes.
 
-The whole run takes about nine minutes with two jobs on a two-core machine,
-most of it in ``shootdown-bound`` and ``miss_tracker-prove``.
+The tracker's safety properties are now a full proof. The harness states
+where every L1 miss is held (a bank offer, the two intake registers, the
+pending head, the word behind it, the RAM words, or the waiters of an open
+entry), that an answered miss has exactly one fill report on its way, and
+that the request, answer and pick registers agree with the entry states.
+With these the properties are 4-inductive. The answer bound is only checked
+from reset to step 43, where a miss offered in the first three cycles has
+lived its 40 cycles. An induction with remaining-time ranks per entry and
+per miss in line was tried and left out. The ranks charge both entries
+their worst walk, answer and fill times at once, so for a miss queued
+behind three others they add up to 41 cycles, and the induction failed from
+such states, which may not be reachable. Once the ranks were tightened the
+induction step no longer finished within ten minutes.
 
-Every harness also has cover points (the ``-cover`` tasks), so that a proof
-cannot pass because its assumptions rule out all traffic. Every one of them
-is reached.
+The whole-block search runs out of time at step 8, before a miss can have
+passed the L1, the scheduler, the bank, the tracker, three reads and the way
+back. The whole-block
+properties therefore rest on the simulator's assertions in
+``dv/top/tb_top_props.sv`` and on the unit proofs.
+
+``make formal`` took 11 minutes with two jobs, measured on a shared
+eight-core machine and not on a two-core one. ``tlb-prove`` runs to the
+time limit on one job while the other tasks take the other, the longest
+being ``shootdown-bound``, ``sched-bound`` and ``miss_tracker-prove``.
+
+Every unit harness also has cover points (the ``-cover`` tasks), so that a
+proof cannot pass because its assumptions rule out all traffic. Every one
+of them is reached. The whole-block harness has cover points for an answer
+and a completed fence, which are not part of ``make formal`` because they
+are not reached within the time limit either.
 
 Coverage
 --------

@@ -3,12 +3,12 @@
 # It passes only when SymbiYosys ends in PASS. A failed property, an
 # undecided induction, an error and the time limit all fail it.
 FORMAL_PROOFS := \
+  tlb-prove \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
   sched-slots sched-credits sched-bound sched-cover \
   shootdown-prove shootdown-bound shootdown-cover \
-  miss_tracker-prove miss_tracker-bound miss_tracker-cover \
-  tlb-prove
+  miss_tracker-prove miss_tracker-bound miss_tracker-cover
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 

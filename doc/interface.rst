@@ -373,7 +373,11 @@ the next (a resync request toggles too), and a resync flag. A sender holds
 valid until a matching acknowledge and then leaves valid low for at least one
 cycle, and a receiver takes a request when valid rises. The acknowledge echoes both bits. An acknowledge
 whose toggle or resync bit does not match the request outstanding, or that
-arrives with none outstanding, is ignored. After reset, the first outgoing
+arrives with none outstanding, is ignored. A receiver never sends an
+acknowledge for a request whose valid fell before the acknowledge was sent,
+whether a reset withdrew it or an older acknowledge matched it. An
+acknowledge sent in the cycle in which valid falls is allowed. After reset,
+the first outgoing
 request is a resync request that carries no fence, and no fence is sent until
 its acknowledge returns. The toggle starts at 0 after reset, so the resync
 carries toggle 0 and the first fence after it toggle 1. The far end answers requests in the order it took
@@ -383,9 +387,10 @@ has acknowledged it. An incoming fence is acknowledged once the local agents
 are done with it. The engine never waits on the far end before taking its
 next request, so two clusters that fence each other do not deadlock.
 
-The acknowledge path between two clusters must be shorter than a reset
-pulse, so that every acknowledge launched before a cluster's reset reaches it
-while it is still in reset. Without that, a far end reset while it holds an
+A request's valid and its acknowledge must cross between the clusters,
+there and back, in less than a reset pulse, so that every acknowledge sent
+before the far end sees a cluster's reset reaches that cluster while it is
+still in reset. Without that, a far end reset while it holds an
 acknowledged request acknowledges it twice, and a near reset that follows
 lets the resync request take the duplicate as its own acknowledge. The
 protocol model shows both the failure and that the rule removes it.
@@ -568,10 +573,22 @@ broadcast that covers it is removed by that broadcast.
      - Valid and ready. The scheduler takes it when it places it on a bank
        and leaves its waiters out of that cycle's matching. Waiters can join
        an answer on offer, so ``waiters`` may grow while valid is high and
-       ready low, and so may ``age``. Every other field is stable. ``age``
-       counts the broadcasts since the walk-done arrived at the tracker,
-       saturating, and an answer is never first offered with an ``age`` of
-       ``ANSWER_AGE_LIMIT`` or more.
+       ready low, and so may ``age``. Every other field is stable. The
+       tracker compares every broadcast with the answers it holds, under the
+       coverage rules of the fill report, and applies the result two cycles
+       after the broadcast arrives. A broadcast that misses an answer not yet
+       offered sets its ``epoch`` to the broadcast's epoch and is not counted
+       in its ``age``. ``age`` counts, saturating, the broadcasts since
+       ``epoch`` that the tracker has not yet applied and every broadcast
+       while the answer is on offer. A broadcast that covers a held answer
+       sets its ``age`` to seven. An answer is never first offered with an
+       ``age`` of ``ANSWER_AGE_LIMIT`` or more, nor after a broadcast that
+       covers it has been applied. ``i_walk_ans_ready`` is the one
+       combinational signal between units. The scheduler forms it from
+       ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
+       registered ``o_slot_open`` and its own write-slot register, in four
+       gate levels, and it must reach the tracker within 30 % of the period
+       (500 ps) after the clock edge, wires included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle
@@ -591,7 +608,8 @@ broadcast that covers it is removed by that broadcast.
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
        lookup always goes here. The bank closes its slot when the queue could
        overflow. The tracker's ready is a round-robin grant to one bank per
-       cycle and depends on the banks' valid signals.
+       cycle, starting at bank 0 after reset, and depends on the banks'
+       valid signals.
    * - fill report, bank to tracker
      - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
      - One report per fill, two cycles after the fill, no back-pressure.
@@ -600,9 +618,11 @@ broadcast that covers it is removed by that broadcast.
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
        rules as the bank's entries; a fault is covered by every fence of its
-       V, ASID and VMID. A kept fill is answered with the bank's epoch. A
-       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped, so no
-       fill older than the history reaches the epoch check.
+       V, ASID and VMID. A kept fill is answered with the epoch it was
+       checked against, which in the broadcast cycle is the incoming one. A
+       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
+       drops every answer that the tracker found covered while on offer, and
+       no fill older than the history reaches the epoch check.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

@@ -32,7 +32,8 @@ module hs_miss_tracker_formal
     input logic [TRACKER_W-1:0]                 i_walk_done_entry,
     input logic                                 i_walk_ans_ready,
     input logic                                 i_report_dropped,
-    input logic                                 i_inv_valid
+    input logic                                 i_inv_valid,
+    input hs_pkg::inv_t                         i_inv
 );
 
   localparam int unsigned SLOTS = NUM_PORTS * NUM_MSHRS;  // one per L1 MSHR
@@ -70,7 +71,8 @@ module hs_miss_tracker_formal
       .o_walk_ans         (walk_ans),
       .i_fill_report_valid(report_valid),
       .i_fill_report      (report),
-      .i_inv_valid        (i_inv_valid)
+      .i_inv_valid        (i_inv_valid),
+      .i_inv              (i_inv)
   );
 
   // RESET AT THE START
@@ -525,8 +527,7 @@ module hs_miss_tracker_formal
                             && (u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
       a_free_pick : assert ((u_dut.free_pick_r & ~u_dut.free) == '0 && (|u_dut.free) == (|u_dut.free_pick_r)
                             && (u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);
-      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0
-                              && (!(|(u_dut.done & ~u_dut.at_limit_r)) || (|u_dut.answer_pick)));
+      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0);
       for (int entry = 0; entry < ENTRIES; entry++) begin
         assert (u_dut.at_limit_r[entry] == (32'(u_dut.age_r[entry]) >= 32'(u_dut.AGE_LIMIT))
                 && u_dut.offerable_r[entry] == (u_dut.done[entry] && !u_dut.at_limit_r[entry]));

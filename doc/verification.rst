@@ -66,8 +66,8 @@ Environment of each harness
   which covers every MSHR at full size. Walks end once, for an entry that
   was sent to walk. The answer's bank reports the fill three cycles after
   the scheduler takes it, and the report may be dropped, which sends the
-  entry to walk again. Broadcasts may come in any cycle, so done answers
-  age and may be walked again. The bound task adds a walk time of at most
+  entry to walk again. Broadcasts with any operands may come in any cycle,
+  so done answers age, may be covered and may be walked again. The bound task adds a walk time of at most
   2 cycles (one walk ends per cycle), a take within 2 cycles, no dropped
   report and no broadcast.
 * ``hs_shootdown`` (2 cores, 2 banks, so 7 agents): every agent acknowledges
@@ -220,8 +220,9 @@ trace in about two minutes.
 The tracker's safety properties are now a full proof. The harness states
 where every L1 miss is held (a bank offer, the two intake registers, the
 pending head, the word behind it, the RAM words, or the waiters of an open
-entry), that an answered miss has exactly one fill report on its way, and
-that the request, answer and pick registers agree with the entry states.
+entry), that an answered miss has exactly one fill report on its way, that
+the registered key matches agree with the keys of busy entries, and that
+the request, answer and pick registers agree with the entry states.
 With these the properties are 4-inductive. The answer bound is only checked
 from reset to step 43, where a miss offered in the first three cycles has
 lived its 40 cycles. An induction with remaining-time ranks per entry and

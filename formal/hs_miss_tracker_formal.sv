@@ -12,6 +12,8 @@ module hs_miss_tracker_formal
     parameter  int unsigned WALK_WAIT     = 2,
     parameter  int unsigned TAKE_WAIT     = 2,
     parameter  int unsigned BOUND         = 40,
+    parameter  bit          SAFETY_CHECKS = 1'b1,  // answer, walk and FIFO properties
+    parameter  bit          PLACE_CHECKS  = 1'b0,  // invariants that make the safety properties inductive
     localparam int unsigned BANK_W        = $clog2(NUM_BANKS),
     localparam int unsigned PAGE_W        = BANK_W + 1,  // two pages per bank
     localparam int unsigned PORT_SEL_W    = $clog2(NUM_PORTS),
@@ -29,7 +31,9 @@ module hs_miss_tracker_formal
     input logic                                 i_walk_done_valid,
     input logic [TRACKER_W-1:0]                 i_walk_done_entry,
     input logic                                 i_walk_ans_ready,
-    input logic                                 i_report_dropped
+    input logic                                 i_report_dropped,
+    input logic                                 i_inv_valid,
+    input hs_pkg::inv_t                         i_inv
 );
 
   localparam int unsigned SLOTS = NUM_PORTS * NUM_MSHRS;  // one per L1 MSHR
@@ -66,7 +70,9 @@ module hs_miss_tracker_formal
       .i_walk_ans_ready   (i_walk_ans_ready),
       .o_walk_ans         (walk_ans),
       .i_fill_report_valid(report_valid),
-      .i_fill_report      (report)
+      .i_fill_report      (report),
+      .i_inv_valid        (i_inv_valid),
+      .i_inv              (i_inv)
   );
 
   // RESET AT THE START
@@ -125,9 +131,15 @@ module hs_miss_tracker_formal
   logic [NUM_BANKS-1:0] offer_new;
   int unsigned          busy_slots;
 
+  logic [NUM_BANKS-1:0][PAGE_W-1:0] miss_page_q;
+  logic [NUM_BANKS-1:0]              bank_offer;  // the offer of the last cycle is still held
+
+  assign bank_offer = past_rst_n_r ? miss_hold_q : '0;
+
   always @(posedge i_clk) begin
     miss_hold_q <= i_miss_valid & ~miss_ready;
     miss_q      <= miss;
+    miss_page_q <= miss_page;
   end
 
   always_comb begin
@@ -203,7 +215,7 @@ module hs_miss_tracker_formal
   always_comb begin
     if (BOUNDED) begin
       if (walk_ans_valid && offer_age_r >= 3'(TAKE_WAIT)) assume (i_walk_ans_ready);
-      assume (!i_report_dropped);
+      assume (!i_report_dropped && !i_inv_valid);
     end
   end
 
@@ -286,7 +298,7 @@ module hs_miss_tracker_formal
   always @(posedge i_clk) begin
     if (!i_rst_n) a_reset_quiet : assert (miss_ready == '0 && !walk_req_valid && !walk_ans_valid);
 
-    if (i_rst_n) begin
+    if (SAFETY_CHECKS && i_rst_n) begin
       // an answer names only misses waiting for it, on its own page, and
       // never a miss already in another answer
       if (take) begin
@@ -299,11 +311,11 @@ module hs_miss_tracker_formal
 
       // the pending FIFO never overflows
       a_pending_room : assert (!(u_dut.u_pending.i_push && 32'(u_dut.u_pending.count_r) == PENDING_DEPTH));
+    end
 
-      // every miss is answered within the bound when the rest answers in time
-      if (BOUNDED) begin
-        for (int slot = 0; slot < SLOTS; slot++) assert (slot_age_r[slot] <= AGE_W'(BOUND));
-      end
+    // every miss is answered within the bound when the rest answers in time
+    if (BOUNDED && i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) assert (slot_age_r[slot] <= AGE_W'(BOUND));
     end
   end
 
@@ -311,7 +323,7 @@ module hs_miss_tracker_formal
   // Busy entries, the registered miss and the offered answer hold only the
   // harness's pages and context. These make the properties above inductive.
   always @(posedge i_clk) begin
-    if (i_rst_n && past_rst_n_r) begin
+    if (SAFETY_CHECKS && i_rst_n && past_rst_n_r) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (u_dut.state_r[entry] != 3'd0) begin
           assert (u_dut.key_r[entry].vpn[hs_pkg::VPN_W-1:PAGE_W] == '0 && u_dut.key_r[entry].ctx == '0);
@@ -326,6 +338,204 @@ module hs_miss_tracker_formal
                                      && 32'(u_dut.retry_miss.port) < NUM_PORTS);
       if (u_dut.answer_valid_r) assert (u_dut.answer_tag_r.vpn[hs_pkg::VPN_W-1:PAGE_W] == '0
                                         && u_dut.answer_tag_r == hs_pkg::ctx_tag('0, u_dut.key_r[u_dut.answer_entry_r].vpn));
+    end
+  end
+
+  // MISS PLACES
+  // Where each L1 MSHR's miss sits inside the tracker: the two intake
+  // registers, the pending head, the word behind it, the RAM words, or the
+  // waiters of an open entry.
+  localparam int unsigned PLACES = 4 + PENDING_DEPTH + ENTRIES;
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [MSHR_W-1:0] mshr;
+    logic [hs_pkg::VPN_W-1:0] vpn;
+    hs_pkg::ctx_t ctx;
+  } held_miss_t;
+
+  held_miss_t [PENDING_DEPTH-1:0] ram_word;
+  logic [PENDING_DEPTH-1:0]       ram_word_valid;
+  held_miss_t                     head_word;
+  held_miss_t                     next_word;
+  logic [ENTRIES-1:0]             entry_open;
+
+  for (genvar word = 0; word < PENDING_DEPTH; word++) begin : g_ram_word
+    assign ram_word[word] = held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word]);
+  end
+
+  assign head_word = held_miss_t'(u_dut.u_pending.head_r);
+  assign next_word = held_miss_t'(u_dut.u_pending.u_ram.o_rdata);
+
+  always_comb begin
+    for (int word = 0; word < PENDING_DEPTH; word++) begin
+      ram_word_valid[word] = 1'b0;
+      for (int ahead = 0; ahead < PENDING_DEPTH; ahead++) begin
+        if (ahead < 32'(u_dut.u_pending.count_r)
+            && (32'(u_dut.u_pending.read_ptr_r) + ahead) % PENDING_DEPTH == word) begin
+          ram_word_valid[word] = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_open[entry] = u_dut.state_r[entry] != 3'd0 && u_dut.state_r[entry] != 3'd6;
+    end
+  end
+
+  function automatic logic names_slot(logic valid, logic [PORT_W-1:0] port, logic [MSHR_W-1:0] mshr, int slot);
+    return valid && 32'(port) == slot / NUM_MSHRS && 32'(mshr) == slot % NUM_MSHRS;
+  endfunction
+
+  function automatic logic names_any(logic [PORT_W-1:0] port, logic [MSHR_W-1:0] mshr);
+    return 32'(port) < NUM_PORTS && 32'(mshr) < NUM_MSHRS;
+  endfunction
+
+  function automatic logic page_ok(logic [hs_pkg::VPN_W-1:0] vpn, hs_pkg::ctx_t ctx, logic [PAGE_W-1:0] page);
+    return vpn == hs_pkg::VPN_W'(page) && ctx == '0;
+  endfunction
+
+  logic [SLOTS-1:0][PLACES-1:0] slot_place;
+  logic [SLOTS-1:0]             slot_page_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_place[slot] = '0;
+      slot_page_ok[slot] = 1'b1;
+      slot_place[slot][0] = names_slot(u_dut.compare_valid_r, u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr, slot);
+      slot_place[slot][1] = names_slot(u_dut.new_valid_r, u_dut.new_miss_r.port, u_dut.new_miss_r.mshr, slot);
+      slot_place[slot][2] = names_slot(u_dut.u_pending.head_valid_r, head_word.port, head_word.mshr, slot);
+      slot_place[slot][3] = names_slot(u_dut.u_pending.next_valid_r, next_word.port, next_word.mshr, slot);
+      if (slot_place[slot][0] && !page_ok(u_dut.compare_miss_r.key.vpn, u_dut.compare_miss_r.key.ctx, slot_page_r[slot]))
+        slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][1] && !page_ok(u_dut.new_miss_r.key.vpn, u_dut.new_miss_r.key.ctx, slot_page_r[slot]))
+        slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][2] && !page_ok(head_word.vpn, head_word.ctx, slot_page_r[slot])) slot_page_ok[slot] = 1'b0;
+      if (slot_place[slot][3] && !page_ok(next_word.vpn, next_word.ctx, slot_page_r[slot])) slot_page_ok[slot] = 1'b0;
+      for (int word = 0; word < PENDING_DEPTH; word++) begin
+        slot_place[slot][4+word] = names_slot(ram_word_valid[word], ram_word[word].port, ram_word[word].mshr, slot);
+        if (slot_place[slot][4+word] && !page_ok(ram_word[word].vpn, ram_word[word].ctx, slot_page_r[slot]))
+          slot_page_ok[slot] = 1'b0;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        slot_place[slot][4+PENDING_DEPTH+entry] = entry_open[entry]
+            && u_dut.waiters_r[entry].valid[slot/NUM_MSHRS]
+            && 32'(u_dut.waiters_r[entry].mshr[slot/NUM_MSHRS]) == slot % NUM_MSHRS;
+        if (slot_place[slot][4+PENDING_DEPTH+entry]
+            && !page_ok(u_dut.key_r[entry].vpn, u_dut.key_r[entry].ctx, slot_page_r[slot]))
+          slot_page_ok[slot] = 1'b0;
+      end
+    end
+  end
+
+  // PLACE INVARIANTS
+  // A waiting miss sits in exactly one place, on its own page, and nothing
+  // else is held anywhere. A filling entry has one answered miss and one fill
+  // report on its way, and the request, answer and pick registers agree with
+  // the entry states. These make the safety properties provable by induction.
+  logic [ENTRIES-1:0][REPORT_DELAY:0] reports_due;
+  logic [ENTRIES-1:0][SLOTS:0]        answered_slots;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      reports_due[entry] = '0;
+      answered_slots[entry] = '0;
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage] && 32'(report_entry_r[stage]) == entry) reports_due[entry] = reports_due[entry] + 1'b1;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry) answered_slots[entry] = answered_slots[entry] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    logic held;
+    if (PLACE_CHECKS && i_rst_n) begin
+      a_capacity : assert (busy_slots <= CAPACITY);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_offer[bank]) begin
+          assert (names_any(miss_q[bank].port, miss_q[bank].miss.mshr) && miss_q[bank].miss.vpn == hs_pkg::VPN_W'(miss_page_q[bank])
+                  && slot_page_r[slot_of(PORT_SEL_W'(miss_q[bank].port), MSHR_SEL_W'(miss_q[bank].miss.mshr))] == miss_page_q[bank]);
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        held = 1'b0;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (bank_offer[bank] && names_slot(1'b1, miss_q[bank].port, miss_q[bank].miss.mshr, slot)) held = 1'b1;
+        end
+        assert ((slot_r[slot] == SLOT_QUEUED) == held);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int other = 0; other < SLOTS; other++) begin
+          if (other != slot && other / NUM_MSHRS == slot / NUM_MSHRS && slot_r[slot] != SLOT_FREE
+              && slot_r[other] != SLOT_FREE) begin
+            assert (slot_page_r[slot] != slot_page_r[other]);
+          end
+        end
+        if (slot_r[slot] == SLOT_WAITING) assert (slot_place[slot] != '0 && (slot_place[slot] & (slot_place[slot] - 1'b1)) == '0 && slot_page_ok[slot]);
+        else assert (slot_place[slot] == '0);
+        if (slot_r[slot] == SLOT_ANSWERED) begin
+          assert (32'(slot_entry_r[slot]) < ENTRIES && u_dut.state_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]] == 3'd6
+                  && u_dut.waiters_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].valid[slot/NUM_MSHRS]
+                  && 32'(u_dut.waiters_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].mshr[slot/NUM_MSHRS]) == slot % NUM_MSHRS
+                  && page_ok(u_dut.key_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].vpn,
+                             u_dut.key_r[slot_entry_r[slot][0+:$clog2(ENTRIES)]].ctx, slot_page_r[slot]));
+        end
+      end
+      if (u_dut.compare_valid_r) assert (names_any(u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr));
+      if (u_dut.new_valid_r) assert (names_any(u_dut.new_miss_r.port, u_dut.new_miss_r.mshr));
+      if (u_dut.u_pending.head_valid_r) assert (names_any(head_word.port, head_word.mshr));
+      if (u_dut.u_pending.next_valid_r) assert (names_any(next_word.port, next_word.mshr));
+      for (int word = 0; word < PENDING_DEPTH; word++) begin
+        if (ram_word_valid[word]) assert (names_any(ram_word[word].port, ram_word[word].mshr));
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (entry_open[entry]) assert (u_dut.waiters_r[entry].valid[NUM_PORTS-1:0] != '0);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (entry_open[entry] && u_dut.waiters_r[entry].valid[port]) assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
+          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port]) begin
+            assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS
+                    && slot_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS] == SLOT_ANSWERED
+                    && 32'(slot_entry_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS]) == entry);
+          end
+        end
+        if (u_dut.state_r[entry] == 3'd6) begin
+          assert (reports_due[entry] == 1 && answered_slots[entry] != '0);
+        end else begin
+          assert (reports_due[entry] == 0);
+        end
+        assert ((u_dut.state_r[entry] == 3'd5) == (u_dut.answer_valid_r && 32'(u_dut.answer_entry_r) == entry));
+        assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.new_valid_r && u_dut.state_r[entry] != 3'd0) begin
+          assert (u_dut.new_match_r[entry] == (u_dut.key_r[entry] == u_dut.new_miss_r.key));
+        end
+        if (u_dut.u_pending.head_valid_r && u_dut.state_r[entry] != 3'd0) begin
+          assert (u_dut.retry_match_r[entry] == (u_dut.key_r[entry] == u_dut.retry_miss.key));
+        end
+      end
+      if (u_dut.walk_req_valid_r) a_request_entry : assert (32'(u_dut.walk_req_entry_r) < ENTRIES);
+      if (u_dut.answer_valid_r) begin
+        a_answer_copy : assert (32'(u_dut.answer_entry_r) < ENTRIES && u_dut.answer_onehot_r == ENTRIES'(1) << u_dut.answer_entry_r
+                                && u_dut.answer_waiters_r == u_dut.waiters_r[u_dut.answer_entry_r]);
+      end
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage]) assert (32'(report_entry_r[stage]) < ENTRIES);
+      end
+      a_walk_pick : assert ((u_dut.walk_pick_r & ~u_dut.queued) == '0 && (|u_dut.queued) == (|u_dut.walk_pick_r)
+                            && (u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
+      a_free_pick : assert ((u_dut.free_pick_r & ~u_dut.free) == '0 && (|u_dut.free) == (|u_dut.free_pick_r)
+                            && (u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);
+      a_answer_pick : assert ((u_dut.answer_pick & ~u_dut.done) == '0);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        assert (u_dut.at_limit_r[entry] == (32'(u_dut.age_r[entry]) >= 32'(u_dut.AGE_LIMIT))
+                && u_dut.offerable_r[entry] == (u_dut.done[entry] && !u_dut.at_limit_r[entry]));
+      end
+      if (!u_dut.u_pending.next_valid_r) a_pending_read : assert (32'(u_dut.u_pending.count_r) <= 1);
+      a_pending_count : assert (32'(u_dut.u_pending.count_r) <= PENDING_DEPTH
+                                && 32'(u_dut.u_pending.write_ptr_r) == (32'(u_dut.u_pending.read_ptr_r)
+                                                                         + 32'(u_dut.u_pending.count_r)) % PENDING_DEPTH);
     end
   end
 

@@ -8,6 +8,15 @@ package tb_env_pkg;
   localparam int L1_HIT_CYCLES = 2;
   localparam int L2_HIT_CYCLES = 10;
 
+  // TARGETS
+  localparam int L2_MISS_TO_FILL_CYCLES = 8;
+  localparam int GRANT_BOUND = PORT_QUEUE_DEPTH * NUM_PORTS;
+  localparam real L2_HIT_RATE = 3.4;
+  localparam real READS_PER_WALK = 2.5;
+  localparam real CYCLES_PER_WALK = 20.0;
+  localparam int SYNC_ADDRESS_CYCLES = 40;
+  localparam int SYNC_WIDE_CYCLES = 400;
+
   typedef enum int {
     PATH_NO_WALK,
     PATH_L1_HIT,
@@ -331,6 +340,91 @@ package tb_env_pkg;
     endfunction
   endclass
 
+  // MISS PATH MONITOR
+  // Follows each L1 miss from the scheduler's miss port to its bank lookup and
+  // to the fill back at the L1, matched by port and MSHR. An MSHR can send again
+  // before its earlier miss is granted only through a refetch, so each MSHR
+  // keeps its misses in order.
+  class tb_miss_monitor;
+    longint unsigned queued[NUM_PORTS][L1_MSHRS][$];  // cycles the misses entered the queue
+    longint unsigned sent[NUM_PORTS][L1_MSHRS][$];    // same, kept until the fill
+    bit              window;
+    int              misses;
+    int              grants;
+    int              fills;
+    int              unmatched;
+    int              max_wait;
+    longint unsigned wait_sum;
+    int              over_bound;
+    int              max_fill;
+    int              wait_histogram[8];  // by eight-cycle steps, the last one open
+
+    function void open_window();
+      window = 1;
+      misses = 0;
+      grants = 0;
+      fills = 0;
+      unmatched = 0;
+      max_wait = 0;
+      wait_sum = 0;
+      over_bound = 0;
+      max_fill = 0;
+      foreach (wait_histogram[i]) wait_histogram[i] = 0;
+    endfunction
+
+    // Misses still queued at the end of the window count with their wait so far
+    function void close_window(longint unsigned cycle, int bound);
+      foreach (queued[p, m, i]) begin
+        int wait_cycles;
+        wait_cycles = int'(cycle - queued[p][m][i]);
+        if (wait_cycles > max_wait) max_wait = wait_cycles;
+        if (wait_cycles > bound) over_bound++;
+      end
+      window = 0;
+    endfunction
+
+    function void abandon();
+      foreach (queued[p, m]) begin
+        queued[p][m].delete();
+        sent[p][m].delete();
+      end
+    endfunction
+
+    function void enter(int port, int mshr, longint unsigned cycle);
+      queued[port][mshr].push_back(cycle);
+      sent[port][mshr].push_back(cycle);
+      if (window) misses++;
+    endfunction
+
+    function void grant(int port, int mshr, longint unsigned cycle, int bound);
+      int wait_cycles;
+      if (queued[port][mshr].size() == 0) begin
+        if (window) unmatched++;
+        return;
+      end
+      wait_cycles = int'(cycle - queued[port][mshr].pop_front());
+      if (!window) return;
+      grants++;
+      wait_sum += longint'(wait_cycles);
+      if (wait_cycles > max_wait) max_wait = wait_cycles;
+      if (wait_cycles > bound) over_bound++;
+      wait_histogram[wait_cycles / 8 > 7 ? 7 : wait_cycles / 8]++;
+    endfunction
+
+    function void fill(int port, int mshr, longint unsigned cycle);
+      int latency;
+      if (sent[port][mshr].size() == 0) return;
+      latency = int'(cycle - sent[port][mshr].pop_front());
+      if (!window) return;
+      fills++;
+      if (latency > max_fill) max_fill = latency;
+    endfunction
+
+    function real mean_wait();
+      return grants ? real'(wait_sum) / real'(grants) : 0.0;
+    endfunction
+  endclass
+
   // TRAFFIC
   class tb_traffic;
     target_t targets[$];
@@ -528,6 +622,93 @@ package tb_env_pkg;
 
     function bit idle();
       return !active && items.num() == 0;
+    endfunction
+  endclass
+
+  // FENCE STIMULUS
+  typedef enum int {
+    FENCE_SCOPE_ADDRESS,        // one virtual page, SFENCE.VMA or HFENCE.VVMA
+    FENCE_SCOPE_SPACE,          // one ASID, or one VMID for HFENCE.GVMA
+    FENCE_SCOPE_GUEST_ADDRESS,  // HFENCE.GVMA with an address
+    FENCE_SCOPE_ALL             // every ASID, or every VMID for HFENCE.GVMA
+  } fence_scope_e;
+
+  class tb_fence_item;
+    rand fence_e          kind;
+    rand fence_scope_e    scope;
+    rand bit              has_addr;
+    rand bit              has_asid;
+    rand bit              has_vmid;
+    rand int unsigned     page;        // page index inside the named range
+    rand int unsigned     asid_pick;
+    rand int unsigned     vmid_pick;
+    rand bit [63:0]       noise;       // carried in operands the fence does not use
+    rand int unsigned     core;
+    rand int unsigned     gap;         // idle cycles before the fence is raised
+
+    // Operands the fence may name
+    bit [63:0]       virtual_base;
+    bit [63:0]       guest_base;
+    int unsigned     pages;
+    bit [ASID_W-1:0] asids[$];
+    bit [VMID_W-1:0] vmids[$];
+    int unsigned     asid_count;
+    int unsigned     vmid_count;
+    int unsigned     max_gap;
+
+    constraint c_kind {
+      kind inside {FENCE_SFENCE_VMA, FENCE_HFENCE_VVMA, FENCE_HFENCE_GVMA};
+      kind dist {FENCE_SFENCE_VMA := 3, FENCE_HFENCE_VVMA := 4, FENCE_HFENCE_GVMA := 3};
+    }
+    constraint c_scope {
+      scope dist {FENCE_SCOPE_ADDRESS := 4, FENCE_SCOPE_SPACE := 3, FENCE_SCOPE_GUEST_ADDRESS := 2,
+                  FENCE_SCOPE_ALL := 1};
+      (scope == FENCE_SCOPE_ADDRESS) -> (has_addr && kind != FENCE_HFENCE_GVMA);
+      (scope == FENCE_SCOPE_GUEST_ADDRESS) -> (has_addr && kind == FENCE_HFENCE_GVMA);
+      (scope == FENCE_SCOPE_SPACE) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? has_vmid : has_asid));
+      (scope == FENCE_SCOPE_ALL) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? !has_vmid : !has_asid));
+    }
+    // HFENCE.VVMA always names the core's VMID, SFENCE.VMA never names one
+    constraint c_operands {
+      (kind == FENCE_SFENCE_VMA) -> !has_vmid;
+      (kind == FENCE_HFENCE_VVMA) -> has_vmid;
+      (kind == FENCE_HFENCE_GVMA) -> !has_asid;
+    }
+    constraint c_contexts {
+      page < pages;
+      asid_pick < asid_count;
+      vmid_pick < vmid_count;
+    }
+    constraint c_issue {
+      core < NUM_CORES;
+      gap <= max_gap;
+    }
+
+    function new();
+      virtual_base = 64'h0000_0000_1000_0000;
+      guest_base = 64'h0000_0000_1000_0000;
+      pages = 1;
+      asids.push_back('0);
+      vmids.push_back('0);
+      max_gap = 0;
+    endfunction
+
+    function void pre_randomize();
+      asid_count = asids.size();
+      vmid_count = vmids.size();
+    endfunction
+
+    function fence_t item();
+      fence_t fence;
+      fence.kind = kind;
+      fence.has_addr = has_addr;
+      fence.addr = has_addr ? (kind == FENCE_HFENCE_GVMA ? guest_base : virtual_base) + (64'(page) << 12)
+                            : noise;
+      fence.has_asid = has_asid;
+      fence.asid = has_asid ? asids[asid_pick] : noise[63:48];
+      fence.has_vmid = has_vmid;
+      fence.vmid = has_vmid ? vmids[vmid_pick] : noise[47:34];
+      return fence;
     endfunction
   endclass
 

@@ -90,6 +90,7 @@ module tb_top;
   tb_xc_far_end    far;
   tb_lookup_agent  agents[NUM_PORTS];
   tb_fence_agent   fencers[NUM_CORES];
+  tb_miss_monitor  misses;
   bit              far_rst_n;  // reset of the far end alone
 
   longint unsigned cycle;
@@ -138,11 +139,13 @@ module tb_top;
       foreach (agents[p]) agents[p].abandon();
       axi.abandon();
       far.abandon_acked();
+      misses.abandon();
       expect_xc_resync = 1;
       step_far_end_acks();
       far.last_valid = 1'b0;
     end else begin
       step_checks();
+      step_misses();
       step_lookups();
       step_fences();
       step_far_end();
@@ -165,6 +168,18 @@ module tb_top;
       sb.report_missing(cycle);
       $fatal(1, "lookup unanswered for %0d cycles", no_answer_cycles);
     end
+  endfunction
+
+  // Misses at the scheduler's miss port, its bank lookups and the fills at the L1s
+  function automatic void step_misses();
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (dut.u_sched.i_miss_valid[p]) misses.enter(p, int'(dut.u_sched.i_miss[p].mshr), cycle);
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (dut.u_sched.o_lookup_valid[b])
+        misses.grant(int'(dut.u_sched.o_lookup[b].port), int'(dut.u_sched.o_lookup[b].miss.mshr), cycle,
+                     GRANT_BOUND);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (dut.u_resp_net.o_fill_valid[p]) misses.fill(p, int'(dut.u_resp_net.o_fill[p].mshr), cycle);
   endfunction
 
   function automatic void step_lookups();

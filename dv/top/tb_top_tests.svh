@@ -1466,23 +1466,44 @@
   endtask
 
   // MEASUREMENTS
+  // A figure of the Targets table fails the test when it misses its target
+  function automatic void report_figure(string name, string value, string target, bit met);
+    $display("FIGURE %s %s %s make test", name, value, target);
+    sb.check(met, $sformatf("%s is %s, which misses the target of %s", name, value, target));
+  endfunction
+
   task automatic test_measure_l2_latency();
     ctx_t ctx;
     bit [63:0] base;
     int worst;
+    int worst_fill;
+    int fills;
     base = 64'h0000_0000_2000_0000;
     ctx = flat_world(64, base);
     axi.latency = 10;
     axi.jitter = 0;
     reset_block(5);
     worst = 0;
+    worst_fill = 0;
+    fills = 0;
     for (int i = 0; i < 64; i++) begin
       longint unsigned latency;
       single(0, make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+
+      // The same page from another core hits in the L2
+      misses.open_window();
       single(2 + 2 * (i % 7), make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+      misses.close_window(cycle, GRANT_BOUND);
       if (int'(latency) > worst) worst = int'(latency);
+      if (misses.max_fill > worst_fill) worst_fill = misses.max_fill;
+      fills += misses.fills;
     end
-    $display("FIGURE l2_hit_latency %0d %0d make test", worst, L2_HIT_CYCLES);
+    report_figure("l2_hit_latency", $sformatf("%0d", worst), $sformatf("%0d", L2_HIT_CYCLES),
+                  worst <= L2_HIT_CYCLES);
+    report_figure("l2_hit_miss_to_fill", fills == 64 ? $sformatf("%0d", worst_fill) : "none",
+                  $sformatf("%0d", L2_MISS_TO_FILL_CYCLES),
+                  fills == 64 && worst_fill <= L2_MISS_TO_FILL_CYCLES);
+    $display("l2 hit latency: %0d L2 hits, %0d misses matched to their fills", 64, fills);
   endtask
 
   task automatic test_measure_l2_throughput();
@@ -1490,6 +1511,7 @@
     bit [63:0] base;
     int window;
     real rate;
+    real answer_rate;
     base = 64'h0000_0000_2000_0000;
     ctx = flat_world(1024, base);
     for (int i = 0; i < 1024; i++) traffic.add(ctx, base + 64'(i) * 4096, 0);
@@ -1506,14 +1528,27 @@
     wait_cycles(300);
     window = 2000;
     sb.open_window();
+    misses.open_window();
     window_open = 1;
     wait_cycles(window);
     window_open = 0;
-    rate = real'(sb.window_slow_answers) / real'(window);
-    $display("FIGURE l2_hit_throughput %0.2f 3.4 make test", rate);
-    $display("FIGURE l2_hit_answer_time_max %0d 64 make test", sb.window_max_slow);
-    $display("l2 hit throughput window: %0d answers, %0d past the L1, %0d reads, %0d cycles",
-             sb.window_answers, sb.window_slow_answers, window_ar_count, window);
+    misses.close_window(cycle, GRANT_BOUND);
+
+    // Lookups at the bank inputs, and the wait of each from its port queue to its bank
+    rate = real'(misses.grants + misses.unmatched) / real'(window);
+    answer_rate = real'(sb.window_slow_answers) / real'(window);
+    report_figure("l2_hit_throughput", $sformatf("%0.2f", rate), $sformatf("%0.1f", L2_HIT_RATE),
+                  rate >= L2_HIT_RATE);
+    report_figure("grant_wait_max", misses.grants ? $sformatf("%0d", misses.max_wait) : "none",
+                  $sformatf("%0d", GRANT_BOUND),
+                  misses.grants != 0 && misses.unmatched == 0 && misses.max_wait <= GRANT_BOUND);
+    $display("FIGURE grant_wait_mean %0.1f no target make test", misses.mean_wait());
+    $display("FIGURE l2_hit_answer_time_max %0d no target make test", sb.window_max_slow);
+    $display("l2 hit throughput window: %0d cycles, %0d answers, %0d past the L1 (%0.2f per cycle), %0d reads",
+             window, sb.window_answers, sb.window_slow_answers, answer_rate, window_ar_count);
+    $display("grant waits: %0d misses queued, %0d granted, %0d grants unmatched, %0d over %0d cycles, by 8-cycle steps %p",
+             misses.misses, misses.grants, misses.unmatched, misses.over_bound, GRANT_BOUND,
+             misses.wait_histogram);
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);
   endtask
@@ -1593,18 +1628,44 @@
     window_open = 0;
     reads = sb.window_answers ? real'(window_ar_count) / real'(sb.window_answers) : 0.0;
     rate = sb.window_answers ? real'(window) / real'(sb.window_answers) : real'(window);
-    $display("FIGURE walk_reads_per_walk %0.2f 2.5 make test", reads);
-    $display("FIGURE walk_cycles_per_walk %0.1f 20 make test", rate);
+    report_figure("walk_reads_per_walk", sb.window_answers ? $sformatf("%0.2f", reads) : "none",
+                  $sformatf("%0.1f", READS_PER_WALK), sb.window_answers != 0 && reads <= READS_PER_WALK);
+    report_figure("walk_cycles_per_walk", sb.window_answers ? $sformatf("%0.1f", rate) : "none",
+                  $sformatf("%0.0f", CYCLES_PER_WALK), sb.window_answers != 0 && rate <= CYCLES_PER_WALK);
     $display("walk window: %0d walks answered, %0d reads (%0d lines), %0d cycles",
              sb.window_answers, window_ar_count, axi.line_reads, window);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
 
+  // Fences one at a time under the walk workload, from every core in turn, so
+  // none has a fence queued ahead of it
+  localparam int SYNC_FENCES = 100;  // of each kind
+  localparam int SYNC_KINDS = 3;
+
   task automatic test_measure_sync();
     ctx_t ctx;
-    int kinds;
+    tb_fence_item item;
+    string names[SYNC_KINDS];
+    int targets[SYNC_KINDS];
+    int worst[SYNC_KINDS];
+    int count[SYNC_KINDS];
+    longint unsigned total[SYNC_KINDS];
+    int missing;
+    names = '{"sync_single_address", "sync_asid_wide", "sync_gvma_address"};
+    targets = '{SYNC_ADDRESS_CYCLES, SYNC_WIDE_CYCLES, SYNC_WIDE_CYCLES};
+    worst = '{0, 0, 0};
+    count = '{0, 0, 0};
+    total = '{0, 0, 0};
+    missing = 0;
     ctx = walk_world();
+    item = new();
+    item.virtual_base = WALK_VA;
+    item.guest_base = 64'(WALK_DATA_GPA);
+    item.pages = WALK_PAGES;
+    item.asids = '{16'h00A1, 16'h0001, 16'h00A2};
+    item.vmids = '{14'h0A1, 14'h0A2};
+    item.max_gap = 16;
     xc_enable = 1'b1;
     axi.latency = 100;
     axi.jitter = 0;
@@ -1612,28 +1673,42 @@
     wait_fences(2000);
     start_traffic(100000, 0);
     wait_cycles(2000);
-    begin
-      fence_t items[4];
-      string names[4];
-      items[0] = make_fence(FENCE_HFENCE_VVMA, 1, WALK_VA + 64'h1000, 1, 16'h00A1, 1, 14'h0A1);
-      names[0] = "sync_single_address";
-      items[1] = make_fence(FENCE_SFENCE_VMA, 1, 64'h0000_0000_0000_5000, 1, 16'h0001, 0, 0);
-      names[1] = "sync_single_address_v0";
-      items[2] = make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h00A1, 1, 14'h0A1);
-      names[2] = "sync_asid_wide";
-      items[3] = make_fence(FENCE_HFENCE_GVMA, 1, 64'(WALK_DATA_GPA), 0, 0, 1, 14'h0A1);
-      names[3] = "sync_gvma_address";
-      for (int i = 0; i < 4; i++) begin
-        longint unsigned done_before;
-        void'(fencers[i].items.try_put(items[i]));
-        wait_fences(2000);
-        if (fencers[i].latencies.size() != 0)
-          $display("FIGURE %s %0d %0d make test", names[i], fencers[i].latencies[$],
-                   (i < 2) ? 40 : 400);
-        else
-          $display("FIGURE %s none %0d make test", names[i], (i < 2) ? 40 : 400);
+    for (int i = 0; i < SYNC_KINDS * SYNC_FENCES; i++) begin
+      int group;
+      int core;
+      int completed;
+      bit drawn;
+      group = i % SYNC_KINDS;
+      core = (i / SYNC_KINDS) % NUM_CORES;
+      case (group)
+        0: drawn = item.randomize() with { scope == FENCE_SCOPE_ADDRESS; };
+        1: drawn = item.randomize() with { scope == FENCE_SCOPE_SPACE; kind != FENCE_HFENCE_GVMA; };
+        default: drawn = item.randomize() with { scope == FENCE_SCOPE_GUEST_ADDRESS; has_vmid; };
+      endcase
+      if (!drawn) begin
+        sb.fail($sformatf("sync fence %0d: randomize failed", i));
+        continue;
       end
+      wait_cycles(item.gap);
+      completed = fencers[core].completed;
+      void'(fencers[core].items.try_put(item.item()));
+      wait_fences(2000);
+      if (fencers[core].completed != completed + 1) begin
+        missing++;
+        continue;
+      end
+      count[group]++;
+      total[group] += fencers[core].latencies[$];
+      if (int'(fencers[core].latencies[$]) > worst[group]) worst[group] = int'(fencers[core].latencies[$]);
     end
+    for (int group = 0; group < SYNC_KINDS; group++) begin
+      report_figure(names[group], count[group] == SYNC_FENCES ? $sformatf("%0d", worst[group]) : "none",
+                    $sformatf("%0d", targets[group]), count[group] == SYNC_FENCES && worst[group] <= targets[group]);
+      $display("FIGURE %s_mean %0.1f no target make test", names[group],
+               count[group] ? real'(total[group]) / real'(count[group]) : 0.0);
+    end
+    $display("sync: %0d fences of each kind, %0d not done, %0d lookups answered under them",
+             SYNC_FENCES, missing, sb.answers);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
@@ -1646,6 +1721,7 @@
     world = new(mem, traffic);
     axi = new(mem);
     far = new();
+    misses = new();
     foreach (agents[p]) agents[p] = new(p);
     foreach (fencers[c]) fencers[c] = new(c);
     rst_n = 1'b0;

@@ -625,93 +625,6 @@ package tb_env_pkg;
     endfunction
   endclass
 
-  // FENCE STIMULUS
-  typedef enum int {
-    FENCE_SCOPE_ADDRESS,        // one virtual page, SFENCE.VMA or HFENCE.VVMA
-    FENCE_SCOPE_SPACE,          // one ASID, or one VMID for HFENCE.GVMA
-    FENCE_SCOPE_GUEST_ADDRESS,  // HFENCE.GVMA with an address
-    FENCE_SCOPE_ALL             // every ASID, or every VMID for HFENCE.GVMA
-  } fence_scope_e;
-
-  class tb_fence_item;
-    rand fence_e          kind;
-    rand fence_scope_e    scope;
-    rand bit              has_addr;
-    rand bit              has_asid;
-    rand bit              has_vmid;
-    rand int unsigned     page;        // page index inside the named range
-    rand int unsigned     asid_pick;
-    rand int unsigned     vmid_pick;
-    rand bit [63:0]       noise;       // carried in operands the fence does not use
-    rand int unsigned     core;
-    rand int unsigned     gap;         // idle cycles before the fence is raised
-
-    // Operands the fence may name
-    bit [63:0]       virtual_base;
-    bit [63:0]       guest_base;
-    int unsigned     pages;
-    bit [ASID_W-1:0] asids[$];
-    bit [VMID_W-1:0] vmids[$];
-    int unsigned     asid_count;
-    int unsigned     vmid_count;
-    int unsigned     max_gap;
-
-    constraint c_kind {
-      kind inside {FENCE_SFENCE_VMA, FENCE_HFENCE_VVMA, FENCE_HFENCE_GVMA};
-      kind dist {FENCE_SFENCE_VMA := 3, FENCE_HFENCE_VVMA := 4, FENCE_HFENCE_GVMA := 3};
-    }
-    constraint c_scope {
-      scope dist {FENCE_SCOPE_ADDRESS := 4, FENCE_SCOPE_SPACE := 3, FENCE_SCOPE_GUEST_ADDRESS := 2,
-                  FENCE_SCOPE_ALL := 1};
-      (scope == FENCE_SCOPE_ADDRESS) -> (has_addr && kind != FENCE_HFENCE_GVMA);
-      (scope == FENCE_SCOPE_GUEST_ADDRESS) -> (has_addr && kind == FENCE_HFENCE_GVMA);
-      (scope == FENCE_SCOPE_SPACE) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? has_vmid : has_asid));
-      (scope == FENCE_SCOPE_ALL) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? !has_vmid : !has_asid));
-    }
-    // HFENCE.VVMA always names the core's VMID, SFENCE.VMA never names one
-    constraint c_operands {
-      (kind == FENCE_SFENCE_VMA) -> !has_vmid;
-      (kind == FENCE_HFENCE_VVMA) -> has_vmid;
-      (kind == FENCE_HFENCE_GVMA) -> !has_asid;
-    }
-    constraint c_contexts {
-      page < pages;
-      asid_pick < asid_count;
-      vmid_pick < vmid_count;
-    }
-    constraint c_issue {
-      core < NUM_CORES;
-      gap <= max_gap;
-    }
-
-    function new();
-      virtual_base = 64'h0000_0000_1000_0000;
-      guest_base = 64'h0000_0000_1000_0000;
-      pages = 1;
-      asids.push_back('0);
-      vmids.push_back('0);
-      max_gap = 0;
-    endfunction
-
-    function void pre_randomize();
-      asid_count = asids.size();
-      vmid_count = vmids.size();
-    endfunction
-
-    function fence_t item();
-      fence_t fence;
-      fence.kind = kind;
-      fence.has_addr = has_addr;
-      fence.addr = has_addr ? (kind == FENCE_HFENCE_GVMA ? guest_base : virtual_base) + (64'(page) << 12)
-                            : noise;
-      fence.has_asid = has_asid;
-      fence.asid = has_asid ? asids[asid_pick] : noise[63:48];
-      fence.has_vmid = has_vmid;
-      fence.vmid = has_vmid ? vmids[vmid_pick] : noise[47:34];
-      return fence;
-    endfunction
-  endclass
-
   // CROSS-CLUSTER FAR END
   // Takes each outgoing request when its valid rises and acknowledges it
   // ack_delay cycles later, in order. Acknowledges reach the block through a
@@ -988,12 +901,15 @@ package tb_env_pkg;
       return $signed(vaddr << (63 - msb)) >>> (63 - msb);
     endfunction
 
+    // Chance of each leaf size in percent, 4 KiB first; a scenario may change them
+    static int level_percent[4] = '{60, 25, 10, 5};
+
     static function int random_level(mode_e mode);
       int pick;
       pick = $urandom_range(99);
-      if (pick < 60) return 0;
-      if (pick < 85) return 1;
-      if (pick < 95 || mode != MODE_SV48) return 2;
+      if (pick < level_percent[0]) return 0;
+      if (pick < level_percent[0] + level_percent[1]) return 1;
+      if (pick < level_percent[0] + level_percent[1] + level_percent[2] || mode != MODE_SV48) return 2;
       return 3;
     endfunction
 
@@ -1124,6 +1040,327 @@ package tb_env_pkg;
         if ($urandom_range(1) == 0) vaddr[63 - $urandom_range(10)] ^= 1'b1;
         traffic.add(ctx, vaddr, 0);
       end
+    endfunction
+  endclass
+
+  // CONSTRAINED-RANDOM STIMULUS
+  // Scenarios, phases, contexts, mutations and fences are drawn with
+  // randomize(). Lookups are drawn procedurally by tb_traffic inside the ranges
+  // of a tb_lookup_mix, because randomize() per lookup would slow the coverage
+  // run in Verilator by orders of magnitude.
+  class tb_lookup_mix;
+    rand int unsigned store_percent;
+    rand int unsigned amo_percent;
+    rand int unsigned user_percent;
+    rand int unsigned attribute_percent;
+    rand int unsigned prefetch_percent;
+    rand int unsigned spread_pages;
+    rand int unsigned idle_percent;
+    rand int unsigned lookups_per_port;
+
+    constraint c_class_mix {
+      store_percent inside {[0:50]};
+      amo_percent inside {[0:15]};
+      prefetch_percent inside {[0:20]};
+    }
+    constraint c_access_types {
+      user_percent inside {[0:100]};
+      attribute_percent inside {[0:60]};
+    }
+    constraint c_spread {
+      spread_pages inside {1, 4, 16, 512};
+    }
+    constraint c_load {
+      idle_percent inside {[0:60]};
+      lookups_per_port inside {[40:160]};
+    }
+
+    function void apply(tb_traffic traffic);
+      traffic.store_percent = int'(store_percent);
+      traffic.amo_percent = int'(amo_percent);
+      traffic.user_percent = int'(user_percent);
+      traffic.attribute_percent = int'(attribute_percent);
+      traffic.prefetch_percent = int'(prefetch_percent);
+      traffic.spread_pages = int'(spread_pages);
+    endfunction
+  endclass
+
+  // One lookup of a burst on one page from several ports
+  class tb_lookup_item;
+    rand access_e     access;
+    rand bit          priv_s;
+    rand bit          sum;
+    rand bit          mxr;
+    rand bit          vs_mxr;
+    rand bit          hlvx;
+    rand bit          prefetch;
+    rand bit [11:0]   offset;
+    bit               instruction_port;
+    bit               guest;
+
+    constraint c_access_types {
+      instruction_port -> access == ACCESS_FETCH;
+      !instruction_port -> access != ACCESS_FETCH;
+      access dist {ACCESS_LOAD := 4, ACCESS_STORE := 3, ACCESS_AMO := 1, ACCESS_FETCH := 1};
+    }
+    constraint c_hlvx {
+      hlvx -> (guest && access == ACCESS_LOAD);
+    }
+    constraint c_hints {
+      prefetch dist {0 := 9, 1 := 1};
+    }
+
+    function lookup_req_t request(ctx_t ctx, bit [63:0] page);
+      lookup_req_t item;
+      item = '0;
+      item.ctx = ctx;
+      item.vaddr = page + 64'(offset);
+      item.access = access;
+      item.priv_s = priv_s;
+      item.sum = sum;
+      item.mxr = mxr;
+      item.vs_mxr = vs_mxr;
+      item.hlvx = hlvx;
+      item.prefetch = prefetch;
+      return item;
+    endfunction
+  endclass
+
+  typedef enum int {
+    MUTATE_FRAME,
+    MUTATE_PERMISSION,
+    MUTATE_INVALID,
+    MUTATE_DIRTY,
+    MUTATE_ACCESSED
+  } mutation_e;
+
+  // A write to one recorded leaf, and the fence that covers it
+  class tb_pte_mutation;
+    rand mutation_e   kind;
+    rand int unsigned frame_bit;
+    rand int unsigned permission_bit;
+    rand int unsigned leaf_pick;
+    rand bit          warm;        // cache the old translation on every port first
+    rand bit          fenced;
+    rand bit          by_address;
+    rand int unsigned core;
+    rand int unsigned settle;      // cycles from the write to the fence
+    int unsigned      leaf_count;
+
+    constraint c_kind {
+      kind dist {MUTATE_FRAME := 3, MUTATE_PERMISSION := 3, MUTATE_INVALID := 2, MUTATE_DIRTY := 1,
+                 MUTATE_ACCESSED := 1};
+    }
+    constraint c_bits {
+      frame_bit < 6;
+      permission_bit inside {[1:3]};
+    }
+    constraint c_leaf {
+      leaf_pick < leaf_count;
+    }
+    constraint c_fence {
+      fenced dist {1 := 4, 0 := 1};
+      by_address dist {1 := 1, 0 := 1};
+      !fenced -> !warm;
+      core < NUM_CORES;
+      settle inside {[0:30]};
+    }
+
+    function bit [63:0] apply(bit [63:0] pte);
+      case (kind)
+        MUTATE_FRAME: return pte ^ (64'd1 << (10 + 9 * 3 + frame_bit));
+        MUTATE_PERMISSION: return pte ^ (64'd1 << permission_bit);
+        MUTATE_INVALID: return pte & ~PTE_V;
+        MUTATE_DIRTY: return pte ^ PTE_D;
+        default: return pte ^ PTE_A;
+      endcase
+    endfunction
+  endclass
+
+  // One translation context of a scenario
+  class tb_context_item;
+    rand bit          v;
+    rand mode_e       s1_mode;
+    rand mode_e       g_mode;
+    rand int unsigned leaves;
+    int unsigned      max_leaves;
+
+    constraint c_modes {
+      s1_mode inside {MODE_BARE, MODE_SV39, MODE_SV48};
+      g_mode inside {MODE_BARE, MODE_SV39, MODE_SV48};
+      s1_mode dist {MODE_BARE := 1, MODE_SV39 := 3, MODE_SV48 := 3};
+      g_mode dist {MODE_BARE := 1, MODE_SV39 := 2, MODE_SV48 := 2};
+      v dist {0 := 2, 1 := 3};
+      !v -> g_mode == MODE_BARE;
+    }
+    constraint c_leaves {
+      leaves inside {[4:max_leaves]};
+      (s1_mode == MODE_BARE) -> leaves <= max_leaves / 2;
+    }
+
+    function new();
+      max_leaves = 40;
+    endfunction
+  endclass
+
+  class tb_scenario;
+    rand int unsigned contexts;
+    rand int unsigned percent_4k;
+    rand int unsigned percent_2m;
+    rand int unsigned percent_1g;
+    rand int unsigned percent_512g;
+    rand int unsigned memory_latency;
+    rand int unsigned memory_jitter;
+    rand int unsigned ar_ready_percent;
+    rand int unsigned r_valid_percent;
+    rand bit          out_of_order;
+    rand bit          xc_enable;
+    rand int unsigned phases;
+
+    constraint c_contexts {
+      contexts inside {[2:6]};
+    }
+    constraint c_page_sizes {
+      percent_4k inside {[30:80]};
+      percent_2m inside {[10:40]};
+      percent_1g inside {[5:20]};
+      percent_512g inside {[0:10]};
+      percent_4k + percent_2m + percent_1g + percent_512g == 100;
+    }
+    constraint c_memory {
+      memory_latency inside {[4:120]};
+      memory_jitter <= memory_latency;
+      ar_ready_percent inside {[30:100]};
+      r_valid_percent inside {[40:100]};
+    }
+    constraint c_phases {
+      phases inside {[3:6]};
+      xc_enable dist {0 := 1, 1 := 2};
+    }
+
+    function void apply(tb_axi_slave axi);
+      tb_world::level_percent = '{int'(percent_4k), int'(percent_2m), int'(percent_1g), int'(percent_512g)};
+      axi.latency = int'(memory_latency);
+      axi.jitter = int'(memory_jitter);
+      axi.ar_ready_percent = int'(ar_ready_percent);
+      axi.r_valid_percent = int'(r_valid_percent);
+      axi.out_of_order = out_of_order;
+    endfunction
+  endclass
+
+  // What happens in one phase of a scenario, and where its reset point lies
+  class tb_phase_item;
+    rand int unsigned mutations;
+    rand int unsigned fences;
+    rand int unsigned far_fences;
+    rand int unsigned bursts;       // same-page lookups from several ports in one cycle
+    rand int unsigned gap;          // cycles between steps
+    rand bit          reset;
+    rand int unsigned reset_step;   // the reset follows this step
+    rand int unsigned reset_offset;
+    rand int unsigned reset_cycles;
+    bit               xc_enable;
+
+    constraint c_steps {
+      mutations inside {[0:4]};
+      fences inside {[0:3]};
+      bursts inside {[0:2]};
+      gap inside {[10:120]};
+      !xc_enable -> far_fences == 0;
+      far_fences <= 2;
+    }
+    constraint c_reset_points {
+      reset dist {0 := 3, 1 := 1};
+      reset_step <= mutations + fences + bursts;
+      reset_offset inside {[0:40]};
+      reset_cycles inside {[1:8]};
+    }
+  endclass
+
+  // FENCE STIMULUS
+  typedef enum int {
+    FENCE_SCOPE_ADDRESS,        // one virtual page, SFENCE.VMA or HFENCE.VVMA
+    FENCE_SCOPE_SPACE,          // one ASID, or one VMID for HFENCE.GVMA
+    FENCE_SCOPE_GUEST_ADDRESS,  // HFENCE.GVMA with an address
+    FENCE_SCOPE_ALL             // every ASID, or every VMID for HFENCE.GVMA
+  } fence_scope_e;
+
+  class tb_fence_item;
+    rand fence_e          kind;
+    rand fence_scope_e    scope;
+    rand bit              has_addr;
+    rand bit              has_asid;
+    rand bit              has_vmid;
+    rand int unsigned     page;        // page index inside the named range
+    rand int unsigned     asid_pick;
+    rand int unsigned     vmid_pick;
+    rand bit [63:0]       noise;       // carried in operands the fence does not use
+    rand int unsigned     core;
+    rand int unsigned     gap;         // idle cycles before the fence is raised
+
+    // Operands the fence may name
+    bit [63:0]       virtual_base;
+    bit [63:0]       guest_base;
+    int unsigned     pages;
+    bit [ASID_W-1:0] asids[$];
+    bit [VMID_W-1:0] vmids[$];
+    int unsigned     asid_count;
+    int unsigned     vmid_count;
+    int unsigned     max_gap;
+
+    constraint c_kind {
+      kind inside {FENCE_SFENCE_VMA, FENCE_HFENCE_VVMA, FENCE_HFENCE_GVMA};
+      kind dist {FENCE_SFENCE_VMA := 3, FENCE_HFENCE_VVMA := 4, FENCE_HFENCE_GVMA := 3};
+    }
+    constraint c_scope {
+      scope dist {FENCE_SCOPE_ADDRESS := 4, FENCE_SCOPE_SPACE := 3, FENCE_SCOPE_GUEST_ADDRESS := 2,
+                  FENCE_SCOPE_ALL := 1};
+      (scope == FENCE_SCOPE_ADDRESS) -> (has_addr && kind != FENCE_HFENCE_GVMA);
+      (scope == FENCE_SCOPE_GUEST_ADDRESS) -> (has_addr && kind == FENCE_HFENCE_GVMA);
+      (scope == FENCE_SCOPE_SPACE) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? has_vmid : has_asid));
+      (scope == FENCE_SCOPE_ALL) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? !has_vmid : !has_asid));
+    }
+    // HFENCE.VVMA always names the core's VMID, SFENCE.VMA never names one
+    constraint c_operands {
+      (kind == FENCE_SFENCE_VMA) -> !has_vmid;
+      (kind == FENCE_HFENCE_VVMA) -> has_vmid;
+      (kind == FENCE_HFENCE_GVMA) -> !has_asid;
+    }
+    constraint c_contexts {
+      page < pages;
+      asid_pick < asid_count;
+      vmid_pick < vmid_count;
+    }
+    constraint c_issue {
+      core < NUM_CORES;
+      gap <= max_gap;
+    }
+
+    function new();
+      virtual_base = 64'h0000_0000_1000_0000;
+      guest_base = 64'h0000_0000_1000_0000;
+      pages = 1;
+      asids.push_back('0);
+      vmids.push_back('0);
+      max_gap = 0;
+    endfunction
+
+    function void pre_randomize();
+      asid_count = asids.size();
+      vmid_count = vmids.size();
+    endfunction
+
+    function fence_t item();
+      fence_t fence;
+      fence.kind = kind;
+      fence.has_addr = has_addr;
+      fence.addr = has_addr ? (kind == FENCE_HFENCE_GVMA ? guest_base : virtual_base) + (64'(page) << 12)
+                            : noise;
+      fence.has_asid = has_asid;
+      fence.asid = has_asid ? asids[asid_pick] : noise[63:48];
+      fence.has_vmid = has_vmid;
+      fence.vmid = has_vmid ? vmids[vmid_pick] : noise[47:34];
+      return fence;
     endfunction
   endclass
 

@@ -1465,6 +1465,236 @@
              $sformatf("offsets did not span the hit: %0d L2 hits, %0d later answers", outcome[0], outcome[1]));
   endtask
 
+  // CONSTRAINED-RANDOM SCENARIOS
+  // One VM for each G-stage mode, with the contexts a scenario draws
+  tb_vm            scenario_vms[3];
+  bit [ASID_W-1:0] scenario_asids[$];
+  bit [VMID_W-1:0] scenario_vmids[$];
+
+  function automatic void build_scenario_world(tb_scenario scenario);
+    tb_context_item item;
+    item = new();
+    scenario_vms[MODE_BARE] = world.new_vm(MODE_BARE, 14'h141);
+    scenario_vms[MODE_SV39] = world.new_vm(MODE_SV39, 14'h142);
+    scenario_vms[MODE_SV48] = world.new_vm(MODE_SV48, 14'h143);
+    foreach (scenario_vms[i]) scenario_vmids.push_back(scenario_vms[i].vmid);
+    scenario_asids.push_back(16'h0140);
+    for (int i = 0; i < int'(scenario.contexts); i++) begin
+      ctx_t ctx;
+      tb_vm vm;
+      bit [ASID_W-1:0] asid;
+      if (!item.randomize()) begin
+        sb.fail($sformatf("context %0d of the scenario: randomize failed", i));
+        continue;
+      end
+      vm = item.v ? scenario_vms[item.g_mode] : null;
+      asid = item.s1_mode == MODE_BARE ? '0 : 16'h0141 + 16'(i);
+      ctx = world.new_ctx(item.v, item.s1_mode, asid, vm);
+      world.populate(ctx, vm, int'(item.leaves));
+      if (item.s1_mode != MODE_BARE) scenario_asids.push_back(asid);
+      $display("scenario context %0d: v %0d, first stage %s, G stage %s, %0d leaves", i, item.v,
+               item.s1_mode.name(), item.v ? item.g_mode.name() : "-", item.leaves);
+    end
+  endfunction
+
+  task automatic apply_mutation(tb_pte_mutation mutation);
+    leaf_rec_t leaf;
+    bit first_stage;
+    mutation.leaf_count = world.leaves.size();
+    if (mutation.leaf_count == 0) return;
+    if (!mutation.randomize()) begin
+      sb.fail("page-table mutation: randomize failed");
+      return;
+    end
+    leaf = world.leaves[mutation.leaf_pick];
+    first_stage = leaf.scope.space != SPACE_G;
+
+    // Cache the old translation everywhere first
+    if (mutation.warm && first_stage) begin
+      touch(leaf.ctx, leaf.scope.base);
+      wait_cycles(150);
+    end
+    mem.write(leaf.addr, mutation.apply(mem.read(leaf.addr)), leaf.scope);
+    if (mutation.fenced) begin
+      wait_cycles(int'(mutation.settle));
+      void'(fencers[mutation.core].items.try_put(covering_fence(leaf, mutation.by_address)));
+      wait_fences(3000);
+      if (first_stage) touch(leaf.ctx, leaf.scope.base);
+    end
+  endtask
+
+  // A fence around a recorded leaf, or wider, raised without waiting for it
+  function automatic bit draw_fence(tb_fence_item fence);
+    leaf_rec_t leaf;
+    leaf = world.leaves[$urandom_range(world.leaves.size() - 1)];
+    fence.virtual_base = leaf.scope.space == SPACE_G ? 64'h0000_0000_1000_0000 : leaf.scope.base;
+    fence.guest_base = leaf.scope.space == SPACE_G ? leaf.scope.base : 64'(GUEST_DATA_GPA);
+    fence.pages = leaf.scope.level == 0 ? 1 : 512;
+    fence.asids = scenario_asids;
+    fence.vmids = scenario_vmids;
+    fence.max_gap = 0;
+    return fence.randomize();
+  endfunction
+
+  // Lookups of one page from several ports in one cycle
+  task automatic send_burst(tb_lookup_item item);
+    target_t target;
+    int first;
+    int ports;
+    target = traffic.targets[$urandom_range(traffic.targets.size() - 1)];
+    first = $urandom_range(NUM_PORTS - 1);
+    ports = 2 + $urandom_range(4);
+    @(negedge clk);
+    for (int i = 0; i < ports; i++) begin
+      int port;
+      port = (first + 3 * i) % NUM_PORTS;
+      item.instruction_port = port % 2;
+      item.guest = target.ctx.v;
+      if (!item.randomize()) begin
+        sb.fail("burst lookup: randomize failed");
+        return;
+      end
+      send(port, item.request(target.ctx, target.vaddr));
+    end
+  endtask
+
+  task automatic test_random_scenario();
+    tb_scenario scenario;
+    tb_lookup_mix mix;
+    tb_phase_item phase;
+    tb_pte_mutation mutation;
+    tb_fence_item fence;
+    tb_lookup_item burst;
+    int counts[5];  // mutations, fences, far-end fences, bursts, resets
+    scenario = new();
+    mix = new();
+    phase = new();
+    mutation = new();
+    fence = new();
+    burst = new();
+    counts = '{0, 0, 0, 0, 0};
+    if (!scenario.randomize()) begin
+      sb.fail("scenario: randomize failed");
+      return;
+    end
+    scenario.apply(axi);
+    build_scenario_world(scenario);
+    xc_enable = scenario.xc_enable;
+    $display("scenario: %0d contexts, leaves %0d/%0d/%0d/%0d %% by size, memory %0d+%0d cycles, AR ready %0d %%, R valid %0d %%, cross-cluster %0d, %0d phases",
+             scenario.contexts, scenario.percent_4k, scenario.percent_2m, scenario.percent_1g,
+             scenario.percent_512g, scenario.memory_latency, scenario.memory_jitter,
+             scenario.ar_ready_percent, scenario.r_valid_percent, scenario.xc_enable, scenario.phases);
+    reset_block(5);
+    for (int number = 0; number < int'(scenario.phases); number++) begin
+      int steps;
+      phase.xc_enable = xc_enable;
+      if (!phase.randomize() || !mix.randomize()) begin
+        sb.fail($sformatf("phase %0d: randomize failed", number));
+        break;
+      end
+      mix.apply(traffic);
+      start_traffic(int'(mix.lookups_per_port), int'(mix.idle_percent));
+      steps = int'(phase.mutations + phase.fences + phase.bursts);
+      for (int step = 0; step <= steps; step++) begin
+        if (phase.reset && step == int'(phase.reset_step)) begin
+          wait_cycles(int'(phase.reset_offset));
+          reset_block(int'(phase.reset_cycles));
+          counts[4]++;
+        end
+        if (step == steps) break;
+        wait_cycles(int'(phase.gap));
+        if (step < int'(phase.mutations)) begin
+          apply_mutation(mutation);
+          counts[0]++;
+        end else if (step < int'(phase.mutations + phase.fences)) begin
+          if (!draw_fence(fence)) begin
+            sb.fail("fence: randomize failed");
+            continue;
+          end
+          void'(fencers[fence.core].items.try_put(fence.item()));
+          counts[1]++;
+        end else begin
+          send_burst(burst);
+          counts[3]++;
+        end
+      end
+      for (int i = 0; i < int'(phase.far_fences); i++) begin
+        if (!draw_fence(fence)) begin
+          sb.fail("far-end fence: randomize failed");
+          continue;
+        end
+        void'(far.to_send.try_put(fence.item()));
+        counts[2]++;
+      end
+      wait_fences(4000);
+      drain(60000);
+      $display("scenario phase %0d: %0d lookups a port, %0d %% idle, %0d mutations, %0d fences, %0d far-end fences, %0d bursts, reset %0d",
+               number, mix.lookups_per_port, mix.idle_percent, phase.mutations, phase.fences,
+               phase.far_fences, phase.bursts, phase.reset);
+    end
+    sb.check(reset_count == counts[4] + 1,
+             $sformatf("scenario: %0d block resets seen, %0d drawn", reset_count - 1, counts[4]));
+    $display("scenario: %0d mutations, %0d fences, %0d far-end fences, %0d bursts and %0d resets",
+             counts[0], counts[1], counts[2], counts[3], counts[4]);
+  endtask
+
+  // An access fault on the final G-stage read, for every access type, then a
+  // G-stage fence by address for every VMID
+  task automatic test_access_fault_final();
+    tb_vm vm;
+    ctx_t guest;
+    bit [55:0] g_leaf[4];
+    scope_t scope[4];
+    longint unsigned latency;
+    vm = world.new_vm(MODE_SV39, 14'h151);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0151, vm);
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] page;
+      bit [55:0] gpa;
+      page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+      gpa = 56'h0000_2400_0000 + 56'(i) * 56'h20_0000;
+      void'(world.map_leaf(guest, vm, page, 0, make_pte(44'(gpa >> 12), PTE_LEAF_ALL)));
+      g_leaf[i] = world.map_g(vm, gpa, 0, make_pte(44'h00_0710_0000 + 44'(i), PTE_LEAF_ALL));
+      scope[i] = world.leaves[world.leaves.size() - 1].scope;
+      mem.line_resp[g_leaf[i][55:6]] = i % 2 ? RESP_DECERR : RESP_SLVERR;
+    end
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+
+    // Every access type, as U and as S with SUM
+    for (int round = 0; round < 2; round++)
+      for (int i = 0; i < 4; i++) begin
+        bit [63:0] page;
+        lookup_req_t request;
+        page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+        request = make_req(guest, page + 64'h48, ACCESS_LOAD, 1'(round));
+        request.sum = 1'(round);
+        for (int access = 0; access < 3; access++) begin
+          request.access = access_e'(access);
+          single(2 * ((i + access) % NUM_CORES), request, latency);
+        end
+        request.access = ACCESS_FETCH;
+        request.sum = 1'b0;
+        request.priv_s = 1'b0;
+        single(2 * (i % NUM_CORES) + 1, request, latency);
+      end
+
+    // Memory answers again, then each G-stage leaf moves under a fence that names no VMID
+    mem.line_resp.delete();
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] page;
+      page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+      touch(guest, page);
+      drain(5000);
+      mem.write(g_leaf[i], make_pte(44'h00_0720_0000 + 44'(i), PTE_LEAF_ALL), scope[i]);
+      void'(fencers[i].items.try_put(make_fence(FENCE_HFENCE_GVMA, 1, scope[i].base, 0, 0, 0, 0)));
+      wait_fences(1000);
+      touch(guest, page);
+      drain(5000);
+    end
+  endtask
+
   // MEASUREMENTS
   // A figure of the Targets table fails the test when it misses its target
   function automatic void report_figure(string name, string value, string target, bit met);
@@ -1652,6 +1882,9 @@
     int count[SYNC_KINDS];
     longint unsigned total[SYNC_KINDS];
     int missing;
+    int answers;
+    int reads;
+    longint unsigned start;
     names = '{"sync_single_address", "sync_asid_wide", "sync_gvma_address"};
     targets = '{SYNC_ADDRESS_CYCLES, SYNC_WIDE_CYCLES, SYNC_WIDE_CYCLES};
     worst = '{0, 0, 0};
@@ -1673,6 +1906,9 @@
     wait_fences(2000);
     start_traffic(100000, 0);
     wait_cycles(2000);
+    answers = sb.answers;
+    reads = axi.ar_count;
+    start = cycle;
     for (int i = 0; i < SYNC_KINDS * SYNC_FENCES; i++) begin
       int group;
       int core;
@@ -1707,8 +1943,8 @@
       $display("FIGURE %s_mean %0.1f no target make test", names[group],
                count[group] ? real'(total[group]) / real'(count[group]) : 0.0);
     end
-    $display("sync: %0d fences of each kind, %0d not done, %0d lookups answered under them",
-             SYNC_FENCES, missing, sb.answers);
+    $display("sync: %0d fences of each kind, %0d not done, %0d walks answered and %0d reads in %0d cycles under them",
+             SYNC_FENCES, missing, sb.answers - answers, axi.ar_count - reads, cycle - start);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
@@ -1775,6 +2011,8 @@
       "walk_fence_loop": test_walk_fence_loop();
       "fill_broadcast_cycle": test_fill_broadcast_cycle();
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
+      "scenario_1", "scenario_2", "scenario_3": test_random_scenario();
+      "access_fault_final": test_access_fault_final();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

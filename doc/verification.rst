@@ -1,6 +1,98 @@
 Verification
 ============
 
+Measurements
+------------
+
+The top-level tests ``measure_l2_latency``, ``measure_l2_throughput``,
+``measure_walk`` and ``measure_sync`` measure the figures of the Targets
+table of the interface specification. Each prints one line per figure,
+``FIGURE name value target make test``, and fails when a figure misses its
+target. A figure that could not be measured is printed as ``none`` and fails
+too. A figure printed with ``no target`` is information only.
+
+Where a figure is taken inside the block, we take it at the unit interfaces
+of the interface specification and match each request by port and MSHR:
+
+* a miss enters its scheduler queue in a cycle where ``u_sched.i_miss_valid``
+  is high for its port,
+* it reaches its bank in the cycle where ``u_sched.o_lookup_valid`` is high
+  with its port and MSHR in ``u_sched.o_lookup``,
+* its fill is at the L1 in the cycle where ``u_resp_net.o_fill_valid`` is
+  high for its port and MSHR.
+
+The conditions of each test are these:
+
+* ``measure_l2_latency`` walks each of 64 pages once from port 0, then looks
+  the page up alone from another core, so the lookup misses in the L1 and
+  hits in the L2.
+* ``measure_l2_throughput`` warms 1,024 pages into the L2, then all sixteen
+  ports offer loads to uniformly random pages among them, without idle
+  cycles, and we count over a window of 2,000 cycles. Misses still queued when
+  the window closes count with their wait so far. The acceptance-to-answer
+  time at the ports is given beside the grant wait, without a target, because
+  it adds the L1 and bank stages and the L1's wait for a credit.
+* ``measure_walk`` runs the walk workload of the interface specification for
+  2,000 cycles to warm the walk caches and counts over the next 8,000.
+* ``measure_sync`` raises 100 fences of each kind under the walk workload,
+  with the cross-cluster port enabled and a far end that acknowledges 16
+  cycles after it takes a request. One fence is in flight at a time, from
+  the cores in turn, raised 0 to 16 cycles after the previous one is done, so
+  none has a fence queued ahead. The fences are drawn by ``tb_fence_item``:
+  SFENCE.VMA or HFENCE.VVMA with an address for the single-address kind, the
+  same with an ASID and no address for the ASID-wide kind, and HFENCE.GVMA
+  with an address and a VMID, which flushes that VMID. Some of the wide
+  fences name the workload's own ASID or VMID and flush its walk caches, so
+  fewer walks complete during this test than in ``measure_walk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - L2 hit, acceptance to answer at the port
+     - at most 10 cycles
+     - 10
+     - ``make test`` (``top:measure_l2_latency``)
+   * - L2 hit, miss at the scheduler to fill at the L1
+     - at most 8 cycles
+     - 7
+     - ``make test`` (``top:measure_l2_latency``)
+   * - L2 hit throughput, lookups at the bank inputs
+     - at least 3.4 per cycle
+     - 3.70
+     - ``make test`` (``top:measure_l2_throughput``)
+   * - longest wait from scheduler queue to bank, throughput load
+     - at most 64 cycles
+     - 36 (mean 10.3)
+     - ``make test`` (``top:measure_l2_throughput``)
+   * - longest acceptance-to-answer time at the ports, throughput load
+     - none
+     - 72
+     - ``make test`` (``top:measure_l2_throughput``)
+   * - reads per nested 4 KiB walk
+     - at most 2.5
+     - 2.11
+     - ``make test`` (``top:measure_walk``)
+   * - cycles per completed walk
+     - at most 20
+     - 16.2
+     - ``make test`` (``top:measure_walk``)
+   * - single-address sync, worst of 100
+     - at most 40 cycles
+     - 19 (mean 19.0)
+     - ``make test`` (``top:measure_sync``)
+   * - ASID-wide sync, worst of 100
+     - at most 400 cycles
+     - 267 (mean 261.8)
+     - ``make test`` (``top:measure_sync``)
+   * - HFENCE.GVMA by address (VMID-wide), worst of 100
+     - at most 400 cycles
+     - 269 (mean 261.4)
+     - ``make test`` (``top:measure_sync``)
+
 Formal proofs
 -------------
 

@@ -342,9 +342,8 @@ package tb_env_pkg;
 
   // MISS PATH MONITOR
   // Follows each L1 miss from the scheduler's miss port to its bank lookup and
-  // to the fill back at the L1, matched by port and MSHR. An MSHR can send again
-  // before its earlier miss is granted only through a refetch, so each MSHR
-  // keeps its misses in order.
+  // to the fill back at the L1, matched by port and MSHR. Each MSHR keeps its
+  // misses in order, in case it sends again before an earlier one is granted.
   class tb_miss_monitor;
     longint unsigned queued[NUM_PORTS][L1_MSHRS][$];  // cycles the misses entered the queue
     longint unsigned sent[NUM_PORTS][L1_MSHRS][$];    // same, kept until the fill
@@ -374,20 +373,23 @@ package tb_env_pkg;
 
     // Misses still queued at the end of the window count with their wait so far
     function void close_window(longint unsigned cycle, int bound);
-      foreach (queued[p, m, i]) begin
-        int wait_cycles;
-        wait_cycles = int'(cycle - queued[p][m][i]);
-        if (wait_cycles > max_wait) max_wait = wait_cycles;
-        if (wait_cycles > bound) over_bound++;
-      end
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int m = 0; m < L1_MSHRS; m++)
+          for (int i = 0; i < queued[p][m].size(); i++) begin
+            int wait_cycles;
+            wait_cycles = int'(cycle - queued[p][m][i]);
+            if (wait_cycles > max_wait) max_wait = wait_cycles;
+            if (wait_cycles > bound) over_bound++;
+          end
       window = 0;
     endfunction
 
     function void abandon();
-      foreach (queued[p, m]) begin
-        queued[p][m].delete();
-        sent[p][m].delete();
-      end
+      for (int p = 0; p < NUM_PORTS; p++)
+        for (int m = 0; m < L1_MSHRS; m++) begin
+          queued[p][m].delete();
+          sent[p][m].delete();
+        end
     endfunction
 
     function void enter(int port, int mshr, longint unsigned cycle);
@@ -1101,7 +1103,6 @@ package tb_env_pkg;
     constraint c_access_types {
       instruction_port -> access == ACCESS_FETCH;
       !instruction_port -> access != ACCESS_FETCH;
-      access dist {ACCESS_LOAD := 4, ACCESS_STORE := 3, ACCESS_AMO := 1, ACCESS_FETCH := 1};
     }
     constraint c_hlvx {
       hlvx -> (guest && access == ACCESS_LOAD);
@@ -1182,15 +1183,19 @@ package tb_env_pkg;
     rand bit          v;
     rand mode_e       s1_mode;
     rand mode_e       g_mode;
+    rand int unsigned mode_weight;
     rand int unsigned leaves;
     int unsigned      max_leaves;
 
+    // Weights are drawn through mode_weight, because a dist that the other
+    // constraints contradict makes randomize() fail in Verilator
     constraint c_modes {
       s1_mode inside {MODE_BARE, MODE_SV39, MODE_SV48};
       g_mode inside {MODE_BARE, MODE_SV39, MODE_SV48};
-      s1_mode dist {MODE_BARE := 1, MODE_SV39 := 3, MODE_SV48 := 3};
-      g_mode dist {MODE_BARE := 1, MODE_SV39 := 2, MODE_SV48 := 2};
-      v dist {0 := 2, 1 := 3};
+      mode_weight < 7;
+      (mode_weight == 0) -> s1_mode == MODE_BARE;
+      (mode_weight inside {[1:3]}) -> s1_mode == MODE_SV39;
+      (mode_weight inside {[4:6]}) -> s1_mode == MODE_SV48;
       !v -> g_mode == MODE_BARE;
     }
     constraint c_leaves {
@@ -1288,6 +1293,7 @@ package tb_env_pkg;
   class tb_fence_item;
     rand fence_e          kind;
     rand fence_scope_e    scope;
+    rand int unsigned     scope_weight;
     rand bit              has_addr;
     rand bit              has_asid;
     rand bit              has_vmid;
@@ -1310,11 +1316,15 @@ package tb_env_pkg;
 
     constraint c_kind {
       kind inside {FENCE_SFENCE_VMA, FENCE_HFENCE_VVMA, FENCE_HFENCE_GVMA};
-      kind dist {FENCE_SFENCE_VMA := 3, FENCE_HFENCE_VVMA := 4, FENCE_HFENCE_GVMA := 3};
     }
+    // Weights are drawn through scope_weight, because a dist that an inline
+    // constraint contradicts makes randomize() fail in Verilator
     constraint c_scope {
-      scope dist {FENCE_SCOPE_ADDRESS := 4, FENCE_SCOPE_SPACE := 3, FENCE_SCOPE_GUEST_ADDRESS := 2,
-                  FENCE_SCOPE_ALL := 1};
+      scope_weight < 10;
+      (scope_weight < 4) -> scope == FENCE_SCOPE_ADDRESS;
+      (scope_weight inside {[4:6]}) -> scope == FENCE_SCOPE_SPACE;
+      (scope_weight inside {[7:8]}) -> scope == FENCE_SCOPE_GUEST_ADDRESS;
+      (scope_weight == 9) -> scope == FENCE_SCOPE_ALL;
       (scope == FENCE_SCOPE_ADDRESS) -> (has_addr && kind != FENCE_HFENCE_GVMA);
       (scope == FENCE_SCOPE_GUEST_ADDRESS) -> (has_addr && kind == FENCE_HFENCE_GVMA);
       (scope == FENCE_SCOPE_SPACE) -> (!has_addr && (kind == FENCE_HFENCE_GVMA ? has_vmid : has_asid));

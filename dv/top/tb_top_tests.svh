@@ -1536,7 +1536,7 @@
     return fence.randomize();
   endfunction
 
-  // Lookups of one page from several ports in one cycle
+  // Lookups of one page from several ports at once
   task automatic send_burst(tb_lookup_item item);
     target_t target;
     int first;

@@ -86,11 +86,11 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_sync``)
    * - ASID-wide sync, worst of 100
      - at most 400 cycles
-     - 267 (mean 261.8)
+     - 266 (mean 262.3)
      - ``make test`` (``top:measure_sync``)
    * - HFENCE.GVMA by address (VMID-wide), worst of 100
      - at most 400 cycles
-     - 269 (mean 261.4)
+     - 267 (mean 262.0)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

@@ -11,8 +11,10 @@ module hs_l2_superpages
   // COMPARE STAGE
   // A lookup key, or the tag of a fill that writes in the next cycle.
   input  entry_tag_t i_key,
+  input  entry_tag_t i_compare_fill_key,
+  input  level_e     i_compare_fill_level,
   input  logic       i_compare,
-  output logic       o_hit,       // the lookup of the previous cycle
+  output logic       o_hit,                 // the lookup of the previous cycle
   output xlate_t     o_hit_xlate,
 
   // FILL
@@ -21,34 +23,45 @@ module hs_l2_superpages
   input xlate_t     i_fill_xlate,
 
   // INVALIDATION
-  input logic   i_inv_start,      // broadcast of i_inv_new_fence in this cycle
+  input logic   i_inv_start,       // broadcast of i_inv_new_fence in this cycle
   input fence_t i_inv_new_fence,
   input logic   i_inv_active,
-  input fence_t i_inv_fence
+  input logic   i_inv_active_next
 );
 
-  entry_tag_t                  tags_r        [SUPERPAGES];
-  xlate_t                      xlates_r      [SUPERPAGES];
+  entry_tag_t                  tags_r    [SUPERPAGES];
+  xlate_t                      xlates_r  [SUPERPAGES];
   logic       [SUPERPAGES-1:0] valid_r;
   logic       [SUPERPAGES-1:0] valid_nxt;
-  logic       [SUPERPAGES-1:0] match;
-  logic       [SUPERPAGES-1:0] covered_nxt;
-  logic       [SUPERPAGES-1:0] covered_r;
-  fence_t                      compare_fence;
-  logic       [SUPERPAGES-1:0] live;
-  logic       [SUPERPAGES-1:0] same_tag;
-  logic       [SUPERPAGES-1:0] same_level;
-  logic       [SUPERPAGES-1:0] free;
-  logic       [SUPERPAGES-1:0] match_r;
-  logic       [SUPERPAGES-1:0] hit_live;
-  logic       [SUPERPAGES-1:0] write_sel;
-  logic       [   INDEX_W-1:0] victim_r;
-  logic       [   INDEX_W-1:0] victim_nxt;
-  logic       [   INDEX_W-1:0] hit_index;
-  logic       [   INDEX_W-1:0] same_index;
-  logic       [   INDEX_W-1:0] free_index;
-  logic       [   INDEX_W-1:0] write_index;
-  logic                        use_victim;
+  localparam logic [SUPERPAGES-1:0] LOWEST_ENTRY = {{(SUPERPAGES - 1) {1'b0}}, 1'b1};
+
+  logic [SUPERPAGES-1:0] match;
+  logic [SUPERPAGES-1:0] fill_match;
+  logic [SUPERPAGES-1:0] covered_nxt;
+  logic [SUPERPAGES-1:0] covered_r;
+  logic [SUPERPAGES-1:0] covered_next;
+  logic [SUPERPAGES-1:0] live_r;
+  logic [SUPERPAGES-1:0] live_nxt;
+  logic [SUPERPAGES-1:0] same_tag_r;
+  logic [SUPERPAGES-1:0] empty_choice_r;  // lowest empty entry, else the victim
+  logic                  free_any_r;
+  logic [SUPERPAGES-1:0] live;
+  logic [SUPERPAGES-1:0] same_tag;
+  logic [SUPERPAGES-1:0] same_level;
+  logic [SUPERPAGES-1:0] free;
+  logic [SUPERPAGES-1:0] match_r;
+  logic [SUPERPAGES-1:0] hit_live;
+  logic [SUPERPAGES-1:0] write_sel;
+  logic [   INDEX_W-1:0] victim_r;
+  logic [   INDEX_W-1:0] victim_nxt;
+  logic [SUPERPAGES-1:0] hit_first;
+  logic [SUPERPAGES-1:0] same_first;
+  logic [SUPERPAGES-1:0] free_first;
+  logic [SUPERPAGES-1:0] victim_sel;
+  logic [SUPERPAGES-1:0] write_first;
+  logic                  same_any;
+  logic                  free_any;
+  logic                  use_victim;
 
   // COMPARE
   for (genvar entry = 0; entry < SUPERPAGES; entry++) begin : g_entry
@@ -60,8 +73,16 @@ module hs_l2_superpages
       .o_match (match[entry])
     );
 
+    hs_l2_entry_match u_fill_match (
+      .i_key   (i_compare_fill_key),
+      .i_tag   (tags_r[entry]),
+      .i_level (xlates_r[entry].level),
+      .i_global(xlates_r[entry].is_global),
+      .o_match (fill_match[entry])
+    );
+
     hs_l2_fence_match u_fence_match (
-      .i_fence      (compare_fence),
+      .i_fence      (i_inv_new_fence),
       .i_vpn        (tags_r[entry].vpn),
       .i_v          (tags_r[entry].v),
       .i_asid       (tags_r[entry].asid),
@@ -74,38 +95,27 @@ module hs_l2_superpages
   end
 
   // COVERAGE
-  // Coverage is registered from the fence of the next cycle, to keep the
-  // fence compare off the hit and replacement paths. An entry written in
-  // this cycle is never covered by the fence being cleaned up, because the
-  // bank writes no fill that it covers nor in a broadcast cycle.
-  assign compare_fence = i_inv_start ? i_inv_new_fence : i_inv_fence;
+  // Coverage is registered in the broadcast cycle and then held, to keep the
+  // fence compare off the hit and replacement paths. An entry written later
+  // is never covered by the fence being cleaned up, because the bank writes
+  // no fill that it covers nor in a broadcast cycle.
+  assign covered_next = i_inv_start ? covered_nxt : (covered_r & ~write_sel);
 
   always_ff @(posedge i_clk) begin
-    covered_r <= covered_nxt & ~write_sel;
+    covered_r <= covered_next;
   end
 
   // Entries covered by the invalidation being cleaned up count as empty, for
-  // hits and for replacement alike.
-  assign live     = valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r);
-  assign free     = ~live;
-  assign same_tag = match_r & live & same_level;
+  // hits and for replacement alike. The live entries are kept in a register
+  // of their own, to keep the cleanup state off the replacement choice.
+  assign live_nxt = valid_nxt & ~({SUPERPAGES{i_inv_active_next}} & covered_next);
+  assign live = live_r;
 
   always_comb begin
     for (int entry = 0; entry < SUPERPAGES; entry++) begin
-      same_level[entry] = (xlates_r[entry].level == i_fill_xlate.level);
+      same_level[entry] = (xlates_r[entry].level == i_compare_fill_level);
     end
   end
-
-  function automatic logic [INDEX_W-1:0] first_index(logic [SUPERPAGES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
-      if (vector[entry]) begin
-        index = INDEX_W'(entry);
-      end
-    end
-    return index;
-  endfunction
 
   // COMPARE STAGE
   // The match vector is taken in every cycle and qualified again in the next
@@ -113,6 +123,7 @@ module hs_l2_superpages
   // the same tag. Only the write of the compared fill can change an entry in
   // between, because a fill takes two slots. It is not gated by i_compare,
   // whose valid arrives late, because the bank uses it only after a compare.
+  // A fill key has its own compare, which only chooses the entry it writes.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       match_r <= '0;
@@ -121,17 +132,60 @@ module hs_l2_superpages
     end
   end
 
-  assign hit_live    = match_r & live;
-  assign hit_index   = first_index(hit_live);
-  assign o_hit       = |hit_live;
-  assign o_hit_xlate = xlates_r[hit_index];
+  assign hit_live = match_r & live;
+
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_hit_first (
+    .i_bits (hit_live),
+    .o_first(hit_first),
+    .o_any  (o_hit)
+  );
+
+  always_comb begin
+    o_hit_xlate = '0;
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      o_hit_xlate = o_hit_xlate | (xlates_r[entry] & {$bits(xlate_t) {hit_first[entry]}});
+    end
+  end
 
   // REPLACEMENT
   // Same tag first, then the lowest empty entry, then the rotating victim.
-  assign same_index  = first_index(same_tag);
-  assign free_index  = first_index(free);
-  assign use_victim  = !(|same_tag) && !(|free);
-  assign write_index = (|same_tag) ? same_index : ((|free) ? free_index : victim_r);
+  // The same-tag entries and the lowest empty entry are taken in the compare
+  // cycle of the fill, and the write cycle picks among them. A broadcast in
+  // the compare cycle is left out of the choice, to keep the fence compare
+  // off it. It can only turn live entries into empty ones, so the choice
+  // never makes a second entry of one tag and never evicts a live entry
+  // while an empty one was known.
+  assign free = ~live_r;
+
+  always_ff @(posedge i_clk) begin
+    same_tag_r     <= fill_match & live_r & same_level;
+    empty_choice_r <= free_any ? free_first : victim_sel;
+    free_any_r     <= free_any;
+  end
+
+  assign same_tag = same_tag_r;
+
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_same_first (
+    .i_bits (same_tag),
+    .o_first(same_first),
+    .o_any  (same_any)
+  );
+
+  hs_first_one #(
+    .WIDTH(SUPERPAGES)
+  ) u_free_first (
+    .i_bits (free),
+    .o_first(free_first),
+    .o_any  (free_any)
+  );
+
+  assign victim_sel  = LOWEST_ENTRY << victim_r;
+  assign use_victim  = !same_any && !free_any_r;
+  assign write_first = same_any ? same_first : empty_choice_r;
 
   always_comb begin
     victim_nxt = victim_r;
@@ -143,7 +197,7 @@ module hs_l2_superpages
   always_comb begin
     write_sel = '0;
     if (i_fill) begin
-      write_sel[write_index] = 1'b1;
+      write_sel = write_first;
     end
   end
 
@@ -159,9 +213,11 @@ module hs_l2_superpages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
+      live_r   <= '0;
       victim_r <= '0;
     end else begin
       valid_r  <= valid_nxt;
+      live_r   <= live_nxt;
       victim_r <= victim_nxt;
     end
   end
@@ -177,6 +233,54 @@ module hs_l2_superpages
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live_r == (valid_r & ~({SUPERPAGES{i_inv_active}} & covered_r)))
+  else $error("hs_l2_superpages: live register differs from the valid and covered bits");
+
+  // The write choice as taken in the write cycle itself.
+  logic [SUPERPAGES-1:0] fill_match_r;
+  logic [SUPERPAGES-1:0] check_same;
+  logic [SUPERPAGES-1:0] check_free;
+  logic [SUPERPAGES-1:0] check_first;
+
+  always_ff @(posedge i_clk) begin
+    fill_match_r <= fill_match & live;
+  end
+
+  always_comb begin
+    check_first = '0;
+    for (int entry = 0; entry < SUPERPAGES; entry++) begin
+      check_same[entry] = fill_match_r[entry] && live[entry]
+          && (xlates_r[entry].level == i_fill_xlate.level);
+      check_free[entry] = !live[entry];
+    end
+    for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
+      if (check_same[entry]) begin
+        check_first = LOWEST_ENTRY << entry;
+      end
+    end
+    if (check_same == '0) begin
+      check_first = LOWEST_ENTRY << victim_r;
+      for (int entry = SUPERPAGES - 1; entry >= 0; entry--) begin
+        if (check_free[entry]) begin
+          check_first = LOWEST_ENTRY << entry;
+        end
+      end
+    end
+  end
+
+  a_write_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill && !$past(
+    i_inv_start
+  ) |-> (write_first == check_first))
+  else $error("hs_l2_superpages: entry chosen in the compare cycle differs from the write cycle");
+
+  a_write_no_live_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill |-> ((write_first & live & ~check_same) == '0) || use_victim)
+  else $error("hs_l2_superpages: live entry of another tag replaced while one was empty");
+
   a_fill_not_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_xlate.level != LEVEL_4K))
@@ -192,9 +296,9 @@ module hs_l2_superpages
 
   a_fill_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> $past(
-      i_compare
+    i_compare
   ) && ($past(
-      i_key
+    i_compare_fill_key
   ) == i_fill_key))
   else $error("hs_l2_superpages: fill without its compare");
 `endif

@@ -62,19 +62,19 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_l2_latency``)
    * - L2 hit throughput, lookups at the bank inputs
      - at least 3.4 per cycle
-     - 3.70
+     - 3.73
      - ``make test`` (``top:measure_l2_throughput``)
    * - longest wait from scheduler queue to bank, throughput load
      - at most 64 cycles
-     - 36 (mean 10.3)
+     - 34 (mean 10.2)
      - ``make test`` (``top:measure_l2_throughput``)
    * - longest acceptance-to-answer time at the ports, throughput load
      - none
-     - 72
+     - 53
      - ``make test`` (``top:measure_l2_throughput``)
    * - reads per nested 4 KiB walk
      - at most 2.5
-     - 2.11
+     - 2.09
      - ``make test`` (``top:measure_walk``)
    * - cycles per completed walk
      - at most 20
@@ -86,11 +86,11 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_sync``)
    * - ASID-wide sync, worst of 100
      - at most 400 cycles
-     - 266 (mean 262.3)
+     - 268 (mean 262.8)
      - ``make test`` (``top:measure_sync``)
    * - HFENCE.GVMA by address (VMID-wide), worst of 100
      - at most 400 cycles
-     - 267 (mean 262.0)
+     - 268 (mean 262.5)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

@@ -1695,6 +1695,36 @@
     end
   endtask
 
+  // A guest 512 GiB page over host 2 MiB pages
+  task automatic test_guest_512g_host_2m();
+    tb_vm vm;
+    ctx_t guest;
+    bit [63:0] base;
+    longint unsigned latency;
+    base = 64'h0000_0080_0000_0000;
+    vm = world.new_vm(MODE_SV48, 14'h161);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0161, vm);
+    void'(world.map_leaf(guest, vm, base, 3, make_pte(44'd0, PTE_LEAF_ALL)));
+    for (int i = 0; i < 4; i++)
+      void'(world.map_g(vm, 56'(i) * 56'h20_0000, 1,
+                        make_pte(44'h00_0730_0000 + 44'(i) * 512, i == 3 ? PTE_LEAF_ALL & ~PTE_W : PTE_LEAF_ALL)));
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+    for (int i = 0; i < 4; i++)
+      for (int access = 0; access < 4; access++) begin
+        lookup_req_t request;
+        model_rsp_t expected;
+        request = make_req(guest, base + 64'(i) * 64'h20_0000 + 64'($urandom_range(511)) * 4096 + 64'h18,
+                           access_e'(access));
+        expected = sb.model.translate(request);
+        sb.check(expected.s1_level == 3 && expected.g_level == 1,
+                 $sformatf("lookup %0d: the model walks to levels %0d and %0d, not 3 and 1", i,
+                           expected.s1_level, expected.g_level));
+        single(2 * i + (access == ACCESS_FETCH), request, latency);
+      end
+  endtask
+
   // MEASUREMENTS
   // A figure of the Targets table fails the test when it misses its target
   function automatic void report_figure(string name, string value, string target, bit met);
@@ -2015,6 +2045,7 @@
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
       "scenario_1", "scenario_2", "scenario_3": test_random_scenario();
       "access_fault_final": test_access_fault_final();
+      "guest_512g_host_2m": test_guest_512g_host_2m();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

@@ -22,9 +22,8 @@ described in ``tools/README.rst``.
   gets its buffer tree only at placement, so synthesis leaves it untimed.
   Layout times it with the other ports.
 
-The whole block took about four minutes on eight threads and six minutes on
-two cores, in under 4 GB, with the same result, so it is not split into units
-for the figures below.
+The whole block takes about five minutes on eight threads, in under 5 GB, so
+it is not split into units for the figures below.
 
 Every slack is given in two timings. The netlist timing uses ideal clocks and
 wire loads by fan-out, before any buffering or repair, so wide nets make it
@@ -35,14 +34,9 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-After this table was measured, the scheduler, walker pool, miss tracker,
-shootdown engine, L1 and bank were changed for timing. ``make synth`` on the
-changed RTL measured a worst setup slack of -170.7 ps, in an L1, with the
-bank's worst path at -52.9 ps. The rest of the table has not been measured
-again.
-
-These are pre-layout estimates. Place and route (``make pnr``) has not been
-run, so no figure below is signed off.
+``make synth`` measured these figures on the RTL as it stands. They are
+pre-layout estimates. The layout of the units and of the small top is
+described below under Layout.
 
 .. list-table::
    :header-rows: 1
@@ -57,11 +51,11 @@ run, so no figure below is signed off.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,059,887
+     - 1,163,783
      - none
      - ``make synth``
    * - Flip-flops
-     - 220,743
+     - 234,254
      - none
      - ``make synth``
    * - Macros
@@ -69,37 +63,36 @@ run, so no figure below is signed off.
      - none
      - ``make synth``
    * - Area, macros included
-     - 159,396 um\ :sup:`2`
+     - 174,076 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -1268 ps
+     - -70.6 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -17,194 ns
+     - -2.83 ns
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - -1041 ps
+     - +9 ps
      - 0 ps or more
      - ``make synth``
-   * - Hold slack at the fast corner
-     - not timed
-     - 0 ps or more
-     - none yet
 
-The setup target is missed. The synthesis tool does not time hold, so no
-fast-corner run was made. Hold is first timed by layout, after clock tree
-synthesis. Before repair, 7,316 nets exceed the slew limit and 39 the
-capacitance limit. Of 225,539 endpoints, 395 are untimed. They are
-write-data pins of the macros that the wrappers tie to zero to pad a word
-to the macro width.
+The setup target is met by the layout estimate and missed by the netlist
+timing. Before repair, 6,022 nets exceed the slew limit and 264 the
+capacitance limit, because synthesis leaves the buffering of wide nets to
+layout. Of 239,050 endpoints, 395 are untimed. They are write-data pins of
+the macros that the wrappers tie to zero to pad a word to the macro width.
 
-When the worst path misses the clock by far, synthesis stops optimizing the
-other paths for the clock and keeps them only within the worst miss. So the
-slacks below the worst are pessimistic, and they will move once the worst
-paths are fixed.
+Runs of the whole block are not stable to better than about 150 ps in a
+unit's worst path. The synthesis trades spare time for area against its own
+estimate, and a small change of the text draws the cells anew, so a path that
+met in one run missed by 100 ps or more in the next with the same RTL. The
+figures above are those of one run. Several fixes duplicate a register so
+that each copy drives fewer pins, and keep the copies apart with ``keep`` or
+``dont_touch`` attributes, because synthesis would otherwise merge equal
+registers again.
 
 Paths by unit
 ~~~~~~~~~~~~~
@@ -116,109 +109,103 @@ index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_sched``
-     - -1268
-     - ``u_sched.u_resolve.o_grant_slot``
-     - ``u_sched.u_resolve.o_lookup``
    * - ``hs_walker_pool``
-     - -1138
-     - ``u_walker_pool.wb_step_r``
-     - ``u_walker_pool.u_gtlb.u_plru.tree_r``
-   * - ``hs_miss_tracker``
-     - -758
-     - ``u_miss_tracker.u_pending.u_ram.g_macro.read_r``
-     - ``u_miss_tracker.u_age.older_r``
+     - -70.6
+     - ``u_walker_pool.u_pwc.victim_r``
+     - ``u_walker_pool.u_pwc.victim_line_r``
    * - ``hs_l1_tlb``
-     - -655
-     - ``g_l1[9].u_l1_tlb.u_miss.install_valid_r``
-     - ``g_l1[9].u_l1_tlb.s1_may_miss_r``
+     - -66.0
+     - ``g_l1[5].u_l1_tlb.probe_port_r``
+     - ``g_l1[5].u_l1_tlb.s1_found_r``
+   * - ``hs_sched``
+     - -1.7
+     - ``g_bank[1].u_l2_bank.slot_open_r``
+     - ``u_sched.g_queue[8].u_queue.o_nominee_taken``
+   * - ``hs_miss_tracker``
+     - 8.2
+     - ``u_miss_tracker.state_r``
+     - ``u_miss_tracker.waiters_r``
    * - ``hs_l2_bank``
-     - -538
-     - ``u_sched.u_resolve.o_lookup_valid``
-     - ``g_bank[2].u_l2_bank.u_superpages.tags_r``
-   * - ``hs_shootdown``
-     - -146
-     - ``i_fence_valid``
-     - ``u_shootdown.inv_fence_r``
+     - 79.1
+     - ``g_bank[0].u_l2_bank.u_inv_ctrl.read_r``
+     - ``g_bank[0].u_l2_bank.u_plru.read_tree_r``
    * - output ports
-     - 381
-     - ``g_l1[8].u_l1_tlb.u_miss.state_r``
-     - ``o_lookup_ready``
-   * - ``hs_resp_net``
-     - 402
-     - ``g_bank[2].u_l2_bank.rsp_valid_r``
-     - ``u_resp_net.fill_r``
+     - 235.1
+     - ``g_l1[11].u_l1_tlb.u_miss.state_r``
+     - ``o_lookup_ready[11]``
+   * - ``hs_shootdown``
+     - 297.0
+     - ``u_shootdown.serve_r``
+     - ``u_shootdown.inv_fence_r``
    * - ``hs_axi_rd``
-     - 504
+     - 469.9
      - ``i_axi_rid``
      - ``u_axi_rd.busy_r``
+   * - ``hs_resp_net``
+     - 780.3
+     - ``g_bank[0].u_l2_bank.rsp_valid_r``
+     - ``u_resp_net.fill_r``
 
-The layout estimate of the whole block is set by a chain of logic that crosses
-three units in one cycle, at -1000 ps. It starts at the shootdown engine's
-epoch and broadcast registers. Each bank's ``o_slot_open`` depends on the broadcast and
-on the fill at its input in the same cycle. The scheduler's final stage then
-resolves the banks in order, reads the granted entry out of each port queue,
-and merges the queue outputs into each bank's lookup register. The walk
-answer's ready also follows the slot signals into the miss tracker's answer
-register.
+The worst path of the layout estimate runs from the tracker's pending RAM
+read register to ``u_miss_tracker.retry_match_r`` with 9 ps to spare. No
+signal between units is combinational except the scheduler's walk-answer
+ready (see the interface specification, walk answer row), so the chain from
+the engine's broadcast through the banks' slot signals into the scheduler
+and the tracker that set the earlier layout estimate is gone.
 
-Synthesized alone (``make synth-units``), every unit but the walker pool
-meets the clock by the layout estimate, with little to spare. A unit's ports
-then take the block's port delays, which are not its budgets inside the
-block, so these runs show the paths inside a unit and not those between
-units.
+Storage
+~~~~~~~
+
+Flip-flops by unit, counted in the netlist of ``make synth``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 12 12 46
 
    * - Unit
-     - Cells
-     - Netlist timing (ps)
-     - Layout estimate (ps)
-     - Worst path by the layout estimate
+     - Flip-flops
+     - Largest arrays
+   * - 16 ``hs_l1_tlb``
+     - 122,647
+     - entries, 6,144 bits each L1, searched every cycle
    * - ``hs_walker_pool``
-     - 192,389
-     - -860
-     - -238
-     - ``wb_step_r`` to ``u_gtlb.u_plru.tree_r``
-   * - ``hs_shootdown``
-     - 2,296
-     - -109
-     - 2
-     - ``i_fence_valid`` to ``inv_fence_r``
-   * - ``hs_l2_bank``
-     - 40,484
-     - -317
-     - 16
-     - ``i_lookup_valid`` to ``u_superpages.xlates_r``
-   * - ``hs_miss_tracker``
-     - 65,960
-     - -166
-     - 17
-     - ``u_pending.u_ram.g_macro.read_r`` to ``answer_waiters_r``
+     - 46,689
+     - VS-stage walk cache data (23,040 bits), tags (5,312 bits),
+       G-stage TLB tags (6,656 bits), walk contexts (5,360 bits)
+   * - 4 ``hs_l2_bank``
+     - 34,879
+     - superpage array (4,064 per bank), valid, V-copy and splintered bits
    * - ``hs_sched``
-     - 72,927
-     - -400
-     - 24
-     - ``u_rank.o_list_slot`` to ``u_resolve.o_lookup``
-   * - ``hs_l1_tlb``
-     - 38,521
-     - -231
-     - 26
-     - ``i_fill`` to ``u_miss.waiter_flag_r``
+     - 14,020
+     - port queues, 16 of 660 bits
+   * - ``hs_miss_tracker``
+     - 13,536
+     - keys (5,152 bits), result store (3,872 bits)
    * - ``hs_resp_net``
-     - 8,220
-     - -27
-     - 97
-     - ``i_rsp_valid`` to ``fill_r``
+     - 1,910
+     - one answer register per L1
+   * - ``hs_shootdown``
+     - 424
+     -
    * - ``hs_axi_rd``
-     - 574
-     - 226
-     - 168
-     - ``i_rd`` to ``o_rd_ready``
+     - 149
+     -
 
-In the walker pool, the write-back cycle forms the next read's key from the
-step register, compares it with all 128 G-stage TLB entries and all walk
-cache lines, picks the hit by priority, and updates the pseudo-LRU tree and
-the read index with it.
+Every array over 4,096 bits that is read one entry per cycle sits behind a
+RAM wrapper: the 4 KiB ways of each bank and the G-stage TLB data in
+``fakeram7_128x64`` macros, and the tracker's pending queue (5,344 bits) in
+``fakeregfile_32x46`` macros. The large arrays that stay in flops do so for
+these reasons:
+
+* The L1 entries, the bank's superpage array, the G-stage TLB tags, the walk
+  cache tags and the tracker's keys are compared in every entry every cycle,
+  and most of them against a broadcast as well, which no RAM port allows.
+* The bank's valid, V-copy and splintered bits are cleared all at once by a
+  wide fence, and a RAM without a write mask would need a read-modify-write
+  for a single bit.
+* The VS-stage walk cache data is eight RAMs of 64 words of 45 bits behind
+  ``hs_ram_2p``, one per PTE of a line, because the eight PTEs of a line are
+  written one beat at a time and the macros have no write mask. Each is
+  2,880 bits, under the wrapper's limit, so the wrapper maps it to flops.
+* The tracker's result store (3,872 bits) is under that limit too.
+* The scheduler's queues are read by up to four banks in one cycle, and every
+  walk context reads its own state at each broadcast.

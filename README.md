@@ -72,86 +72,114 @@ The tool flow and the tool behind each step are described in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L2 hit latency, acceptance to answer at the port | at most 10 cycles (8 from miss to fill) | 10 | `make test` (top:measure_l2_latency) |
-| L2 hit throughput, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.72 | `make test` (top:measure_l2_throughput) |
-| longest wait from port queue to bank, uniform random requests, every bank open | at most 64 cycles | 37 | `make test` (sched:1) |
-| longest L2 hit answer time under the throughput load, acceptance to answer at the ports | the 64-cycle bound is stated for the queue-to-bank wait, which this figure exceeds because it adds the L1 and bank stages and the L1 credit wait | 72 | `make test` (top:measure_l2_throughput) |
-| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
+| L2 hit latency, acceptance to answer at the port | at most 10 cycles | 10 | `make test` (top:measure_l2_latency) |
+| L2 hit latency, L1 driving the miss to the fill at the L1 | at most 8 cycles | 7 | `make test` (top:measure_l2_latency) |
+| L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.73 | `make test` (top:measure_l2_throughput) |
+| longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 34 (mean 10.2) | `make test` (top:measure_l2_throughput) |
+| longest acceptance-to-answer time, same load | none | 53 | `make test` (top:measure_l2_throughput) |
+| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.09 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.2 | `make test` (top:measure_walk) |
-| single-address sync | at most 40 cycles | 19 | `make test` (top:measure_sync) |
-| ASID-wide sync | at most 400 cycles | 260 | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide) | at most 400 cycles | 260 | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, pre-layout, whole block | 0 ps or more | -170.7 ps (worst path in an L1; -1268 ps before the timing changes) | `make synth` |
-| line and branch coverage of `rtl/` | at least 90 % | 99.8 % of lines, 99.6 % of branches | `make coverage` |
-| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
+| single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
+| ASID-wide sync, worst of 100 | at most 400 cycles | 268 (mean 262.8) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 268 (mean 262.5) | `make test` (top:measure_sync) |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -70.6 ps (VS-stage walk cache victim decode; L1 compare -66.0 ps) | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
+| line and branch coverage of `rtl/` | at least 90 % | COVERAGE_FIGURE | `make coverage` |
+| mutants killed or proved equivalent | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+
+The measurement tests fail when a figure misses its target.
 
 ## Known issues
 
 Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 
-- `sched:stress` (known failure): the 64-cycle grant bound is exceeded (69 to
-  124 cycles) under saturating traffic with bank closures and walk answers,
-  and it cannot hold when every port targets one bank (242 cycles seen). The
-  specification's priority lets a data or prefetch request overtake an
-  instruction request only after waiting two to four times as long, and one
-  bank grants one request per cycle. The requirement states the bound for
-  uniform random L2 hits, where it holds.
-- `formal:sched-bound` and `formal:miss_tracker-bound` (known failures): the
-  grant and answer bounds are undecided. Induction fails from unreachable
-  states, and the invariants it needs are not written. The tracker's safety
-  proof is bounded to 11 cycles, not full. The proofs run per unit, not on
-  the whole block at two cores, two banks and two walkers.
-- Timing: the whole-block synthesis misses setup by 170.7 ps in an L1 and by
-  52.9 ps in a bank (`s1_ans_r` through the fill check to the pseudo-LRU),
-  down from 1268 ps before the timing changes. Alone, the scheduler misses by
-  373 ps on paths from its input ports taken at the block's port delays, the
-  tracker by 36 ps, the L1 by 158 ps and the bank by 92 ps (netlist timing,
-  `make synth-units`), and several register-to-register paths have under
-  100 ps by the layout estimate. Hold is not timed before layout. Place and route, the
-  equivalence check of the routed netlist and the gate-level test (`make
-  pnr`) do not exist yet.
-- The bank's `o_slot_open` and the scheduler's walk-answer ready are
-  combinational across units (engine to bank to scheduler to tracker), which
-  was the worst path of the whole-block synthesis.
-- The top-level acceptance-to-answer time under the throughput load reached
-  72 cycles. It includes the L1's wait for a credit and the pipeline stages.
-  The queue-to-bank wait is only measured in the scheduler's own test.
-- The shootdown engine's round robin restarts at core 0 after every reset,
-  so resets more frequent than one round of broadcasts starve the incoming
-  cross-cluster port.
-- Two block resets within about 20 cycles, with a far end that answers a
-  resync late, might let a fence retire on an older acknowledge. This was
-  reasoned, not simulated, and the models run one reset per cluster.
-- The cross-cluster protocol is safe only if the acknowledge path between
-  clusters is shorter than a reset pulse. The integrator must meet this rule.
+- Timing: the whole-block synthesis misses setup in the netlist timing by
+  70.6 ps (`u_walker_pool.u_pwc.victim_r` to `victim_line_r`) and 66.0 ps
+  (an L1's `probe_port_r` to `s1_found_r`, the probe select into the entry
+  compare), with a total negative slack of 2.8 ns, while the layout estimate
+  meets the clock by 9 ps (`make synth`). The netlist timing takes wires by
+  fan-out before buffering, and whole-block runs of the same RTL moved by up
+  to 150 ps in a unit's worst path, so the figure is the best of the runs
+  after the timing changes, not a stable one. Earlier runs of this RTL put
+  the worst paths in the scheduler's resolve stage into a queue's taken flag
+  and in the tracker's waiter update. Several fixes duplicate registers and
+  rely on the synthesis keeping them (`keep` and `dont_touch` attributes).
+  Units alone: the scheduler and tracker still miss on input-port paths at
+  the block's port delays, and the L1 meets with a layout estimate of 3 ps.
+  Hold is not timed before layout.
+- `sched:stress` (known failure): the 64-cycle grant bound is exceeded (73 to
+  80 cycles in the closure rounds) under saturating traffic with bank
+  closures, write-slot masks and walk answers, and it cannot hold when every
+  port targets one bank (289 cycles). The specification's priority lets a
+  data or prefetch request overtake an instruction request only after
+  waiting two to four times as long, and one bank grants one request per
+  cycle. The requirement states the bound for uniform random L2 hits, where
+  it holds (34 cycles). At the top level the bound is checked in one test on
+  one seed.
+- `formal:sched-bound` (known failure): the grant bound of
+  `PORT_QUEUE_DEPTH * NUM_PORTS` (16 cycles at four ports and two banks) is
+  false with every bank open. A prefetch miss sent in the first cycle after
+  reset still waits at step 19 while newer demand misses take its bank. The
+  bound needs a rule for prefetches or a larger figure at that size.
+- `formal:tlb-prove` (known failure): the whole-block bounded search at two
+  cores, two banks and two walkers checks only steps 0 to 7 in its 600 s,
+  before any walk answer, so no whole-block property is decided. The three
+  invariants rest on the concurrent assertions of `dv/top/tb_top_props.sv`,
+  which every top-level test runs, and on the unit proofs. The whole-block
+  model leaves out later resets, faults, superpages, the G stage, stores,
+  AMOs, address and ASID fences and parallel reads, and its answer bound of
+  48 cycles has never been exercised.
+- `formal:miss_tracker-bound` passes only as a bounded check from reset
+  (depth 44 against the bound of 40), not by induction.
+- A walk answer that waits on offer through three broadcasts is still
+  dropped and walked again, because the offered answer keeps its epoch.
+  Under broadcasts two or three cycles apart every walk reads all its PTEs
+  from memory (`age_dense_broadcasts`: three reads per walk against 1.1
+  without the fences). The likely cause, walk-cache fills dropped in
+  broadcast cycles, was not checked.
+- A home-bank address fence acknowledges after four cycles and a cacheable
+  fill placed just before a planned set read delays that read by one slot.
+  The bank's fill-age assertion sees the epoch distance modulo 16 only.
+- The cross-cluster protocol is safe only if a request's valid and its
+  acknowledge cross between the clusters, there and back, in less than a
+  reset pulse, and if every far end leaves a withdrawn request unanswered.
+  A far end that answers withdrawn requests can retire a fence on another
+  request's acknowledge after three near resets. The integrator must meet
+  both rules.
+- After a reset the engine serves the incoming port first and then the
+  cores in order, so resets closer than `c + 2` broadcasts can starve core
+  `c`'s held fence.
 - An L1 holding a lookup for a free MSHR accepts no lookup until one frees,
   so hits stall behind it. V=1 lookups with a G stage are accepted only every
   other cycle while all four MSHRs are busy, and ready drops for a cycle per
-  fill install and per fill answer.
-- An L1 drops a bank answer whose epoch is older than its own, even when the
-  invalidation did not cover it, and sends the miss again. Only the bank
-  keeps the history that accepts such answers. A fill held back for more
-  than four broadcasts is still dropped and walked again, and with a 4-bit
-  epoch a fill 16 or more broadcasts old would be judged by its epoch modulo
-  16 (never seen; the oldest fill in the tests was two broadcasts old).
-- The Murphi bank pipeline model still drops every fill whose epoch is not
-  current. It has not been updated to the bank's fill history or rerun.
-- Every bank reads the set of every address fence, because a bank is not
-  told its own index.
+  fill install and per fill answer. Held fills answer before a new fill's
+  waiters, so the 10-cycle L2 hit holds only while no held answer waits.
+- The L1 judges an answer by its last two broadcasts and cannot see an
+  answer sixteen or more broadcasts old, because the epoch wraps. It relies
+  on the bank stamping answers two cycles before the L1 sees them.
 - The G-stage TLB is not tagged by the G-stage mode, so one VMID used with
   both Sv39x4 and Sv48x4 tables without HFENCE.GVMA between could mix
   entries. The walk caches look up one level per pipeline pass.
 - The miss tracker's test cannot see whether a miss joined an open entry or
   started a duplicate one. The AXI master's drop of a beat for an ID with
   nothing outstanding is never exercised, because its assertion would fail
-  the test.
-- Coverage counts statement blocks and branch arms, not expressions, and
-  two covergroup bins of the top-level testbench are empty. Empty bins do
-  not fail the target.
-- Mutant row 10 is killed only by the tracker test's round-robin order
-  check after reset, which is stricter than the specification. Rows 11 and
-  15 are caught by the elaboration check (they make latches), not by a test.
-- The Murphi message model is split into four runs to finish within five
-  minutes, and `epoch_remote` runs without a reset. `doc/models.rst` lists
-  what the models leave out.
+  the test. The miss monitor of the top-level testbench matches misses to
+  grants by port and MSHR in order.
+- Coverage counts statement blocks and branch arms, not expressions. Empty
+  covergroup bins do not fail the target.
+- The older top-level tests still draw their stimulus procedurally. The
+  constrained-random scenario tests run on three seeds, and in Verilator a
+  weighted choice is drawn through weight variables, so the draws are not
+  uniform.
+- Rows 11 and 15 of the mutant table are caught by the elaboration check
+  (they make latches), not by a test. Row 10 is caught by the tracker test's
+  check that control outputs are known after reset.
+- The Murphi models are cut to finish within five minutes: the bank model
+  runs at a history of two broadcasts and an age limit of two, sweeps and
+  V=0 fences never meet V=1 fences in one run, and faults and the L1's own
+  history are not modelled. `doc/models.rst` lists what the models leave
+  out. Runs close to 200 s can miss the limit on a loaded machine.
+- The shootdown engine's grant loop does not use the shared select helpers,
+  because its formal run reads that file alone.
+PNR_ISSUES

@@ -73,10 +73,17 @@ module hs_tracker_rr #(
       // masked bit is always clear, which moves the span up by one.
       for (genvar step = 0; step < LEVELS; step++) begin : g_level
         localparam int unsigned LOW = (1 << step) + 2;
-        (* keep *) logic [OFFER_W-1:LOW] joined;
 
-        assign joined = level[step][OFFER_W-1:LOW] | level[step][OFFER_W-1-(1<<step):2];
-        assign level[step+1] = {joined, level[step][LOW-1:0]};
+        // A step whose span lies above the vector, as in the narrow builds,
+        // passes the level through.
+        if (LOW < OFFER_W) begin : g_join
+          (* keep *) logic [OFFER_W-1:LOW] joined;
+
+          assign joined = level[step][OFFER_W-1:LOW] | level[step][OFFER_W-1-(1<<step):2];
+          assign level[step+1] = {joined, level[step][LOW-1:0]};
+        end else begin : g_pass
+          assign level[step+1] = level[step];
+        end
       end
 
       assign below = level[LEVELS];

@@ -1,0 +1,227 @@
+# PLACE AND ROUTE
+# Outside CI. Each run synthesizes its top with gatesyn, lays it out under the
+# stock OpenROAD flow scripts with laypnr as their OpenROAD, reads the flow's
+# reports with pnr/report.tcl and proves the routed netlist equal to the RTL
+# with eqcheck. The layout config and report script are in pnr/, the
+# constraints are syn/constraints.sdc. Read after tools/synth.mk.
+PNR_CORES ?= 3
+PNR_TIMEOUT ?= 14400
+PNR_TOOL ?= /usr/local/bin/laypnr
+PNR_CONFIG := pnr/config.mk
+PNR_REPORT := pnr/report.tcl
+PNR_SDC := syn/constraints.sdc
+
+# The small top is laid out whole and each unit alone at full size. A run
+# reduced by its parameters lists them in PNR_PARAMS_<run> as -G words.
+PNR_UNITS := hs_walker_pool hs_sched hs_miss_tracker hs_l2_bank hs_l1_tlb hs_resp_net hs_shootdown hs_axi_rd
+PNR_RUNS := hs_tlb_small $(PNR_UNITS)
+pnr_top = $(if $(filter hs_tlb_small,$(1)),$(TOP),$(1))
+pnr_list = $(if $(filter hs_tlb_small,$(1)),$(SMALL_LIST),$(FULL_LIST))
+
+# The heavy steps of a run (synthesis, layout, equivalence) hold one of two
+# lanes, so that at most two of them run at once: the small top in one lane,
+# the units one after another in the other.
+pnr_lane = $(if $(filter hs_tlb_small,$(1)),1,2)
+define PNR_LANE
+take_lane() {
+  mkdir -p $(BUILD)/pnr
+  exec {lane_fd}> $(BUILD)/pnr/lane$(1).lock
+  flock $$lane_fd
+}
+endef
+
+PNR_CELL_LIBS := $(filter-out %fakeram7_128x64.lib %fakeregfile_32x46.lib,$(SYNTH_LIBS))
+PNR_MACRO_LIBS := $(filter %fakeram7_128x64.lib %fakeregfile_32x46.lib,$(SYNTH_LIBS))
+
+# SYNTHESIS FOR LAYOUT
+# As make synth, but registers keep the polarity of the source and each
+# synchronous reset gets a gate where the cells would keep an unknown value,
+# so that the netlist leaves reset known in simulation. The stages guide the
+# equivalence check, and the reference is the RTL as read.
+$(BUILD)/pnr/%/synth.result: FORCE
+	@$(RECORD)
+	$(call PNR_LANE,$(call pnr_lane,$*))
+	dir=$(BUILD)/pnr/$*/synth
+	top=$(call pnr_top,$*)
+	take_lane
+	rm -rf $$dir
+	mkdir -p $$dir
+	start=$$(date +%s)
+	rc=0
+	TMPDIR=/tmp gatesyn --top $$top --threads $(PNR_CORES) $(SYNTH_LIBS:%=--lib %) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) \
+	  --same-polarity --reset i_rst_n --reset-gates --gates-where-needed --stages $$dir/stages \
+	  -o $$dir/$$top.v -f $(call pnr_list,$*) $(PNR_PARAMS_$*) > $$dir/messages.txt 2>&1 || rc=$$?
+	if [ $$rc -eq 0 ]; then
+	  gatesyn ref --top $$top $(PNR_MACRO_LIBS:%=--lib %) -o $$dir/ref.v --findings $$dir/ref.found \
+	    -f $(call pnr_list,$*) $(PNR_PARAMS_$*) > $$dir/ref.txt 2>&1 || rc=$$?
+	fi
+	seconds=$$(( $$(date +%s) - start ))
+	summary=$$(sed -n 's/^Note: \[FLOW-040\] //p' $$dir/messages.txt)
+	if [ $$rc -ne 0 ] || [ ! -f $$dir/$$top.v ] || [ ! -f $$dir/ref.v ]; then
+	  record FAIL synth:$* FAIL "exit $$rc, see $$dir/messages.txt and $$dir/ref.txt" $@ $$dir/messages.txt
+	elif grep -Eq '^(Warning|ERROR|Error)' $$dir/messages.txt $$dir/ref.txt; then
+	  record FAIL synth:$* FAIL "warnings or errors, see $$dir/messages.txt and $$dir/ref.txt" $@ $$dir/messages.txt
+	elif grep -Eq '^(x|z|undriven|latch|full_case|parallel_case|stop) ' $$dir/ref.found; then
+	  record FAIL synth:$* FAIL "the reference holds unknown or undriven values, see $$dir/ref.found" $@
+	else
+	  record PASS synth:$* PASS "$$seconds s, $$summary" $@
+	fi
+
+# LAYOUT
+# The netlist and the constraints are put in place of the flow's own
+# synthesis, and -o keeps make from redoing it. The report script then runs
+# in the flow's environment and prints the run's table; its last line says
+# whether every figure is met.
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(abspath $(BUILD)/pnr/$(1)/flow) DESIGN_NAME=$(call pnr_top,$(1)) DESIGN_NICKNAME=$(1) \
+  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$(1)/synth/$(call pnr_top,$(1)).v) \
+  OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES)
+pnr_results = $(abspath $(BUILD)/pnr/$(1)/flow/results/asap7/$(1)/base)
+
+$(BUILD)/pnr/%/layout.result: $(BUILD)/pnr/%/synth.result
+	@$(RECORD)
+	$(call PNR_LANE,$(call pnr_lane,$*))
+	dir=$(BUILD)/pnr/$*
+	results=$(call pnr_results,$*)
+	netlist=$$dir/synth/$(call pnr_top,$*).v
+	rm -rf $$dir/flow $$dir/report.txt
+	if [ ! -f $$netlist ]; then
+	  record FAIL pnr:$* MISSING "no netlist, see $(BUILD)/pnr/$*/synth.result" $@
+	  exit 0
+	fi
+	take_lane
+	mkdir -p $$results
+	cp -p $$netlist $$results/1_2_yosys.v
+	cp -p $(PNR_SDC) $$results/1_2_yosys.sdc
+	start=$$(date +%s)
+	rc=0
+	timeout $(PNR_TIMEOUT) $(call pnr_flow,$*) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
+	  > $$dir/flow.log 2>&1 || rc=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	if [ $$rc -ne 0 ]; then
+	  record FAIL pnr:$* FAIL "flow exit $$rc after $$seconds s, see $$dir/flow.log" $@ $$dir/flow.log
+	  exit 0
+	fi
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report > $$dir/report.log 2>&1
+	awk '/^run / { table = 1 } table' $$dir/report.log > $$dir/report.txt
+	cat $$dir/report.txt
+	verdict=$$(tail -n 1 $$dir/report.txt)
+	misses=$$(grep -c '^miss: ' $$dir/report.txt)
+	if [ "$$verdict" = "layout passes" ]; then
+	  record PASS pnr:$* PASS "$$seconds s, every net routed, no DRC violation, setup and hold met at every corner" $@
+	elif [ "$$verdict" = "layout fails" ]; then
+	  record FAIL pnr:$* FAIL "$$seconds s, $$misses misses, see $$dir/report.txt" $@
+	else
+	  record FAIL pnr:$* FAIL "the report script gave no verdict, see $$dir/report.log" $@ $$dir/report.log
+	fi
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# eqcheck refuses inputs in its working folder and paths through links, so
+# it runs in a real folder with the inputs one folder below.
+PNR_EQ_BUDGET ?= 5400
+
+$(BUILD)/pnr/%/eqcheck.result: $(BUILD)/pnr/%/layout.result
+	@$(RECORD)
+	$(call PNR_LANE,$(call pnr_lane,$*))
+	dir=$(BUILD)/pnr/$*/eqcheck
+	synth=$(BUILD)/pnr/$*/synth
+	routed=$(call pnr_results,$*)/6_final.v
+	rm -rf $$dir
+	mkdir -p $$dir/in
+	missing=
+	for file in $$routed $$synth/ref.v $$synth/ref.v.boxes $$synth/stages/hints.lec; do
+	  [ -f $$file ] || missing="$$missing $$file"
+	done
+	if [ -n "$$missing" ]; then
+	  record FAIL eqcheck:$* MISSING "not found:$$missing" $@
+	  exit 0
+	fi
+	cp $$routed $$dir/in/routed.v
+	cp $$synth/ref.v $$synth/ref.v.boxes $$dir/in/
+	cp -r $$synth/stages $$dir/in/stages
+	{
+	  echo "input_paths:"
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
+	  echo "verilog_design1_top: '$(call pnr_top,$*)'"
+	  echo "verilog_design2_top: '$(call pnr_top,$*)'"
+	  echo "liberty_files: [$$(printf "'%s', " $(PNR_CELL_LIBS) | sed 's/, $$//')]"
+	  echo "mode: replace"
+	  echo "golden_x: free"
+	  echo "coarse_cells: true"
+	  echo "clock: ['i_clk']"
+	  echo "hints: ['in/stages']"
+	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"
+	  echo "threads: $(PNR_CORES)"
+	} > $$dir/job.yaml
+	take_lane
+	start=$$(date +%s)
+	rc=0
+	(cd $$dir && eqcheck --config job.yaml) > $$dir/eqcheck.log 2>&1 || rc=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	verdict=$$(grep -o 'Verdict: [A-Z ]*' $$dir/eqcheck.log | tail -n 1)
+	if [ $$rc -eq 0 ]; then
+	  record PASS eqcheck:$* PASS "$$seconds s, routed netlist equal to the RTL ($$verdict)" $@
+	else
+	  record FAIL eqcheck:$* FAIL "exit $$rc after $$seconds s ($$verdict), see $$dir/eqcheck.log" $@ $$dir/eqcheck.log
+	fi
+
+# GATE-LEVEL TESTS OF THE SMALL TOP
+# The synthesized netlist runs from X with the kit's cell models, without
+# their timing, and models of the macros from dv/gate. The testbench takes
+# its sizes from hs_pkg, so it gets a copy whose core, bank and walker counts
+# are those of the small top's file list.
+PNR_GATE_TEST := random
+PNR_GATE_RESULTS := $(BUILD)/pnr/gate/top-$(PNR_GATE_TEST).result $(BUILD)/pnr/gate/reset-x.result
+PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+$(BUILD)/pnr/gate/hs_pkg.sv: rtl/hs_pkg.sv $(SMALL_LIST)
+	@mkdir -p $(dir $@)
+	awk 'FILENAME != "rtl/hs_pkg.sv" && /^-G/ { sub(/^-G/, ""); split($$0, pair, "="); size[pair[1]] = pair[2]; next }
+	  { for (name in size) if ($$0 ~ "localparam int unsigned " name " = ") sub(/= [0-9]+;/, "= " size[name] ";"); print }' \
+	  $(SMALL_LIST) rtl/hs_pkg.sv > $@
+
+$(BUILD)/pnr/gate/files.f: $(BUILD)/pnr/gate/hs_pkg.sv $(BUILD)/pnr/hs_tlb_small/synth.result
+	@{
+	  echo $(BUILD)/pnr/gate/hs_pkg.sv
+	  printf '%s\n' $(PNR_CELL_MODELS)
+	  echo dv/gate/fakeram7_128x64.sv
+	  echo dv/gate/fakeregfile_32x46.sv
+	  echo $(BUILD)/pnr/hs_tlb_small/synth/$(TOP).v
+	  echo +incdir+dv/top
+	  grep -v -e '^-f' -e 'incdir' dv/top/files.f
+	  echo dv/gate/tb_reset_x.sv
+	} > $@
+
+$(BUILD)/pnr/gate/top-%.result: $(BUILD)/pnr/gate/files.f
+	@$(RECORD)
+	seed=$$(awk -v name=$* '$$1 == name { print $$2; exit }' dv/top/tests.txt)
+	$(call run_sim_test,gate:top-$*,$(BUILD)/pnr/gate/files.f,tb_top,$$seed,-nospecify +test=$*,$(BUILD)/pnr/gate/top-$*.log,$@)
+
+$(BUILD)/pnr/gate/reset-x.result: $(BUILD)/pnr/gate/files.f
+	@$(RECORD)
+	$(call run_sim_test,gate:reset-x,$(BUILD)/pnr/gate/files.f,tb_reset_x,1,-nospecify,$(BUILD)/pnr/gate/reset-x.log,$@)
+
+# ALL RUNS
+PNR_RESULTS := $(foreach run,$(PNR_RUNS),$(foreach step,synth layout eqcheck,$(BUILD)/pnr/$(run)/$(step).result)) \
+  $(PNR_GATE_RESULTS)
+
+# The tables of all layout runs, under one header.
+define PNR_TABLES
+header=
+for run in $(PNR_RUNS); do
+  report=$(BUILD)/pnr/$$run/report.txt
+  [ -f $$report ] || continue
+  [ -n "$$header" ] || sed -n 1p $$report
+  header=1
+  sed -n 2p $$report
+done
+endef
+
+# One run alone, such as make pnr-hs_sched.
+$(PNR_RUNS:%=pnr-%): pnr-%: $(BUILD)/pnr/%/eqcheck.result
+	@$(call summarize,$(BUILD)/pnr/$*/synth.result $(BUILD)/pnr/$*/layout.result $^)
+
+.PHONY: $(PNR_RUNS:%=pnr-%)

@@ -280,5 +280,14 @@ synth: $(SYNTH_RESULTS)
 synth-units: $(SYNTH_UNIT_RESULTS)
 	@$(call summarize,$^)
 
+# PLACE AND ROUTE
+# Outside CI. The rules are in tools/pnr.mk.
+include tools/pnr.mk
+
+.PHONY: pnr
+pnr: $(PNR_RESULTS)
+	@$(PNR_TABLES)
+	$(call summarize,$^)
+
 clean:
 	rm -rf $(BUILD)

@@ -12,6 +12,28 @@ set_input_delay -clock core_clock -min 40 $data_inputs
 set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock core_clock -min -20 [all_outputs]
 
+# UNITS ALONE
+# Inside the block some unit inputs come straight from a register of another
+# unit. A run of such a unit alone gives those inputs a register's
+# clock-to-output time and a wire across the block (15 % of the period) in
+# place of the block's port delay, so that it times the paths the block has.
+# The scheduler's inputs all come from registers: the L1 miss ports, the
+# banks' slot-open and the tracker's walk answer. The tracker's fill reports,
+# walk results and broadcast valid come from registers of the banks, the
+# walker pool and the shootdown engine. Its walk answer ready keeps the full
+# port delay, which is its budget behind the scheduler. The whole-block run
+# has none of these ports and is not changed.
+# A unit is known by an input that only it has: the scheduler by its
+# slot-open inputs, the tracker by its fill reports.
+set unit_registered_inputs [dict create \
+  i_slot_open* {i_miss* i_slot_open* i_walk_ans*} \
+  i_fill_report* {i_fill_report* i_walk_done* i_inv_valid}]
+dict for {mark inputs} $unit_registered_inputs {
+  if {[llength [get_ports -quiet $mark]] > 0} {
+    set_input_delay -clock core_clock -max [expr {0.15 * $clock_period}] [get_ports $inputs]
+  }
+}
+
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -182,7 +182,7 @@ PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT
 
 $(BUILD)/pnr/gate/hs_pkg.sv: rtl/hs_pkg.sv $(SMALL_LIST)
 	@mkdir -p $(dir $@)
-	awk 'FILENAME != "rtl/hs_pkg.sv" && /^-G/ { sub(/^-G/, ""); split($$0, pair, "="); size[pair[1]] = pair[2]; next }
+	awk 'FILENAME != "rtl/hs_pkg.sv" { if (sub(/^-G/, "")) { split($$0, pair, "="); size[pair[1]] = pair[2] }; next }
 	  { for (name in size) if ($$0 ~ "localparam int unsigned " name " = ") sub(/= [0-9]+;/, "= " size[name] ";"); print }' \
 	  $(SMALL_LIST) rtl/hs_pkg.sv > $@
 

@@ -30,7 +30,6 @@ take_lane() {
 }
 endef
 
-PNR_CELL_LIBS := $(filter-out %fakeram7_128x64.lib %fakeregfile_32x46.lib,$(SYNTH_LIBS))
 PNR_MACRO_LIBS := $(filter %fakeram7_128x64.lib %fakeregfile_32x46.lib,$(SYNTH_LIBS))
 
 # SYNTHESIS FOR LAYOUT
@@ -149,7 +148,7 @@ $(BUILD)/pnr/%/eqcheck.result: $(BUILD)/pnr/%/layout.result
 	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"
 	  echo "verilog_design1_top: '$(call pnr_top,$*)'"
 	  echo "verilog_design2_top: '$(call pnr_top,$*)'"
-	  echo "liberty_files: [$$(printf "'%s', " $(PNR_CELL_LIBS) | sed 's/, $$//')]"
+	  echo "liberty_files: [$$(printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')]"
 	  echo "mode: replace"
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
@@ -163,7 +162,7 @@ $(BUILD)/pnr/%/eqcheck.result: $(BUILD)/pnr/%/layout.result
 	rc=0
 	(cd $$dir && eqcheck --config job.yaml) > $$dir/eqcheck.log 2>&1 || rc=$$?
 	seconds=$$(( $$(date +%s) - start ))
-	verdict=$$(grep -o 'Verdict: [A-Z ]*' $$dir/eqcheck.log | tail -n 1)
+	verdict=$$(grep -o 'Verdict: [A-Z]*' $$dir/eqcheck.log | tail -n 1)
 	if [ $$rc -eq 0 ]; then
 	  record PASS eqcheck:$* PASS "$$seconds s, routed netlist equal to the RTL ($$verdict)" $@
 	else

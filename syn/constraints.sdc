@@ -23,9 +23,13 @@ set_output_delay -clock core_clock -min -20 [all_outputs]
 # walker pool and the shootdown engine. Its walk answer ready keeps the full
 # port delay, which is its budget behind the scheduler. The whole-block run
 # has none of these ports and is not changed.
-# A unit is known by an input that only it has: the scheduler by its
-# slot-open inputs, the tracker by its fill reports.
+# The L1's fills leave a register of the response network, its broadcasts one
+# of the shootdown engine and its miss credits one of the scheduler. Its
+# lookups come from the core and keep the port delay.
+# A unit is known by an input that only it has: the L1 by its miss credits,
+# the scheduler by its slot-open inputs, the tracker by its fill reports.
 set unit_registered_inputs [dict create \
+  i_miss_credit* {i_fill* i_inv* i_miss_credit*} \
   i_slot_open* {i_miss* i_slot_open* i_walk_ans*} \
   i_fill_report* {i_fill_report* i_walk_done* i_inv_valid}]
 dict for {mark inputs} $unit_registered_inputs {

@@ -98,8 +98,14 @@ $(BUILD)/pnr/%/layout.result: $(BUILD)/pnr/%/synth.result
 	cp -p $(PNR_SDC) $$results/1_2_yosys.sdc
 	start=$$(date +%s)
 	rc=0
+	# timeout puts the flow in a process group of its own, which is stopped
+	# with the recipe.
 	timeout $(PNR_TIMEOUT) $(call pnr_flow,$*) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
-	  > $$dir/flow.log 2>&1 || rc=$$?
+	  > $$dir/flow.log 2>&1 &
+	flow_pid=$$!
+	trap 'kill -- -$$flow_pid 2> /dev/null; exit 1' INT TERM
+	wait $$flow_pid || rc=$$?
+	trap - INT TERM
 	seconds=$$(( $$(date +%s) - start ))
 	if [ $$rc -ne 0 ]; then
 	  record FAIL pnr:$* FAIL "flow exit $$rc after $$seconds s, see $$dir/flow.log" $@ $$dir/flow.log

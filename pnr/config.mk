@@ -30,6 +30,10 @@ export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# The response network has more pins than a core of its cells has positions
+# for at every second track, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # TIMING REPAIR
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN ?= 10

@@ -216,6 +216,15 @@ $(BUILD)/pnr/gate/reset-x.result: $(BUILD)/pnr/gate/files.f
 PNR_RESULTS := $(foreach run,$(PNR_RUNS),$(foreach step,synth layout eqcheck,$(BUILD)/pnr/$(run)/$(step).result)) \
   $(PNR_GATE_RESULTS)
 
+# In make pnr the units of the second lane follow one another by make's own
+# order as well, so that the units waiting for the lane take none of make's
+# jobs from the small top and the gate-level tests.
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+pnr_pairs := $(filter-out :%,$(join $(wordlist 2,$(words $(PNR_UNITS)),$(PNR_UNITS)),$(addprefix :,$(PNR_UNITS))))
+$(foreach pair,$(pnr_pairs),$(eval $(BUILD)/pnr/$(word 1,$(subst :, ,$(pair)))/synth.result: \
+  | $(BUILD)/pnr/$(word 2,$(subst :, ,$(pair)))/eqcheck.result))
+endif
+
 # The tables of all layout runs, under one header.
 define PNR_TABLES
 header=

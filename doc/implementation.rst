@@ -222,3 +222,245 @@ In the walker pool, the write-back cycle forms the next read's key from the
 step register, compares it with all 128 G-stage TLB entries and all walk
 cache lines, picks the hit by priority, and updates the pseudo-LRU tree and
 the read index with it.
+
+Layout
+------
+
+The full-size block has about 1.06 million cells, so it is laid out unit by
+unit. ``make pnr`` runs nine layouts from one config (``pnr/config.mk``) and
+one constraints file (``syn/constraints.sdc``, the one that synthesis reads
+through ``syn/synth.sdc``). Each unit is laid out alone at full size, the
+bank, the tracker and the walker pool with their RAM macros, and the small
+top of ``rtl/hs_tlb_small.f`` (two cores, two banks, two walkers) is laid out
+whole. No unit had to be reduced. ``make pnr-<run>`` runs one of them, for
+example ``make pnr-hs_sched``. The tools behind each step are listed in
+``tools/README.rst``.
+
+A run has four steps, and each leaves its record in ``build/pnr/<run>/``:
+
+#. Synthesis of the run's top, as in ``make synth``, but with every register
+   storing the value of the source, a gate on each synchronous reset where
+   the cells would otherwise keep an unknown value, and the inner stages that
+   guide the equivalence check.
+#. The stock OpenROAD flow scripts on the ASAP7 platform, from floorplan to
+   GDS, with the synthesized netlist in place of the flow's own synthesis.
+#. ``pnr/report.tcl``, run in the flow's environment, which reads the flow's
+   reports and times the routed design with its extracted parasitics at each
+   corner. It prints one table line per run and fails when a report or a
+   section of one is missing, when a line does not parse, when a net of two
+   or more pins has no wire, when the router reports a DRC violation, and
+   when setup or hold slack is negative at either corner. Each failing path
+   is listed with its corner, slack, startpoint and endpoint.
+#. The equivalence check of the routed netlist (``6_final.v``) against the
+   RTL as read, with the macros compared at their pins. Only a proof passes.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Clock
+     - ``core_clock`` on ``i_clk``, 1667 ps (600 MHz)
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), setup and hold at both
+   * - Cells
+     - ASAP7 RVT, the platform's don't-use list
+   * - Macros
+     - ``fakeram7_128x64`` and ``fakeregfile_32x46``, 2 um halo, one Liberty
+       corner read for both
+   * - Floorplan
+     - 50 % core utilization, square core, 2 um margin
+   * - Placement density
+     - the flow's lower bound plus 0.10
+   * - Hold repair
+     - 10 ps margin
+   * - Port delays
+     - inputs 500 ps maximum (0.30 of the period) and 40 ps minimum, outputs
+       500 ps maximum and -20 ps minimum, on every port but the clock
+   * - Unit inputs driven by registers in the block
+     - 250 ps maximum (0.15 of the period) on the scheduler's and the
+       tracker's, as in synthesis
+
+Layout times the reset input like any other input. Only synthesis leaves it
+untimed, because the reset gets its buffer tree at placement.
+
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+The synthesized netlist of the small top (``build/pnr/hs_tlb_small/synth/hs_tlb.v``)
+runs in the simulator from unknown register values, with the ASAP7 cell
+models and their timing turned off, and with simulation models of the two
+macros from ``dv/gate``. A macro model spoils its whole array on an unknown
+enable or address and drives unknown read data in every cycle without a read.
+
+- The top-level testbench runs its ``random`` test (seed 2). The testbench
+  takes its port counts from ``hs_pkg``, so the make rule compiles it with a
+  copy of the package whose core, bank and walker counts are those of
+  ``rtl/hs_tlb_small.f``. The ``smoke`` test cannot run at this size, because
+  it drives lookup port 5.
+- ``dv/gate/tb_reset_x.sv`` holds reset for five cycles with every valid low
+  and every data input unknown. It checks that every control output
+  (``o_lookup_ready``, ``o_answer_valid``, ``o_fence_done``,
+  ``o_xc_req_valid``, ``o_xc_ack_valid``, ``o_axi_arvalid`` and
+  ``o_axi_rready``) is low from the first sampled reset edge on, that all of
+  them are known in each of the 50 cycles after reset, and that lookup ready
+  is then high on every port.
+
+Results
+~~~~~~~
+
+The last ``make pnr`` ran with 3 threads a step and the two lanes side by
+side on a shared 8-core machine. It took 51 minutes and passed all 29 of its checks:
+nine syntheses, nine layouts, nine equivalence proofs and the two gate-level
+tests. Every run ended with every net routed and no DRC violation from the
+router, and met setup and hold at both corners, so no path fails and no
+timing exception was added.
+
+Cells are the standard cells of the routed design (taps, clock tree and
+repair buffers included, fill cells left out). Area and utilization are
+those of the standard cells and macros in the core. Slacks are the worst of
+each corner, timed on the extracted parasitics of the routed design. Times
+are the wall-clock seconds of the flow from floorplan to GDS, and of the
+equivalence check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Util. (%)
+     - Macros
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Layout (s)
+     - Equivalence (s)
+   * - ``hs_tlb_small``
+     - 582,345
+     - 81,720
+     - 55.3
+     - 21
+     - 42.9
+     - 25.0
+     - 371.7
+     - 17.0
+     - 1897
+     - 372
+   * - ``hs_walker_pool``
+     - 223,621
+     - 30,594
+     - 53.8
+     - 1
+     - 117.3
+     - 63.7
+     - 401.6
+     - 16.3
+     - 612
+     - 195
+   * - ``hs_sched``
+     - 174,758
+     - 19,921
+     - 65.4
+     - 0
+     - 70.6
+     - 77.9
+     - 449.8
+     - 35.7
+     - 836
+     - 128
+   * - ``hs_miss_tracker``
+     - 80,383
+     - 10,687
+     - 54.7
+     - 4
+     - 225.3
+     - 66.8
+     - 451.1
+     - 14.9
+     - 257
+     - 75
+   * - ``hs_l2_bank``
+     - 53,679
+     - 9,733
+     - 54.0
+     - 8
+     - 279.7
+     - 70.5
+     - 492.1
+     - 14.6
+     - 217
+     - 19
+   * - ``hs_l1_tlb``
+     - 49,399
+     - 6,330
+     - 55.8
+     - 0
+     - 254.1
+     - 74.8
+     - 489.9
+     - 33.9
+     - 174
+     - 28
+   * - ``hs_resp_net``
+     - 12,328
+     - 1,484
+     - 63.2
+     - 0
+     - 548.4
+     - 33.6
+     - 605.5
+     - 21.3
+     - 113
+     - 4
+   * - ``hs_shootdown``
+     - 4,011
+     - 450
+     - 69.6
+     - 0
+     - 496.0
+     - 21.6
+     - 585.9
+     - 20.3
+     - 80
+     - 3
+   * - ``hs_axi_rd``
+     - 1,073
+     - 112
+     - 74.1
+     - 0
+     - 343.3
+     - 23.7
+     - 513.2
+     - 25.6
+     - 74
+     - 1
+
+Synthesis for layout took from under a second (``hs_axi_rd``) to 186 s
+(``hs_tlb_small``, 480,091 cells with 103,801 registers). The small top was
+the longest layout, at 7.7 GB of peak memory, and ``hs_walker_pool`` the
+longest unit (3.2 GB). The routed netlists were all proved equal to their
+RTL with the registers free and the unknown values of the reference free, so
+the netlist had to agree whatever they hold. The only such value is the
+unreachable default of a one-hot select in the bank's invalidation control.
+
+The synthesis estimates of these netlists met the clock with 1 to 33 ps to
+spare in the large units, and layout closed them with 42.9 ps of setup slack
+or more at the slow corner. Hold sets the narrowest margins at the fast
+corner (14.6 ps in the bank), just over the 10 ps that hold repair keeps.
+
+Not run
+~~~~~~~
+
+- The full-size block as one layout, and the units inside the small top at
+  full size together. Paths between units are timed only in the small top,
+  where the scheduler has four ports and two banks.
+- A DRC deck beyond the router's own checks, LVS, IR-drop limits and antenna
+  figures. The flow's IR-drop analysis ran but sets no pass mark.
+- The gate-level tests on the routed netlists. They run on the synthesized
+  netlist, and the equivalence check ties the routed one to the RTL.

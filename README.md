@@ -62,6 +62,8 @@ make formal      # SymbiYosys proofs of the scheduler, response network,
 make coverage    # Verilator line and branch coverage of every testbench
 make model       # Murphi models of the invalidation protocol and the bank pipeline
 make synth       # full-size synthesis and timing (outside CI)
+make pnr         # layout of each unit and the small top, equivalence of the
+                 # routed netlists and gate-level tests (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`.
@@ -108,9 +110,17 @@ Each line names the problem and its reason. Tests listed in
   373 ps on paths from its input ports taken at the block's port delays, the
   tracker by 36 ps, the L1 by 158 ps and the bank by 92 ps (netlist timing,
   `make synth-units`), and several register-to-register paths have under
-  100 ps by the layout estimate. Hold is not timed before layout. Place and route, the
-  equivalence check of the routed netlist and the gate-level test (`make
-  pnr`) do not exist yet.
+  100 ps by the layout estimate. Hold is not timed before layout. Layout (`make pnr`) meets
+  setup and hold at both corners in every unit alone and in the small top.
+- Layout takes the block unit by unit, each unit alone at full size, and
+  the small top (two cores, two banks, two walkers) whole. The full-size
+  block is not laid out as one, so paths between units are laid out only at
+  the small size. A unit alone takes the block's port delays, or 15 % of the
+  period on inputs driven by a register of another unit.
+- The gate-level tests run on the small top's synthesized netlist, not on a
+  routed one, and the top-level test among them is `random`, because
+  `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
+  only layout rule check. No LVS is run.
 - The bank's `o_slot_open` and the scheduler's walk-answer ready are
   combinational across units (engine to bank to scheduler to tracker), which
   was the worst path of the whole-block synthesis.

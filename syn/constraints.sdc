@@ -19,8 +19,8 @@ set_output_delay -clock core_clock -min -20 [all_outputs]
 # place of the block's port delay, so that it times the paths the block has.
 # The scheduler's inputs all come from registers: the L1 miss ports, the
 # banks' slot-open and the tracker's walk answer. The tracker's fill reports,
-# walk results and broadcast valid come from registers of the banks, the
-# walker pool and the shootdown engine. Its walk answer ready keeps the full
+# walk results and broadcasts come from registers of the banks, the walker
+# pool and the shootdown engine. Its walk answer ready keeps the full
 # port delay, which is its budget behind the scheduler. The whole-block run
 # has none of these ports and is not changed.
 # The L1's fills leave a register of the response network, its broadcasts one
@@ -31,7 +31,7 @@ set_output_delay -clock core_clock -min -20 [all_outputs]
 set unit_registered_inputs [dict create \
   i_miss_credit* {i_fill* i_inv* i_miss_credit*} \
   i_slot_open* {i_miss* i_slot_open* i_walk_ans*} \
-  i_fill_report* {i_fill_report* i_walk_done* i_inv_valid}]
+  i_fill_report* {i_fill_report* i_walk_done* i_inv*}]
 dict for {mark inputs} $unit_registered_inputs {
   if {[llength [get_ports -quiet $mark]] > 0} {
     set_input_delay -clock core_clock -max [expr {0.15 * $clock_period}] [get_ports $inputs]

@@ -1465,24 +1465,305 @@
              $sformatf("offsets did not span the hit: %0d L2 hits, %0d later answers", outcome[0], outcome[1]));
   endtask
 
+  // CONSTRAINED-RANDOM SCENARIOS
+  // One VM for each G-stage mode, with the contexts a scenario draws
+  tb_vm            scenario_vms[3];
+  bit [ASID_W-1:0] scenario_asids[$];
+  bit [VMID_W-1:0] scenario_vmids[$];
+
+  function automatic void build_scenario_world(tb_scenario scenario);
+    tb_context_item item;
+    item = new();
+    scenario_vms[MODE_BARE] = world.new_vm(MODE_BARE, 14'h141);
+    scenario_vms[MODE_SV39] = world.new_vm(MODE_SV39, 14'h142);
+    scenario_vms[MODE_SV48] = world.new_vm(MODE_SV48, 14'h143);
+    foreach (scenario_vms[i]) scenario_vmids.push_back(scenario_vms[i].vmid);
+    scenario_asids.push_back(16'h0140);
+    for (int i = 0; i < int'(scenario.contexts); i++) begin
+      ctx_t ctx;
+      tb_vm vm;
+      bit [ASID_W-1:0] asid;
+      if (!item.randomize()) begin
+        sb.fail($sformatf("context %0d of the scenario: randomize failed", i));
+        continue;
+      end
+      vm = item.v ? scenario_vms[item.g_mode] : null;
+      asid = item.s1_mode == MODE_BARE ? '0 : 16'h0141 + 16'(i);
+      ctx = world.new_ctx(item.v, item.s1_mode, asid, vm);
+      world.populate(ctx, vm, int'(item.leaves));
+      if (item.s1_mode != MODE_BARE) scenario_asids.push_back(asid);
+      $display("scenario context %0d: v %0d, first stage %s, G stage %s, %0d leaves", i, item.v,
+               item.s1_mode.name(), item.v ? item.g_mode.name() : "-", item.leaves);
+    end
+  endfunction
+
+  task automatic apply_mutation(tb_pte_mutation mutation);
+    leaf_rec_t leaf;
+    bit first_stage;
+    mutation.leaf_count = world.leaves.size();
+    if (mutation.leaf_count == 0) return;
+    if (!mutation.randomize()) begin
+      sb.fail("page-table mutation: randomize failed");
+      return;
+    end
+    leaf = world.leaves[mutation.leaf_pick];
+    first_stage = leaf.scope.space != SPACE_G;
+
+    // Cache the old translation everywhere first
+    if (mutation.warm && first_stage) begin
+      touch(leaf.ctx, leaf.scope.base);
+      wait_cycles(150);
+    end
+    mem.write(leaf.addr, mutation.apply(mem.read(leaf.addr)), leaf.scope);
+    if (mutation.fenced) begin
+      wait_cycles(int'(mutation.settle));
+      void'(fencers[mutation.core].items.try_put(covering_fence(leaf, mutation.by_address)));
+      wait_fences(3000);
+      if (first_stage) touch(leaf.ctx, leaf.scope.base);
+    end
+  endtask
+
+  // A fence around a recorded leaf, or wider, raised without waiting for it
+  function automatic bit draw_fence(tb_fence_item fence);
+    leaf_rec_t leaf;
+    leaf = world.leaves[$urandom_range(world.leaves.size() - 1)];
+    fence.virtual_base = leaf.scope.space == SPACE_G ? 64'h0000_0000_1000_0000 : leaf.scope.base;
+    fence.guest_base = leaf.scope.space == SPACE_G ? leaf.scope.base : 64'(GUEST_DATA_GPA);
+    fence.pages = leaf.scope.level == 0 ? 1 : 512;
+    fence.asids = scenario_asids;
+    fence.vmids = scenario_vmids;
+    fence.max_gap = 0;
+    return fence.randomize();
+  endfunction
+
+  // Lookups of one page from several ports at once
+  task automatic send_burst(tb_lookup_item item);
+    target_t target;
+    int first;
+    int ports;
+    target = traffic.targets[$urandom_range(traffic.targets.size() - 1)];
+    first = $urandom_range(NUM_PORTS - 1);
+    ports = 2 + $urandom_range(4);
+    @(negedge clk);
+    for (int i = 0; i < ports; i++) begin
+      int port;
+      port = (first + 3 * i) % NUM_PORTS;
+      item.instruction_port = port % 2;
+      item.guest = target.ctx.v;
+      if (!item.randomize()) begin
+        sb.fail("burst lookup: randomize failed");
+        return;
+      end
+      send(port, item.request(target.ctx, target.vaddr));
+    end
+  endtask
+
+  task automatic test_random_scenario();
+    tb_scenario scenario;
+    tb_lookup_mix mix;
+    tb_phase_item phase;
+    tb_pte_mutation mutation;
+    tb_fence_item fence;
+    tb_lookup_item burst;
+    int counts[5];  // mutations, fences, far-end fences, bursts, resets
+    scenario = new();
+    mix = new();
+    phase = new();
+    mutation = new();
+    fence = new();
+    burst = new();
+    counts = '{0, 0, 0, 0, 0};
+    if (!scenario.randomize()) begin
+      sb.fail("scenario: randomize failed");
+      return;
+    end
+    scenario.apply(axi);
+    build_scenario_world(scenario);
+    xc_enable = scenario.xc_enable;
+    $display("scenario: %0d contexts, leaves %0d/%0d/%0d/%0d %% by size, memory %0d+%0d cycles, AR ready %0d %%, R valid %0d %%, cross-cluster %0d, %0d phases",
+             scenario.contexts, scenario.percent_4k, scenario.percent_2m, scenario.percent_1g,
+             scenario.percent_512g, scenario.memory_latency, scenario.memory_jitter,
+             scenario.ar_ready_percent, scenario.r_valid_percent, scenario.xc_enable, scenario.phases);
+    reset_block(5);
+    for (int number = 0; number < int'(scenario.phases); number++) begin
+      int steps;
+      phase.xc_enable = xc_enable;
+      if (!phase.randomize() || !mix.randomize()) begin
+        sb.fail($sformatf("phase %0d: randomize failed", number));
+        break;
+      end
+      mix.apply(traffic);
+      start_traffic(int'(mix.lookups_per_port), int'(mix.idle_percent));
+      steps = int'(phase.mutations + phase.fences + phase.bursts);
+      for (int step = 0; step <= steps; step++) begin
+        if (phase.reset && step == int'(phase.reset_step)) begin
+          wait_cycles(int'(phase.reset_offset));
+          reset_block(int'(phase.reset_cycles));
+          counts[4]++;
+        end
+        if (step == steps) break;
+        wait_cycles(int'(phase.gap));
+        if (step < int'(phase.mutations)) begin
+          apply_mutation(mutation);
+          counts[0]++;
+        end else if (step < int'(phase.mutations + phase.fences)) begin
+          if (!draw_fence(fence)) begin
+            sb.fail("fence: randomize failed");
+            continue;
+          end
+          void'(fencers[fence.core].items.try_put(fence.item()));
+          counts[1]++;
+        end else begin
+          send_burst(burst);
+          counts[3]++;
+        end
+      end
+      for (int i = 0; i < int'(phase.far_fences); i++) begin
+        if (!draw_fence(fence)) begin
+          sb.fail("far-end fence: randomize failed");
+          continue;
+        end
+        void'(far.to_send.try_put(fence.item()));
+        counts[2]++;
+      end
+      wait_fences(4000);
+      drain(60000);
+      $display("scenario phase %0d: %0d lookups a port, %0d %% idle, %0d mutations, %0d fences, %0d far-end fences, %0d bursts, reset %0d",
+               number, mix.lookups_per_port, mix.idle_percent, phase.mutations, phase.fences,
+               phase.far_fences, phase.bursts, phase.reset);
+    end
+    sb.check(reset_count == counts[4] + 1,
+             $sformatf("scenario: %0d block resets seen, %0d drawn", reset_count - 1, counts[4]));
+    $display("scenario: %0d mutations, %0d fences, %0d far-end fences, %0d bursts and %0d resets",
+             counts[0], counts[1], counts[2], counts[3], counts[4]);
+  endtask
+
+  // An access fault on the final G-stage read, for every access type, then a
+  // G-stage fence by address for every VMID
+  task automatic test_access_fault_final();
+    tb_vm vm;
+    ctx_t guest;
+    bit [55:0] g_leaf[4];
+    scope_t scope[4];
+    longint unsigned latency;
+    vm = world.new_vm(MODE_SV39, 14'h151);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0151, vm);
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] page;
+      bit [55:0] gpa;
+      page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+      gpa = 56'h0000_2400_0000 + 56'(i) * 56'h20_0000;
+      void'(world.map_leaf(guest, vm, page, 0, make_pte(44'(gpa >> 12), PTE_LEAF_ALL)));
+      g_leaf[i] = world.map_g(vm, gpa, 0, make_pte(44'h00_0710_0000 + 44'(i), PTE_LEAF_ALL));
+      scope[i] = world.leaves[world.leaves.size() - 1].scope;
+      mem.line_resp[g_leaf[i][55:6]] = i % 2 ? RESP_DECERR : RESP_SLVERR;
+    end
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+
+    // Every access type, as U and as S with SUM
+    for (int round = 0; round < 2; round++)
+      for (int i = 0; i < 4; i++) begin
+        bit [63:0] page;
+        lookup_req_t request;
+        page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+        request = make_req(guest, page + 64'h48, ACCESS_LOAD, 1'(round));
+        request.sum = 1'(round);
+        for (int access = 0; access < 3; access++) begin
+          request.access = access_e'(access);
+          single(2 * ((i + access) % NUM_CORES), request, latency);
+        end
+        request.access = ACCESS_FETCH;
+        request.sum = 1'b0;
+        request.priv_s = 1'b0;
+        single(2 * (i % NUM_CORES) + 1, request, latency);
+      end
+
+    // Memory answers again, then each G-stage leaf moves under a fence that names no VMID
+    mem.line_resp.delete();
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] page;
+      page = 64'h0000_0000_7000_0000 + 64'(i) * 64'h20_0000;
+      touch(guest, page);
+      drain(5000);
+      mem.write(g_leaf[i], make_pte(44'h00_0720_0000 + 44'(i), PTE_LEAF_ALL), scope[i]);
+      void'(fencers[i].items.try_put(make_fence(FENCE_HFENCE_GVMA, 1, scope[i].base, 0, 0, 0, 0)));
+      wait_fences(1000);
+      touch(guest, page);
+      drain(5000);
+    end
+  endtask
+
+  // A guest 512 GiB page over host 2 MiB pages
+  task automatic test_guest_512g_host_2m();
+    tb_vm vm;
+    ctx_t guest;
+    bit [63:0] base;
+    longint unsigned latency;
+    base = 64'h0000_0080_0000_0000;
+    vm = world.new_vm(MODE_SV48, 14'h161);
+    guest = world.new_ctx(1, MODE_SV48, 16'h0161, vm);
+    void'(world.map_leaf(guest, vm, base, 3, make_pte(44'd0, PTE_LEAF_ALL)));
+    for (int i = 0; i < 4; i++)
+      void'(world.map_g(vm, 56'(i) * 56'h20_0000, 1,
+                        make_pte(44'h00_0730_0000 + 44'(i) * 512, i == 3 ? PTE_LEAF_ALL & ~PTE_W : PTE_LEAF_ALL)));
+    axi.latency = 20;
+    axi.jitter = 0;
+    reset_block(5);
+    for (int i = 0; i < 4; i++)
+      for (int access = 0; access < 4; access++) begin
+        lookup_req_t request;
+        model_rsp_t expected;
+        request = make_req(guest, base + 64'(i) * 64'h20_0000 + 64'($urandom_range(511)) * 4096 + 64'h18,
+                           access_e'(access));
+        expected = sb.model.translate(request);
+        sb.check(expected.s1_level == 3 && expected.g_level == 1,
+                 $sformatf("lookup %0d: the model walks to levels %0d and %0d, not 3 and 1", i,
+                           expected.s1_level, expected.g_level));
+        single(2 * i + (access == ACCESS_FETCH), request, latency);
+      end
+  endtask
+
   // MEASUREMENTS
+  // A figure of the Targets table fails the test when it misses its target
+  function automatic void report_figure(string name, string value, string target, bit met);
+    $display("FIGURE %s %s %s make test", name, value, target);
+    sb.check(met, $sformatf("%s is %s, which misses the target of %s", name, value, target));
+  endfunction
+
   task automatic test_measure_l2_latency();
     ctx_t ctx;
     bit [63:0] base;
     int worst;
+    int worst_fill;
+    int fills;
     base = 64'h0000_0000_2000_0000;
     ctx = flat_world(64, base);
     axi.latency = 10;
     axi.jitter = 0;
     reset_block(5);
     worst = 0;
+    worst_fill = 0;
+    fills = 0;
     for (int i = 0; i < 64; i++) begin
       longint unsigned latency;
       single(0, make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+
+      // The same page from another core hits in the L2
+      misses.open_window();
       single(2 + 2 * (i % 7), make_req(ctx, base + 64'(i) * 4096, ACCESS_LOAD), latency);
+      misses.close_window(cycle, GRANT_BOUND);
       if (int'(latency) > worst) worst = int'(latency);
+      if (misses.max_fill > worst_fill) worst_fill = misses.max_fill;
+      fills += misses.fills;
     end
-    $display("FIGURE l2_hit_latency %0d %0d make test", worst, L2_HIT_CYCLES);
+    report_figure("l2_hit_latency", $sformatf("%0d", worst), $sformatf("%0d", L2_HIT_CYCLES),
+                  worst <= L2_HIT_CYCLES);
+    report_figure("l2_hit_miss_to_fill", fills == 64 ? $sformatf("%0d", worst_fill) : "none",
+                  $sformatf("%0d", L2_MISS_TO_FILL_CYCLES),
+                  fills == 64 && worst_fill <= L2_MISS_TO_FILL_CYCLES);
+    $display("l2 hit latency: %0d L2 hits, %0d misses matched to their fills", 64, fills);
   endtask
 
   task automatic test_measure_l2_throughput();
@@ -1490,6 +1771,7 @@
     bit [63:0] base;
     int window;
     real rate;
+    real answer_rate;
     base = 64'h0000_0000_2000_0000;
     ctx = flat_world(1024, base);
     for (int i = 0; i < 1024; i++) traffic.add(ctx, base + 64'(i) * 4096, 0);
@@ -1506,14 +1788,27 @@
     wait_cycles(300);
     window = 2000;
     sb.open_window();
+    misses.open_window();
     window_open = 1;
     wait_cycles(window);
     window_open = 0;
-    rate = real'(sb.window_slow_answers) / real'(window);
-    $display("FIGURE l2_hit_throughput %0.2f 3.4 make test", rate);
-    $display("FIGURE l2_hit_answer_time_max %0d 64 make test", sb.window_max_slow);
-    $display("l2 hit throughput window: %0d answers, %0d past the L1, %0d reads, %0d cycles",
-             sb.window_answers, sb.window_slow_answers, window_ar_count, window);
+    misses.close_window(cycle, GRANT_BOUND);
+
+    // Lookups at the bank inputs, and the wait of each from its port queue to its bank
+    rate = real'(misses.grants + misses.unmatched) / real'(window);
+    answer_rate = real'(sb.window_slow_answers) / real'(window);
+    report_figure("l2_hit_throughput", $sformatf("%0.2f", rate), $sformatf("%0.1f", L2_HIT_RATE),
+                  rate >= L2_HIT_RATE);
+    report_figure("grant_wait_max", misses.grants ? $sformatf("%0d", misses.max_wait) : "none",
+                  $sformatf("%0d", GRANT_BOUND),
+                  misses.grants != 0 && misses.unmatched == 0 && misses.max_wait <= GRANT_BOUND);
+    $display("FIGURE grant_wait_mean %0.1f no target make test", misses.mean_wait());
+    $display("FIGURE l2_hit_answer_time_max %0d no target make test", sb.window_max_slow);
+    $display("l2 hit throughput window: %0d cycles, %0d answers, %0d past the L1 (%0.2f per cycle), %0d reads",
+             window, sb.window_answers, sb.window_slow_answers, answer_rate, window_ar_count);
+    $display("grant waits: %0d misses queued, %0d granted, %0d grants unmatched, %0d over %0d cycles, by 8-cycle steps %p",
+             misses.misses, misses.grants, misses.unmatched, misses.over_bound, GRANT_BOUND,
+             misses.wait_histogram);
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);
   endtask
@@ -1593,18 +1888,47 @@
     window_open = 0;
     reads = sb.window_answers ? real'(window_ar_count) / real'(sb.window_answers) : 0.0;
     rate = sb.window_answers ? real'(window) / real'(sb.window_answers) : real'(window);
-    $display("FIGURE walk_reads_per_walk %0.2f 2.5 make test", reads);
-    $display("FIGURE walk_cycles_per_walk %0.1f 20 make test", rate);
+    report_figure("walk_reads_per_walk", sb.window_answers ? $sformatf("%0.2f", reads) : "none",
+                  $sformatf("%0.1f", READS_PER_WALK), sb.window_answers != 0 && reads <= READS_PER_WALK);
+    report_figure("walk_cycles_per_walk", sb.window_answers ? $sformatf("%0.1f", rate) : "none",
+                  $sformatf("%0.0f", CYCLES_PER_WALK), sb.window_answers != 0 && rate <= CYCLES_PER_WALK);
     $display("walk window: %0d walks answered, %0d reads (%0d lines), %0d cycles",
              sb.window_answers, window_ar_count, axi.line_reads, window);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
 
+  // Fences one at a time under the walk workload, from every core in turn, so
+  // none has a fence queued ahead of it
+  localparam int SYNC_FENCES = 100;  // of each kind
+  localparam int SYNC_KINDS = 3;
+
   task automatic test_measure_sync();
     ctx_t ctx;
-    int kinds;
+    tb_fence_item item;
+    string names[SYNC_KINDS];
+    int targets[SYNC_KINDS];
+    int worst[SYNC_KINDS];
+    int count[SYNC_KINDS];
+    longint unsigned total[SYNC_KINDS];
+    int missing;
+    int answers;
+    int reads;
+    longint unsigned start;
+    names = '{"sync_single_address", "sync_asid_wide", "sync_gvma_address"};
+    targets = '{SYNC_ADDRESS_CYCLES, SYNC_WIDE_CYCLES, SYNC_WIDE_CYCLES};
+    worst = '{0, 0, 0};
+    count = '{0, 0, 0};
+    total = '{0, 0, 0};
+    missing = 0;
     ctx = walk_world();
+    item = new();
+    item.virtual_base = WALK_VA;
+    item.guest_base = 64'(WALK_DATA_GPA);
+    item.pages = WALK_PAGES;
+    item.asids = '{16'h00A1, 16'h0001, 16'h00A2};
+    item.vmids = '{14'h0A1, 14'h0A2};
+    item.max_gap = 16;
     xc_enable = 1'b1;
     axi.latency = 100;
     axi.jitter = 0;
@@ -1612,28 +1936,45 @@
     wait_fences(2000);
     start_traffic(100000, 0);
     wait_cycles(2000);
-    begin
-      fence_t items[4];
-      string names[4];
-      items[0] = make_fence(FENCE_HFENCE_VVMA, 1, WALK_VA + 64'h1000, 1, 16'h00A1, 1, 14'h0A1);
-      names[0] = "sync_single_address";
-      items[1] = make_fence(FENCE_SFENCE_VMA, 1, 64'h0000_0000_0000_5000, 1, 16'h0001, 0, 0);
-      names[1] = "sync_single_address_v0";
-      items[2] = make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h00A1, 1, 14'h0A1);
-      names[2] = "sync_asid_wide";
-      items[3] = make_fence(FENCE_HFENCE_GVMA, 1, 64'(WALK_DATA_GPA), 0, 0, 1, 14'h0A1);
-      names[3] = "sync_gvma_address";
-      for (int i = 0; i < 4; i++) begin
-        longint unsigned done_before;
-        void'(fencers[i].items.try_put(items[i]));
-        wait_fences(2000);
-        if (fencers[i].latencies.size() != 0)
-          $display("FIGURE %s %0d %0d make test", names[i], fencers[i].latencies[$],
-                   (i < 2) ? 40 : 400);
-        else
-          $display("FIGURE %s none %0d make test", names[i], (i < 2) ? 40 : 400);
+    answers = sb.answers;
+    reads = axi.ar_count;
+    start = cycle;
+    for (int i = 0; i < SYNC_KINDS * SYNC_FENCES; i++) begin
+      int group;
+      int core;
+      int completed;
+      bit drawn;
+      group = i % SYNC_KINDS;
+      core = (i / SYNC_KINDS) % NUM_CORES;
+      case (group)
+        0: drawn = item.randomize() with { scope == FENCE_SCOPE_ADDRESS; };
+        1: drawn = item.randomize() with { scope == FENCE_SCOPE_SPACE; kind != FENCE_HFENCE_GVMA; };
+        default: drawn = item.randomize() with { scope == FENCE_SCOPE_GUEST_ADDRESS; has_vmid; };
+      endcase
+      if (!drawn) begin
+        sb.fail($sformatf("sync fence %0d: randomize failed", i));
+        continue;
       end
+      wait_cycles(item.gap);
+      completed = fencers[core].completed;
+      void'(fencers[core].items.try_put(item.item()));
+      wait_fences(2000);
+      if (fencers[core].completed != completed + 1) begin
+        missing++;
+        continue;
+      end
+      count[group]++;
+      total[group] += fencers[core].latencies[$];
+      if (int'(fencers[core].latencies[$]) > worst[group]) worst[group] = int'(fencers[core].latencies[$]);
     end
+    for (int group = 0; group < SYNC_KINDS; group++) begin
+      report_figure(names[group], count[group] == SYNC_FENCES ? $sformatf("%0d", worst[group]) : "none",
+                    $sformatf("%0d", targets[group]), count[group] == SYNC_FENCES && worst[group] <= targets[group]);
+      $display("FIGURE %s_mean %0.1f no target make test", names[group],
+               count[group] ? real'(total[group]) / real'(count[group]) : 0.0);
+    end
+    $display("sync: %0d fences of each kind, %0d not done, %0d walks answered and %0d reads in %0d cycles under them",
+             SYNC_FENCES, missing, sb.answers - answers, axi.ar_count - reads, cycle - start);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask
@@ -1648,6 +1989,7 @@
     world = new(mem, traffic);
     axi = new(mem);
     far = new();
+    misses = new();
     foreach (agents[p]) agents[p] = new(p);
     foreach (fencers[c]) fencers[c] = new(c);
     rst_n = 1'b0;
@@ -1701,6 +2043,9 @@
       "walk_fence_loop": test_walk_fence_loop();
       "fill_broadcast_cycle": test_fill_broadcast_cycle();
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
+      "scenario_1", "scenario_2", "scenario_3": test_random_scenario();
+      "access_fault_final": test_access_fault_final();
+      "guest_512g_host_2m": test_guest_512g_host_2m();
       "measure_l2_latency": test_measure_l2_latency();
       "measure_l2_throughput": test_measure_l2_throughput();
       "measure_walk": test_measure_walk();

@@ -62,6 +62,8 @@ make formal      # SymbiYosys proofs of the scheduler, response network,
 make coverage    # Verilator line and branch coverage of every testbench
 make model       # Murphi models of the invalidation protocol and the bank pipeline
 make synth       # full-size synthesis and timing (outside CI)
+make pnr         # layout of each unit and the small top, equivalence of the
+                 # routed netlists and gate-level tests (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what it needs and calls `make ci`.
@@ -107,7 +109,17 @@ Each line names the problem and its reason. Tests listed in
   rely on the synthesis keeping them (`keep` and `dont_touch` attributes).
   Units alone: the scheduler and tracker still miss on input-port paths at
   the block's port delays, and the L1 meets with a layout estimate of 3 ps.
-  Hold is not timed before layout.
+  Hold is not timed before layout. Layout (`make pnr`) meets setup and hold
+  at both corners in every unit alone and in the small top.
+- Layout takes the block unit by unit, each unit alone at full size, and
+  the small top (two cores, two banks, two walkers) whole. The full-size
+  block is not laid out as one, so paths between units are laid out only at
+  the small size. A unit alone takes the block's port delays, or 15 % of the
+  period on inputs driven by a register of another unit.
+- The gate-level tests run on the small top's synthesized netlist, not on a
+  routed one, and the top-level test among them is `random`, because
+  `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
+  only layout rule check. No LVS is run.
 - `sched:stress` (known failure): the 64-cycle grant bound is exceeded (73 to
   80 cycles in the closure rounds) under saturating traffic with bank
   closures, write-slot masks and walk answers, and it cannot hold when every

@@ -403,18 +403,17 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 99.8 % of lines (2,172 of 2,176) and 99.6 % of
-branches (806 of 809) in ``rtl/``, from 46 of 47 runs, on the RTL after the
-timing changes. The run without data is the known failure ``sched:stress``.
-Every file is at 100 % except ``hs_tracker_rr`` (87.1 % of lines, 85.7 % of
-branches) and ``hs_l1_tlb`` (97.2 % of branches); ``build/cov/uncovered.txt``
-names the missed arms. Four files have no point: the two packages,
-``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
-and instances.
+``make coverage`` measured 100.0 % of lines and 99.9 % of branches in
+``rtl/``, from 59 of 61 runs, on the current RTL. The runs without data are
+the known failures ``sched:stress`` and ``top:scenario_2``, whose Verilator
+draw trips the whole-block grant property. The one missed arm is the
+``else`` of the padding check of the L1's group select, which no build with
+48 or 32 entries takes. ``build/cov/uncovered.txt`` names it. Four files have
+no point: the two packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold
+only continuous assignments and instances.
 
-The top-level covergroups hit 147 of their 149 bins. The empty ones are:
-
-* an AMO answered with an access fault on the final G-stage read
-  (``cg_answer.cp_access_fault``, ``kind[2]_x_access_final``),
-* HFENCE.GVMA with an address and without a VMID
-  (``cg_fence.cp_kind_operands``, ``kind[2]_x_operands[2]``).
+The top-level covergroups hit all 149 of their bins. The tests
+``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the
+random tests leave empty: an AMO answered with an access fault on the final
+G-stage read, HFENCE.GVMA with an address and without a VMID, and a guest
+512 GiB page over host 2 MiB pages.

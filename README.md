@@ -86,8 +86,8 @@ The tool flow and the tool behind each step are described in
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 268 (mean 262.5) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -70.6 ps (VS-stage walk cache victim decode; L1 compare -66.0 ps) | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
-| line and branch coverage of `rtl/` | at least 90 % | COVERAGE_FIGURE | `make coverage` |
-| mutants killed or proved equivalent | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+| line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.9 % of branches, 149 of 149 covergroup bins | `make coverage` |
+| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
 
@@ -194,4 +194,3 @@ Each line names the problem and its reason. Tests listed in
   out. Runs close to 200 s can miss the limit on a loaded machine.
 - The shootdown engine's grant loop does not use the shared select helpers,
   because its formal run reads that file alone.
-PNR_ISSUES

@@ -34,6 +34,10 @@ module hs_tracker_rr #(
     logic [WIDTH-1:0] grant_above_r;  // requesters after grant_r
     logic [1:0][WIDTH-1:0] request;  // [move]
     logic [1:0][WIDTH-1:0] masked;
+    logic [1:0][WIDTH-1:0] first_masked;
+    logic [1:0][WIDTH-1:0] first_request;
+    logic [1:0] any_masked;
+    logic [1:0] any_request;
     logic [1:0][WIDTH-1:0] grant_next;
     logic [1:0][WIDTH-1:0] above_next;
     logic move;
@@ -44,63 +48,33 @@ module hs_tracker_rr #(
     assign request[1] = i_request & ~grant_r;
     assign masked[1]  = i_request & grant_above_r;
 
-    // The masked requests and all requests are searched as one vector, masked
-    // first, so that no select waits on the search of the masked ones. The
-    // prefix OR is a Kogge-Stone tree whose levels are kept, because synthesis
-    // would otherwise fold it into a chain. The fallback is taken aside.
-    localparam int unsigned SEGMENTS = 2;
-    localparam int unsigned OFFER_W = SEGMENTS * WIDTH;
-    localparam int unsigned LEVELS = $clog2(OFFER_W);
-
-    logic [WIDTH-1:0] fallback_above;
-
-    assign fallback_above = bits_above(i_fallback);
-
     for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
-      logic [LEVELS:0][OFFER_W-1:0] level;
-      logic [OFFER_W-1:0] offer;
-      logic [OFFER_W-1:0] below;  // some offer at a lower position
-      logic [OFFER_W-1:0] first;
-      logic [WIDTH-1:0] grant;
-      logic [WIDTH-1:0] above;
-      logic any_request;
+      hs_first_one #(
+          .WIDTH(WIDTH)
+      ) u_first_masked (
+          .i_bits (masked[outcome]),
+          .o_first(first_masked[outcome]),
+          .o_any  (any_masked[outcome])
+      );
 
-      assign offer    = {request[outcome], masked[outcome]};
-      assign level[0] = offer << 1;
-      assign any_request = |request[outcome];
+      hs_first_one #(
+          .WIDTH(WIDTH)
+      ) u_first_request (
+          .i_bits (request[outcome]),
+          .o_first(first_request[outcome]),
+          .o_any  (any_request[outcome])
+      );
 
-      // Bits below the span of a step pass through and are not kept. The lowest
-      // masked bit is always clear, which moves the span up by one.
-      for (genvar step = 0; step < LEVELS; step++) begin : g_level
-        localparam int unsigned LOW = (1 << step) + 2;
-
-        // A step whose span lies above the vector, as in the narrow builds,
-        // passes the level through.
-        if (LOW < OFFER_W) begin : g_join
-          (* keep *) logic [OFFER_W-1:LOW] joined;
-
-          assign joined = level[step][OFFER_W-1:LOW] | level[step][OFFER_W-1-(1<<step):2];
-          assign level[step+1] = {joined, level[step][LOW-1:0]};
-        end else begin : g_pass
-          assign level[step+1] = level[step];
-        end
-      end
-
-      assign below = level[LEVELS];
-      assign first = offer & ~below;
-
-      // The requests segment adds nothing above a masked offer, since its lowest prefix bit is set
-      always_comb begin
-        grant = i_fallback & {WIDTH{!any_request}};
-        above = fallback_above & {WIDTH{!any_request}};
-        for (int s = 0; s < SEGMENTS; s++) begin
-          grant = grant | first[s*WIDTH+:WIDTH];
-          above = above | (below[s*WIDTH+:WIDTH] & {WIDTH{!below[s*WIDTH]}});
-        end
-      end
-
-      assign grant_next[outcome] = grant;
-      assign above_next[outcome] = above;
+      // Selects rather than branches, so that an unknown mask shows on the grant
+      assign grant_next[outcome] = any_masked[outcome] ? first_masked[outcome] :
+          any_request[outcome] ? first_request[outcome] : i_fallback;
+      assign above_next[outcome] = any_masked[outcome] ? bits_above(
+          masked[outcome]
+      ) : any_request[outcome] ? bits_above(
+          request[outcome]
+      ) : bits_above(
+          i_fallback
+      );
     end
 
     always_ff @(posedge i_clk) begin

@@ -171,7 +171,10 @@ module tb_top;
   endfunction
 
   // Misses at the scheduler's miss port, its bank lookups and the fills at the L1s
+  // A synthesized netlist has no unit ports to probe, so its runs leave the
+  // miss monitor and the whole-block properties out.
   function automatic void step_misses();
+`ifndef GATE_NETLIST
     for (int p = 0; p < NUM_PORTS; p++)
       if (dut.u_sched.i_miss_valid[p]) misses.enter(p, int'(dut.u_sched.i_miss[p].mshr), cycle);
     for (int b = 0; b < NUM_BANKS; b++)
@@ -180,6 +183,7 @@ module tb_top;
                      GRANT_BOUND);
     for (int p = 0; p < NUM_PORTS; p++)
       if (dut.u_resp_net.o_fill_valid[p]) misses.fill(p, int'(dut.u_resp_net.o_fill[p].mshr), cycle);
+`endif
   endfunction
 
   function automatic void step_lookups();
@@ -421,7 +425,9 @@ module tb_top;
     axi_rlast <= axi.r_last;
   endtask
 
+`ifndef GATE_NETLIST
   tb_top_props u_props ();
+`endif
 
 `include "tb_top_tests.svh"
 

@@ -199,7 +199,8 @@ $(BUILD)/pnr/gate/files.f: $(BUILD)/pnr/gate/hs_pkg.sv $(BUILD)/pnr/hs_tlb_small
 	  echo dv/gate/fakeregfile_32x46.sv
 	  echo $(BUILD)/pnr/hs_tlb_small/synth/$(TOP).v
 	  echo +incdir+dv/top
-	  grep -v -e '^-f' -e 'incdir' dv/top/files.f
+	  echo +define+GATE_NETLIST
+	  grep -v -e '^-f' -e 'incdir' -e 'tb_top_props' dv/top/files.f
 	  echo dv/gate/tb_reset_x.sv
 	} > $@
 

@@ -51,11 +51,11 @@ described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,163,783
+     - 1,160,753
      - none
      - ``make synth``
    * - Flip-flops
-     - 234,254
+     - 234,253
      - none
      - ``make synth``
    * - Macros
@@ -63,33 +63,38 @@ described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 174,076 um\ :sup:`2`
+     - 173,725 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -70.6 ps
+     - -252.9 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -2.83 ns
+     - -14.0 ns
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +9 ps
+     - +43 ps
      - 0 ps or more
      - ``make synth``
 
 The setup target is met by the layout estimate and missed by the netlist
-timing. Before repair, 6,022 nets exceed the slew limit and 264 the
+timing. Before repair, 6,169 nets exceed the slew limit and 315 the
 capacitance limit, because synthesis leaves the buffering of wide nets to
-layout. Of 239,050 endpoints, 395 are untimed. They are write-data pins of
+layout. Of 239,049 endpoints, 395 are untimed. They are write-data pins of
 the macros that the wrappers tie to zero to pad a word to the macro width.
 
 Runs of the whole block are not stable to better than about 150 ps in a
 unit's worst path. The synthesis trades spare time for area against its own
 estimate, and a small change of the text draws the cells anew, so a path that
 met in one run missed by 100 ps or more in the next with the same RTL. The
-figures above are those of one run. Several fixes duplicate a register so
+figures above are those of one run on the RTL as it stands. The run before
+it, whose RTL differed only in the tracker's answer round robin (a kept
+prefix tree, since returned to the registered search because the tracker's
+safety induction no longer closed in time with it), measured -70.6 ps and
+-2.83 ns in the netlist timing and +9 ps by the layout estimate, with the
+same L1 RTL at -66.0 ps. Several fixes duplicate a register so
 that each copy drives fewer pins, and keep the copies apart with ``keep`` or
 ``dont_touch`` attributes, because synthesis would otherwise merge equal
 registers again.
@@ -109,45 +114,44 @@ index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
+   * - ``hs_l1_tlb``
+     - -252.9
+     - ``g_l1[15].u_l1_tlb.probe_port_r``
+     - ``g_l1[15].u_l1_tlb.u_array.valid_r``
+   * - ``hs_miss_tracker``
+     - -69.2
+     - ``u_miss_tracker.offerable_r``
+     - ``u_miss_tracker.u_answer_rr.g_registered.grant_above_r``
    * - ``hs_walker_pool``
-     - -70.6
+     - -9.5
      - ``u_walker_pool.u_pwc.victim_r``
      - ``u_walker_pool.u_pwc.victim_line_r``
-   * - ``hs_l1_tlb``
-     - -66.0
-     - ``g_l1[5].u_l1_tlb.probe_port_r``
-     - ``g_l1[5].u_l1_tlb.s1_found_r``
    * - ``hs_sched``
-     - -1.7
-     - ``g_bank[1].u_l2_bank.slot_open_r``
-     - ``u_sched.g_queue[8].u_queue.o_nominee_taken``
-   * - ``hs_miss_tracker``
-     - 8.2
-     - ``u_miss_tracker.state_r``
-     - ``u_miss_tracker.waiters_r``
+     - 19.5
+     - ``u_sched.u_rank.o_list_port``
+     - ``u_sched.g_queue[13].u_queue.o_nominee_taken``
    * - ``hs_l2_bank``
-     - 79.1
-     - ``g_bank[0].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[0].u_l2_bank.u_plru.read_tree_r``
-   * - output ports
-     - 235.1
-     - ``g_l1[11].u_l1_tlb.u_miss.state_r``
-     - ``o_lookup_ready[11]``
+     - 150.7
+     - ``g_bank[2].u_l2_bank.u_inv_ctrl.read_r``
+     - ``g_bank[2].u_l2_bank.set_splintered_r``
    * - ``hs_shootdown``
-     - 297.0
-     - ``u_shootdown.serve_r``
-     - ``u_shootdown.inv_fence_r``
+     - 310.8
+     - ``i_xc_enable``
+     - ``u_shootdown.tx_req_r``
+   * - output ports
+     - 324.5
+     - ``g_l1[10].u_l1_tlb.u_miss.state_r``
+     - ``o_lookup_ready[10]``
    * - ``hs_axi_rd``
-     - 469.9
-     - ``i_axi_rid``
-     - ``u_axi_rd.busy_r``
+     - 368.0
+     - ``i_axi_arready``
+     - ``u_axi_rd.ar_addr_r``
    * - ``hs_resp_net``
-     - 780.3
+     - 748.2
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
-The worst path of the layout estimate runs from the tracker's pending RAM
-read register to ``u_miss_tracker.retry_match_r`` with 9 ps to spare. No
+The layout estimate meets the clock with 43 ps to spare. No
 signal between units is combinational except the scheduler's walk-answer
 ready (see the interface specification, walk answer row), so the chain from
 the engine's broadcast through the banks' slot signals into the scheduler
@@ -178,7 +182,7 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
      - 14,020
      - port queues, 16 of 660 bits
    * - ``hs_miss_tracker``
-     - 13,536
+     - 13,535
      - keys (5,152 bits), result store (3,872 bits)
    * - ``hs_resp_net``
      - 1,910
@@ -300,8 +304,14 @@ enable or address and drives unknown read data in every cycle without a read.
 Results
 ~~~~~~~
 
-The last ``make pnr`` ran with 3 threads a step and the two lanes side by
-side on a shared 8-core machine. It took 51 minutes and passed all 29 of its checks:
+The last complete ``make pnr`` ran on the RTL before the last timing and
+tracker changes (the L1's register copies, the scheduler's registered bank
+decode and the tracker's snoop of held answers), with 3 threads a step and
+the two lanes side by side on a shared 8-core machine. A run on the RTL as
+it stands had not finished when these notes were written, and its
+gate-level test then stopped on the testbench's probes of unit ports, which
+a netlist lacks and which such runs now leave out. The complete run took 51
+minutes and passed all 29 of its checks:
 nine syntheses, nine layouts, nine equivalence proofs and the two gate-level
 tests. Every run ended with every net routed and no DRC violation from the
 router, and met setup and hold at both corners, so no path fails and no

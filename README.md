@@ -84,8 +84,9 @@ The tool flow and the tool behind each step are described in
 | single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 | at most 400 cycles | 268 (mean 262.8) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 268 (mean 262.5) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -70.6 ps (VS-stage walk cache victim decode; L1 compare -66.0 ps) | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -252.9 ps (an L1's probe select into the entry array); -70.6 ps in the run before | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +43 ps | `make synth` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last complete run (nine layouts, nine equivalence proofs, two gate-level tests), on the RTL before the last timing changes | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.9 % of branches, 149 of 149 covergroup bins | `make coverage` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 
@@ -97,20 +98,25 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 
 - Timing: the whole-block synthesis misses setup in the netlist timing by
-  70.6 ps (`u_walker_pool.u_pwc.victim_r` to `victim_line_r`) and 66.0 ps
-  (an L1's `probe_port_r` to `s1_found_r`, the probe select into the entry
-  compare), with a total negative slack of 2.8 ns, while the layout estimate
-  meets the clock by 9 ps (`make synth`). The netlist timing takes wires by
-  fan-out before buffering, and whole-block runs of the same RTL moved by up
-  to 150 ps in a unit's worst path, so the figure is the best of the runs
-  after the timing changes, not a stable one. Earlier runs of this RTL put
-  the worst paths in the scheduler's resolve stage into a queue's taken flag
-  and in the tracker's waiter update. Several fixes duplicate registers and
-  rely on the synthesis keeping them (`keep` and `dont_touch` attributes).
-  Units alone: the scheduler and tracker still miss on input-port paths at
-  the block's port delays, and the L1 meets with a layout estimate of 3 ps.
-  Hold is not timed before layout. Layout (`make pnr`) meets setup and hold
-  at both corners in every unit alone and in the small top.
+  252.9 ps (an L1's `probe_port_r` to `u_array.valid_r`, the probe select
+  into the entry array), 69.2 ps in the tracker's answer round robin and
+  9.5 ps in the VS-stage walk cache's victim decode, with a total negative
+  slack of 14.0 ns, while the layout estimate meets the clock by 43 ps
+  (`make synth`). The run before, on RTL that differed only in the tracker's
+  round robin, measured -70.6 ps and -2.8 ns with the same L1 at -66.0 ps.
+  The netlist timing takes wires by fan-out before buffering, and
+  whole-block runs move by up to 150 ps in a unit's worst path, so neither
+  figure is stable. Several fixes duplicate registers and rely on the
+  synthesis keeping them (`keep` and `dont_touch` attributes). A kept
+  prefix tree in the tracker's round robin was returned to the registered
+  search, because the tracker's safety induction no longer closed in time
+  with it. Units alone: the scheduler and tracker still miss on input-port
+  paths at the block's port delays.
+  Hold is not timed before layout. Layout (`make pnr`) met setup and hold
+  at both corners in every unit alone and in the small top, on the RTL
+  before the L1's register copies, the scheduler's registered bank decode
+  and the tracker's snoop; its run on the landed RTL did not finish in time
+  to be reported.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at

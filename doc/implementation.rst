@@ -307,11 +307,11 @@ Results
 The last complete ``make pnr`` ran on the RTL before the last timing and
 tracker changes (the L1's register copies, the scheduler's registered bank
 decode and the tracker's snoop of held answers), with 3 threads a step and
-the two lanes side by side on a shared 8-core machine. A run on the RTL as
-it stands had not finished when these notes were written, and its
-gate-level test then stopped on the testbench's probes of unit ports, which
-a netlist lacks and which such runs now leave out. The complete run took 51
-minutes and passed all 29 of its checks:
+the two lanes side by side on a shared 8-core machine. On the RTL as it
+stands, the small top was synthesized again and both gate-level tests passed
+on its netlist, but the layouts and equivalence proofs were not run again
+before these notes were written. The complete run took 51 minutes and passed
+all 29 of its checks:
 nine syntheses, nine layouts, nine equivalence proofs and the two gate-level
 tests. Every run ended with every net routed and no DRC violation from the
 router, and met setup and hold at both corners, so no path fails and no

@@ -115,8 +115,8 @@ Each line names the problem and its reason. Tests listed in
   Hold is not timed before layout. Layout (`make pnr`) met setup and hold
   at both corners in every unit alone and in the small top, on the RTL
   before the L1's register copies, the scheduler's registered bank decode
-  and the tracker's snoop; its run on the landed RTL did not finish in time
-  to be reported.
+  and the tracker's snoop. On the landed RTL only the small top's synthesis
+  and the two gate-level tests were run again, and they pass.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at

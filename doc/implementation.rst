@@ -241,8 +241,8 @@ A run has four steps, and each leaves its record in ``build/pnr/<run>/``:
 #. The equivalence check of the routed netlist (``6_final.v``) against the
    RTL as read, with the macros compared at their pins. Only a proof passes.
 
-Settings
-~~~~~~~~
+Layout settings
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -269,8 +269,8 @@ Settings
      - inputs 500 ps maximum (0.30 of the period) and 40 ps minimum, outputs
        500 ps maximum and -20 ps minimum, on every port but the clock
    * - Unit inputs driven by registers in the block
-     - 250 ps maximum (0.15 of the period) on the scheduler's and the
-       tracker's, as in synthesis
+     - 250 ps maximum (0.15 of the period) on those of the L1, the
+       scheduler and the tracker, as in synthesis
 
 Layout times the reset input like any other input. Only synthesis leaves it
 untimed, because the reset gets its buffer tree at placement.
@@ -297,15 +297,16 @@ enable or address and drives unknown read data in every cycle without a read.
   them are known in each of the 50 cycles after reset, and that lookup ready
   is then high on every port.
 
-Results
-~~~~~~~
+Layout results
+~~~~~~~~~~~~~~
 
 The last ``make pnr`` ran with 3 threads a step and the two lanes side by
-side on a shared 8-core machine. It took 51 minutes and passed all 29 of its checks:
-nine syntheses, nine layouts, nine equivalence proofs and the two gate-level
-tests. Every run ended with every net routed and no DRC violation from the
-router, and met setup and hold at both corners, so no path fails and no
-timing exception was added.
+side on a shared 8-core machine, and took 51 minutes. All nine layouts and
+all nine equivalence proofs passed. Every run ended with every net routed
+and no DRC violation from the router, and met setup and hold at both
+corners, so no layout path fails and no timing exception was added. Of the
+gate-level tests, the reset check passed and the top-level test did not
+build, because the testbench now reads signals inside the block (see below).
 
 Cells are the standard cells of the routed design (taps, clock tree and
 repair buffers included, fill cells left out). Area and utilization are
@@ -329,49 +330,49 @@ equivalence check.
      - Layout (s)
      - Equivalence (s)
    * - ``hs_tlb_small``
-     - 582,345
-     - 81,720
-     - 55.3
+     - 575,477
+     - 81,942
+     - 54.3
      - 21
-     - 42.9
-     - 25.0
-     - 371.7
-     - 17.0
-     - 1897
-     - 372
+     - 77.3
+     - 59.4
+     - 390.1
+     - 11.5
+     - 1711
+     - 479
    * - ``hs_walker_pool``
-     - 223,621
-     - 30,594
-     - 53.8
+     - 225,104
+     - 30,652
+     - 53.9
      - 1
-     - 117.3
-     - 63.7
-     - 401.6
-     - 16.3
-     - 612
-     - 195
+     - 184.3
+     - 67.2
+     - 442.9
+     - 13.2
+     - 723
+     - 134
    * - ``hs_sched``
-     - 174,758
-     - 19,921
-     - 65.4
+     - 177,844
+     - 20,061
+     - 65.5
      - 0
-     - 70.6
-     - 77.9
-     - 449.8
-     - 35.7
-     - 836
-     - 128
+     - 40.9
+     - 76.8
+     - 394.2
+     - 35.3
+     - 805
+     - 111
    * - ``hs_miss_tracker``
-     - 80,383
-     - 10,687
-     - 54.7
+     - 88,616
+     - 11,580
+     - 55.2
      - 4
-     - 225.3
-     - 66.8
-     - 451.1
-     - 14.9
-     - 257
-     - 75
+     - 196.9
+     - 68.2
+     - 444.1
+     - 11.5
+     - 391
+     - 72
    * - ``hs_l2_bank``
      - 53,679
      - 9,733
@@ -381,19 +382,19 @@ equivalence check.
      - 70.5
      - 492.1
      - 14.6
-     - 217
-     - 19
+     - 190
+     - 22
    * - ``hs_l1_tlb``
-     - 49,399
-     - 6,330
-     - 55.8
+     - 49,330
+     - 6,372
+     - 55.4
      - 0
-     - 254.1
-     - 74.8
-     - 489.9
-     - 33.9
-     - 174
-     - 28
+     - 289.3
+     - 74.6
+     - 499.4
+     - 31.4
+     - 162
+     - 22
    * - ``hs_resp_net``
      - 12,328
      - 1,484
@@ -403,19 +404,19 @@ equivalence check.
      - 33.6
      - 605.5
      - 21.3
-     - 113
-     - 4
-   * - ``hs_shootdown``
-     - 4,011
-     - 450
-     - 69.6
-     - 0
-     - 496.0
-     - 21.6
-     - 585.9
-     - 20.3
-     - 80
+     - 77
      - 3
+   * - ``hs_shootdown``
+     - 3,898
+     - 439
+     - 68.9
+     - 0
+     - 500.6
+     - 21.6
+     - 585.5
+     - 20.4
+     - 60
+     - 1
    * - ``hs_axi_rd``
      - 1,073
      - 112
@@ -425,24 +426,34 @@ equivalence check.
      - 23.7
      - 513.2
      - 25.6
-     - 74
+     - 49
      - 1
 
-Synthesis for layout took from under a second (``hs_axi_rd``) to 186 s
-(``hs_tlb_small``, 480,091 cells with 103,801 registers). The small top was
-the longest layout, at 7.7 GB of peak memory, and ``hs_walker_pool`` the
+Synthesis for layout took from a second (``hs_axi_rd``) to 201 s
+(``hs_tlb_small``, 493,330 cells with 105,680 registers). The small top was
+the longest layout, at 7.8 GB of peak memory, and ``hs_walker_pool`` the
 longest unit (3.2 GB). The routed netlists were all proved equal to their
 RTL with the registers free and the unknown values of the reference free, so
 the netlist had to agree whatever they hold. The only such value is the
 unreachable default of a one-hot select in the bank's invalidation control.
 
-The synthesis estimates of these netlists met the clock with 1 to 33 ps to
-spare in the large units, and layout closed them with 42.9 ps of setup slack
-or more at the slow corner. Hold sets the narrowest margins at the fast
-corner (14.6 ps in the bank), just over the 10 ps that hold repair keeps.
+The synthesis estimates of the large units and the small top met the clock
+with 3 to 21 ps to spare, and layout closed them with 40.9 ps of setup slack
+or more at the slow corner (``hs_sched``). Hold sets the narrowest margins at
+the fast corner (11.5 ps in the small top and the tracker), just over the
+10 ps that hold repair keeps. An earlier full run on the RTL before the
+latest walker pool, tracker and shootdown changes passed as well, with the
+small top at 42.9 ps of setup slack and 17.0 ps of hold slack.
 
-Not run
-~~~~~~~
+The top-level testbench reads the scheduler's miss port and bank lookups
+and the response network's fills inside the block (``dut.u_sched``,
+``dut.u_resp_net``, and ``dut.miss`` and ``dut.bank_lookup`` in
+``tb_top_props``). A netlist has none of these, so the top-level test does
+not build at gate level. Before these probes were added, the same test
+(``random``, seed 2) passed on the small top's netlist with 1,506 checks.
+
+Not run in layout
+~~~~~~~~~~~~~~~~~
 
 - The full-size block as one layout, and the units inside the small top at
   full size together. Paths between units are timed only in the small top,

@@ -120,6 +120,12 @@ Each line names the problem and its reason. Tests listed in
   routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
+- `gate:top-random` (`make pnr`) no longer builds: the top-level testbench
+  now reads signals inside the block (`dut.u_sched`, `dut.u_resp_net` in
+  its miss tracking, `dut.miss` and `dut.bank_lookup` in `tb_top_props`),
+  which a netlist does not have. It passed on the netlist before these
+  probes were added. It needs a switch that leaves the probes out in a
+  gate-level run.
 - `sched:stress` (known failure): the 64-cycle grant bound is exceeded (73 to
   80 cycles in the closure rounds) under saturating traffic with bank
   closures, write-slot masks and walk answers, and it cannot hold when every

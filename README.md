@@ -86,7 +86,7 @@ The tool flow and the tool behind each step are described in
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 268 (mean 262.5) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -252.9 ps (an L1's probe select into the entry array); -70.6 ps in the run before | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +43 ps | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last complete run (nine layouts, nine equivalence proofs, two gate-level tests), on the RTL before the last timing changes | `make pnr` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the landed RTL but for the tracker's round robin; both gate-level tests pass on the landed RTL | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.9 % of branches, 149 of 149 covergroup bins | `make coverage` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 
@@ -113,10 +113,10 @@ Each line names the problem and its reason. Tests listed in
   with it. Units alone: the scheduler and tracker still miss on input-port
   paths at the block's port delays.
   Hold is not timed before layout. Layout (`make pnr`) met setup and hold
-  at both corners in every unit alone and in the small top, on the RTL
-  before the L1's register copies, the scheduler's registered bank decode
-  and the tracker's snoop. On the landed RTL only the small top's synthesis
-  and the two gate-level tests were run again, and they pass.
+  at both corners in every unit alone and in the small top, on the RTL as
+  it stands but for the tracker's round robin, which has since returned to
+  the version that the run before laid out. Both gate-level tests pass on
+  the landed RTL's small-top netlist.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
@@ -126,6 +126,8 @@ Each line names the problem and its reason. Tests listed in
   routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
+- Hold margins at the fast corner are thin: 11.5 ps in the small top and the
+  tracker (`make pnr`).
 - `sched:stress` (known failure): the 64-cycle grant bound is exceeded (73 to
   80 cycles in the closure rounds) under saturating traffic with bank
   closures, write-slot masks and walk answers, and it cannot hold when every

@@ -29,7 +29,8 @@ module hs_sched #(
 
   localparam int unsigned PORT_W = hs_pkg::PORT_W;
   localparam int unsigned NOMINEES = 2;
-  localparam int unsigned GRANT_BOUND = QUEUE_DEPTH * NUM_PORTS;
+  localparam int unsigned GRANT_BOUND = 64;
+  localparam int unsigned URGENT_WAIT = 16;
   localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 1);
   localparam int unsigned PRIO_W = 4;
   localparam int unsigned KEY_W = PRIO_W + WAIT_W + PORT_W;
@@ -57,6 +58,7 @@ module hs_sched #(
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] dequeue;
   hs_pkg::miss_req_t [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_request;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_urgent_bank;
   logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_valid;
   logic [NUM_PORTS-1:0][NOMINEES-1:0] nominee_taken;
   logic [NUM_PORTS-1:0][NOMINEES-1:0][SLOT_W-1:0] nominee_slot;
@@ -74,6 +76,7 @@ module hs_sched #(
         .PRIO_W     (PRIO_W),
         .WAIT_W     (WAIT_W),
         .GRANT_BOUND(GRANT_BOUND),
+        .URGENT_WAIT(URGENT_WAIT),
         .INSTRUCTION(port % 2 == 1)
     ) u_queue (
         .i_clk                 (i_clk),
@@ -84,6 +87,7 @@ module hs_sched #(
         .i_dequeue             (dequeue[port]),
         .o_entry               (queue_entry[port]),
         .o_bank_request        (bank_request[port]),
+        .o_urgent_bank         (port_urgent_bank[port]),
         .o_nominee_valid       (nominee_valid[port]),
         .o_nominee_taken       (nominee_taken[port]),
         .o_nominee_slot        (nominee_slot[port]),
@@ -111,6 +115,14 @@ module hs_sched #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) bank_count_r <= '0;
     else bank_count_r <= bank_count_nxt;
+  end
+
+  // URGENT REQUESTS BY BANK
+  logic [NUM_BANKS-1:0] urgent_bank;
+
+  always_comb begin
+    urgent_bank = '0;
+    for (int p = 0; p < NUM_PORTS; p++) urgent_bank = urgent_bank | port_urgent_bank[p];
   end
 
   // BANK ORDER AND SHORT LISTS
@@ -167,6 +179,7 @@ module hs_sched #(
       .i_bank_list_slot(bank_list_slot),
       .i_candidate_slot(candidate_slot),
       .i_slot_open     (i_slot_open),
+      .i_urgent_bank   (urgent_bank),
       .i_walk_ans_valid(i_walk_ans_valid),
       .o_walk_ans_ready(o_walk_ans_ready),
       .i_walk_ans      (i_walk_ans),

@@ -6,6 +6,7 @@ module hs_sched_queue #(
     parameter  int unsigned PRIO_W      = 4,
     parameter  int unsigned WAIT_W      = 7,
     parameter  int unsigned GRANT_BOUND = 64,
+    parameter  int unsigned URGENT_WAIT = 16,
     parameter  bit          INSTRUCTION = 1'b0,
     localparam int unsigned PORT_W      = hs_pkg::PORT_W,
     localparam int unsigned BANK_W      = $clog2(NUM_BANKS),
@@ -20,6 +21,7 @@ module hs_sched_queue #(
     input logic [QUEUE_DEPTH-1:0] i_dequeue,  // one-hot slot granted this cycle
     output hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] o_entry,
     output logic [NUM_BANKS-1:0] o_bank_request,  // banks named by the next nominees
+    output logic [NUM_BANKS-1:0] o_urgent_bank,  // banks of the urgent requests
     output logic [NOMINEES-1:0] o_nominee_valid,
     output logic [NOMINEES-1:0] o_nominee_taken,  // granted in the cycle they were nominated
     output logic [NOMINEES-1:0][SLOT_W-1:0] o_nominee_slot,
@@ -37,6 +39,7 @@ module hs_sched_queue #(
   localparam logic [PRIO_W-1:0] EXP_INSTRUCTION = PRIO_W'(2);
   localparam logic [PRIO_W-1:0] EXP_DATA = PRIO_W'(1);
   localparam logic [PRIO_W-1:0] EXP_PREFETCH = PRIO_W'(0);
+  localparam logic [PRIO_W-1:0] PRIO_URGENT = '1;
 
   function automatic logic [PRIO_W-1:0] bit_length(logic [WAIT_W-1:0] value);
     logic [PRIO_W-1:0] length;
@@ -125,6 +128,7 @@ module hs_sched_queue #(
   logic [   NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
   logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_length;
   logic [   NOMINEES-1:0]             nominee_prefetch;
+  logic [   NOMINEES-1:0]             nominee_urgent;
   logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
 
   // The bit length of every wait is found before the nominees are selected,
@@ -135,6 +139,17 @@ module hs_sched_queue #(
     for (int s = 0; s < QUEUE_DEPTH; s++) wait_length[s] = bit_length(wait_r[s]);
   end
 
+  // URGENT REQUESTS
+  logic [QUEUE_DEPTH-1:0] urgent;
+
+  always_comb begin
+    o_urgent_bank = '0;
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      urgent[s] = wait_r[s] >= WAIT_W'(URGENT_WAIT);
+      if (valid_r[s] && urgent[s]) o_urgent_bank[entry_r[s].vpn[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
       nominee_valid_nxt[n] = 1'b0;
@@ -143,6 +158,7 @@ module hs_sched_queue #(
       nominee_wait[n]      = '0;
       nominee_length[n]    = '0;
       nominee_prefetch[n]  = 1'b0;
+      nominee_urgent[n]    = 1'b0;
       for (int s = 0; s < QUEUE_DEPTH; s++) begin
         if (valid_r[s] && ahead[s] == COUNT_W'(n)) begin
           nominee_valid_nxt[n] = 1'b1;
@@ -151,6 +167,7 @@ module hs_sched_queue #(
           nominee_wait[n]      = nominee_wait[n] | wait_r[s];
           nominee_length[n]    = nominee_length[n] | wait_length[s];
           nominee_prefetch[n]  = nominee_prefetch[n] | entry_r[s].prefetch;
+          nominee_urgent[n]    = nominee_urgent[n] | urgent[s];
         end
       end
     end
@@ -158,13 +175,16 @@ module hs_sched_queue #(
 
   // PRIORITY
   // The weight doubles each time the wait sets a new high bit, so in the log
-  // domain it is the class exponent plus the bit length of the wait.
+  // domain it is the class exponent plus the bit length of the wait. A
+  // request that has waited URGENT_WAIT cycles takes the top priority, which
+  // no class weight reaches, so urgent requests go first and oldest first.
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
       if (nominee_prefetch[n]) nominee_prio[n] = EXP_PREFETCH;
       else if (INSTRUCTION) nominee_prio[n] = EXP_INSTRUCTION;
       else nominee_prio[n] = EXP_DATA;
-      nominee_prio[n]    = nominee_prio[n] + nominee_length[n];
+      nominee_prio[n] = nominee_prio[n] + nominee_length[n];
+      if (nominee_urgent[n]) nominee_prio[n] = PRIO_URGENT;
       o_nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
     end
   end
@@ -260,8 +280,10 @@ module hs_sched_queue #(
     else $fatal(1, "QUEUE_DEPTH must be a power of two");
     assert (NUM_BANKS == (1 << BANK_W) && NUM_BANKS >= 2)
     else $fatal(1, "NUM_BANKS must be a power of two of at least two");
-    assert (2 + WAIT_W < (1 << PRIO_W))
+    assert (2 + WAIT_W < PRIO_URGENT)
     else $fatal(1, "priority does not fit its width");
+    assert (URGENT_WAIT < GRANT_BOUND)
+    else $fatal(1, "requests must turn urgent within the grant bound");
     assert (GRANT_BOUND < (1 << WAIT_W))
     else $fatal(1, "wait counter must reach the grant bound");
   end
@@ -277,10 +299,11 @@ module hs_sched_queue #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_dequeue & ~valid_r) == '0);
 
   for (genvar s = 0; s < QUEUE_DEPTH; s++) begin : g_assert_slot
-    // A request still queued after GRANT_BOUND - 1 cycles reaches its bank too late
+    // A request still queued after GRANT_BOUND - 2 cycles reaches its bank
+    // after its cycle GRANT_BOUND, counting its first cycle here as one
     a_grant_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[s] |-> wait_r[s] < WAIT_W'(GRANT_BOUND));
+      valid_r[s] |-> wait_r[s] < WAIT_W'(GRANT_BOUND - 1));
   end
 
   a_taken_valid :

@@ -18,6 +18,7 @@ module hs_sched_resolve #(
     input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] i_bank_list_slot,
     input logic [NUM_BANKS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] i_candidate_slot,  // [bank][port]
     input logic [NUM_BANKS-1:0] i_slot_open,
+    input logic [NUM_BANKS-1:0] i_urgent_bank,  // an urgent request waits for the bank
     input logic i_walk_ans_valid,
     output logic o_walk_ans_ready,
     input hs_pkg::walk_ans_t i_walk_ans,
@@ -62,14 +63,27 @@ module hs_sched_resolve #(
 
   assign bank_open = i_slot_open & ~fill_write_r;
 
+  // ANSWER TURN
+  // After a fill, a bank that an urgent request waits for takes a lookup
+  // before the next fill, so walk answers cannot keep an urgent request out.
+  // The hold is merged with the write slot into one register to keep the
+  // ready as short as before.
+  logic [NUM_BANKS-1:0] fill_last_r;  // a fill was the last use of the bank
+  logic [NUM_BANKS-1:0] fill_last_nxt;
+  logic [NUM_BANKS-1:0] answer_hold_r;
+  logic [NUM_BANKS-1:0] answer_hold_nxt;
+  logic [NUM_BANKS-1:0] lookup_valid_nxt;
+
   // WALK ANSWER PLACEMENT
   // The ready is a short select from the registers of the tracker, the banks
   // and this stage, because the tracker's answer register waits on it.
-  logic [BANK_W-1:0] answer_bank;
-  logic              place;
+  logic [   BANK_W-1:0] answer_bank;
+  logic                 answer_open;
+  logic                 place;
 
   assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
-  assign place            = i_walk_ans_valid && bank_open[answer_bank] && i_rst_n;
+  assign answer_open      = i_slot_open[answer_bank] && !answer_hold_r[answer_bank];
+  assign place            = i_walk_ans_valid && answer_open && i_rst_n;
   assign o_walk_ans_ready = place;
 
   always_comb begin
@@ -77,6 +91,12 @@ module hs_sched_resolve #(
     if (place && i_walk_ans.result.fault == hs_pkg::FAULT_NONE) begin
       fill_write_nxt[answer_bank] = 1'b1;
     end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (place && answer_bank == BANK_W'(b)) fill_last_nxt[b] = 1'b1;
+      else if (lookup_valid_nxt[b]) fill_last_nxt[b] = 1'b0;
+      else fill_last_nxt[b] = fill_last_r[b];
+    end
+    answer_hold_nxt = fill_write_nxt | (fill_last_nxt & i_urgent_bank);
   end
 
   // ENTRY MASKS
@@ -205,7 +225,8 @@ module hs_sched_resolve #(
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_enable[b] = bank_open[b] && !(i_walk_ans_valid && answer_bank == BANK_W'(b));
+      bank_enable[b] = bank_open[b]
+        && !(i_walk_ans_valid && answer_bank == BANK_W'(b) && !answer_hold_r[b]);
     end
     for (int k = 0; k < NUM_BANKS; k++) begin
       position_enable[k] = bank_enable[i_position_bank[k]];
@@ -245,7 +266,6 @@ module hs_sched_resolve #(
   // GRANTS BY PORT AND BY BANK
   // Each output is an AND-OR of the late bank choice with terms taken from
   // the registered lists.
-  logic              [NUM_BANKS-1:0]                lookup_valid_nxt;
   logic              [NUM_BANKS-1:0][NUM_PORTS-1:0] bank_port;
   logic              [NUM_PORTS-1:0]                grant_valid_nxt;
   logic              [NUM_PORTS-1:0][   SLOT_W-1:0] grant_slot_nxt;
@@ -293,12 +313,16 @@ module hs_sched_resolve #(
       o_lookup_valid <= '0;
       o_fill_valid <= '0;
       fill_write_r <= '0;
+      fill_last_r <= '0;
+      answer_hold_r <= '0;
       o_grant_valid <= '0;
       nominee_granted_r <= '0;
     end else begin
       o_lookup_valid <= lookup_valid_nxt;
       o_fill_valid <= place ? NUM_BANKS'(1) << answer_bank : '0;
       fill_write_r <= fill_write_nxt;
+      fill_last_r <= fill_last_nxt;
+      answer_hold_r <= answer_hold_nxt;
       o_grant_valid <= grant_valid_nxt;
       nominee_granted_r <= nominee_granted_nxt;
     end
@@ -349,6 +373,9 @@ module hs_sched_resolve #(
 
   a_fill_open_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> bank_open[answer_bank]);
+
+  a_answer_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_write_r & ~answer_hold_r) == '0);
 
   a_fill_write_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,9 @@ module tb_sched;
   parameter int unsigned RANDOM_CYCLES = 24000;
 
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned BOUND = DEPTH * PORTS;
+  localparam int unsigned BOUND = 64;
+  localparam int unsigned URGENT_WAIT = 16;
+  localparam int unsigned PRIO_URGENT = 15;
   localparam int unsigned WAIT_MAX = (1 << $clog2(BOUND + 1)) - 1;
   localparam int unsigned ANSWER_W = $bits(hs_pkg::walk_ans_t);
   localparam int unsigned MISS_W = $bits(hs_pkg::miss_req_t);
@@ -90,6 +92,8 @@ module tb_sched;
   bit expect_fill[BANKS];
   hs_pkg::walk_ans_t expect_fill_answer;
   bit fill_write[BANKS];  // the bank writes a fill in this cycle's slot
+  bit fill_last[BANKS];  // a fill was the last use of the bank
+  bit answer_hold[BANKS];  // no walk answer is placed on the bank in this cycle
 
   // STIMULUS STATE
   int credits[PORTS];
@@ -117,6 +121,7 @@ module tb_sched;
   longint window_cycles;
   longint fills_placed;
   longint write_slots_masked;  // open slots left empty for a fill's write
+  longint answers_held;  // cycles a walk answer waits for an urgent lookup
   bit fill_after[BANKS];
   longint requests_dropped_by_reset;
 
@@ -169,6 +174,7 @@ module tb_sched;
           nominee_now[p][n].port        = p;
           nominee_now[p][n].wait_cycles = waited;
           nominee_now[p][n].prio        = exponent + bit_length(waited);
+          if (waited >= URGENT_WAIT) nominee_now[p][n].prio = PRIO_URGENT;
           nominee_now[p][n].rank        = (p - port_pointer + PORTS) % PORTS;
         end
       end
@@ -233,9 +239,12 @@ module tb_sched;
 
     // The bank keeps its slot open after a fill, and the scheduler masks it
     // for the write of a fill without a fault.
-    match_place = answer_valid && slot_open[answer_bank] && !fill_write[answer_bank];
+    match_place = answer_valid && slot_open[answer_bank] && !answer_hold[answer_bank];
+    if (answer_valid && slot_open[answer_bank] && answer_hold[answer_bank] && !fill_write[answer_bank]) begin
+      answers_held++;
+    end
     for (int b = 0; b < BANKS; b++) begin
-      enable[b]       = slot_open[b] && !fill_write[b] && !(answer_valid && answer_bank == b);
+      enable[b]       = slot_open[b] && !fill_write[b] && !(match_place && answer_bank == b);
       match_lookup[b] = 1'b0;
     end
     for (int p = 0; p < PORTS; p++) matched[p] = 1'b0;
@@ -278,6 +287,8 @@ module tb_sched;
       expect_lookup[b] = 1'b0;
       expect_fill[b]   = 1'b0;
       fill_write[b]    = 1'b0;
+      fill_last[b]     = 1'b0;
+      answer_hold[b]   = 1'b0;
     end
     port_pointer      = 0;
     bank_pointer      = 0;
@@ -417,7 +428,7 @@ module tb_sched;
           automatic longint waited = cycle - outstanding[expect_id[b]].first;
           if (expect_id[b] == latency_id) latency_seen = cycle - outstanding[expect_id[b]].driven;
           if (waited > worst_wait) worst_wait = waited;
-          check(waited <= BOUND, $sformatf("id %0d waited %0d cycles", expect_id[b], waited));
+          check(waited < BOUND, $sformatf("id %0d waited %0d cycles", expect_id[b], waited));
           outstanding.delete(expect_id[b]);
           grants++;
           window_grants++;
@@ -444,6 +455,20 @@ module tb_sched;
         if (fill_write[b] && slot_open[b]) write_slots_masked++;
         fill_write[b] = match_place && answer_bank == b
           && walk_ans.result.fault == hs_pkg::FAULT_NONE;
+      end
+
+      // After a fill, a bank with an urgent request waiting takes a lookup
+      // before the next walk answer.
+      for (int b = 0; b < BANKS; b++) begin
+        automatic bit urgent = 1'b0;
+        for (int p = 0; p < PORTS; p++) begin
+          foreach (queue_q[p][i]) begin
+            if (queue_q[p][i].bank == b && cycle - queue_q[p][i].first >= URGENT_WAIT) urgent = 1'b1;
+          end
+        end
+        if (match_place && answer_bank == b) fill_last[b] = 1'b1;
+        else if (match_lookup[b]) fill_last[b] = 1'b0;
+        answer_hold[b] = fill_write[b] || (fill_last[b] && urgent);
       end
 
       // queues after the dequeue and enqueue at this edge
@@ -516,6 +541,7 @@ module tb_sched;
     worst_wait = 0;
     fills_placed = 0;
     write_slots_masked = 0;
+    answers_held = 0;
     requests_dropped_by_reset = 0;
     next_id = 1;
     checking = 1'b0;
@@ -593,6 +619,7 @@ module tb_sched;
       run_round(4);
       hot_bank = -1;
       drain();
+      $display("sched: %0d cycles a walk answer waited for an urgent lookup", answers_held);
     end
 
     $display("sched: %0d grants, %0d requests dropped by resets", grants,

@@ -171,6 +171,10 @@ module hs_sched_queue #(
         end
       end
     end
+
+    // An urgent oldest request is nominated alone, because a younger
+    // nominee could otherwise take the port at another bank every cycle.
+    if (nominee_urgent[0]) nominee_valid_nxt[NOMINEES-1:1] = '0;
   end
 
   // PRIORITY
@@ -200,7 +204,7 @@ module hs_sched_queue #(
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
       for (int s = 0; s < QUEUE_DEPTH; s++) begin
-        nominee_at[n][s] = valid_r[s] && ahead[s] == COUNT_W'(n);
+        nominee_at[n][s] = nominee_valid_nxt[n] && valid_r[s] && ahead[s] == COUNT_W'(n);
       end
       nominee_taken_nxt[n] = |(nominee_at[n] & i_dequeue);
       for (int m = 0; m < NOMINEES; m++) begin

@@ -160,7 +160,7 @@ module tb_sched;
     for (int p = 0; p < PORTS; p++) begin
       for (int n = 0; n < 2; n++) begin
         nominee_now[p][n].valid = 1'b0;
-        if (n < queue_q[p].size()) begin
+        if (n < queue_q[p].size() && !(n > 0 && cycle - queue_q[p][0].first >= URGENT_WAIT)) begin
           request_t request = queue_q[p][n];
           int exponent;
           int waited = int'(cycle - request.first);

@@ -106,6 +106,52 @@ granted in the cycle before on its dequeue, so the second stage drops it
 before ranking, and the third stage masks the request granted in the cycle
 before from its lists.
 
+A request whose wait counter reaches 16 is urgent. It takes a priority that
+no class weight reaches, so urgent requests go first and, among themselves,
+oldest first. The rotating port order only breaks ties between equal waits.
+The class weights and their doubling still order every request through its
+first 16 cycles, which is above the mean wait under the throughput load. Two
+more rules keep an urgent request from being passed over:
+
+* A port whose oldest request is urgent nominates that request alone.
+  Otherwise a younger nominee of the same port could be matched at a bank
+  with fewer candidates in every cycle and take the port away from it.
+* After a fill, a bank that an urgent request waits for takes a lookup
+  before the next walk answer. The scheduler holds walk answers for that
+  bank until it has granted a lookup there. The hold and the write-slot mask
+  share one register per bank, so the walk answer's ready is no deeper than
+  before.
+
+Grant bound
+~~~~~~~~~~~
+
+The specification's bound is 64 cycles, counted from the first cycle a
+request spends in its queue (cycle 1) to the cycle it is at the bank input.
+It is the same figure at every size. An urgent request waits only for older
+urgent requests to its bank and for slots that its bank does not offer, so
+the bound holds when the load that reaches one bank fits the slots that bank
+offers. We rely on these conditions:
+
+* Every bank opens its slot at least every other cycle. Sweeps and set reads
+  keep every other bank cycle for lookups.
+* Walk answers are placed at most once per cycle, and after a fill the bank
+  takes an urgent lookup before the next one, as above.
+* The misses of the sixteen ports are spread over the banks, as with uniform
+  random L2 hits.
+
+With every port on one bank the bound cannot hold in general. Sixteen ports
+with four credits each keep 64 requests waiting for that bank, and a bank
+takes at most one lookup per cycle. A credit returns in its grant cycle and
+the next miss of that port enters the queue two cycles later. With the bank
+open in every cycle and strict oldest-first service, each request is at the
+bank in its 63rd cycle, and when all 64 misses arrive together the last one
+is there in exactly its 64th. Any reordering of requests that entered in
+different cycles, such as the class weights make in the first 16 cycles,
+can push the request served last past the bound. A bank that is closed in a
+fraction f of its cycles takes 1 - f lookups per cycle, and the mean wait
+becomes 64 / (1 - f) - 1 cycles, which is over the bound for any f above
+1/65. With the bank open every other cycle it is 127 cycles.
+
 .. list-table:: L2 hit latency
    :header-rows: 1
 

@@ -274,3 +274,21 @@ written yet.
        in a probe run showed no answer walked again in this test, before or
        after, so its extra reads do not come from the tracker. That they are
        walk-cache fills dropped in broadcast cycles was not checked.
+   * - R15
+     - Under saturating misses with bank closures and walk answers, sixteen
+       ports waited 73 to 80 cycles, because a data or prefetch miss passes an
+       instruction miss only after two to four times its wait. Two more
+       cases keep a miss out for good: a port whose younger miss is matched
+       at a bank with fewer candidates in every cycle, and walk answers to
+       one bank that alternate with their write slots. With every port on
+       one bank, 64 requests share one lookup per cycle.
+     - high
+     - A request that has waited 16 cycles is urgent and is served ahead of
+       the class weights, oldest first. A port whose oldest request is
+       urgent nominates it alone, and a bank that an urgent request waits for
+       takes a lookup between two walk answers. The one-bank case has no
+       fix, because a bank closed in more than 1/65 of its cycles cannot
+       serve 64 requests within the bound.
+     - Scheduler unit test (``stress`` run: closure rounds and a one-bank
+       round), the top-level tests ``measure_l2_throughput`` and
+       ``reset_twice_late_resync``, and the formal task ``sched-bound``.

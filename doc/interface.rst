@@ -457,6 +457,8 @@ Where requests meet
 
 * Two lookups to one page on one port: both are answered. The second may
   wait on the first one's miss, and the order of answers is free.
+* Misses of several ports for one bank: the order of their grants is free
+  within the grant bound.
 * Two cores missing on one page and context in one cycle, with any access
   types: one walk answers both. Its answer does not depend on the access type,
   and each lookup is checked against its own access, so a store and a load on
@@ -498,9 +500,12 @@ These are the specification's figures. The measurements are run by
      - at least 3.4 lookups per cycle at the bank inputs
      - all sixteen ports offering uniform random L2 hits
    * - grant bound
-     - no request waits more than ``PORT_QUEUE_DEPTH * NUM_PORTS`` cycles
-       (64) from entering its scheduler queue to its bank
-     - all sixteen ports offering uniform random L2 hits, every bank open
+     - every request is at its bank input by its 64th cycle in the
+       scheduler, counting its first cycle in the queue as the first
+     - all sixteen ports offering uniform random L2 hits; the scheduler
+       keeps it while every bank opens its slot at least every other cycle
+       and the misses are spread over the banks, but not when every port
+       targets one bank
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below
@@ -571,7 +576,10 @@ broadcast that covers it is removed by that broadcast.
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)
      - Valid and ready. The scheduler takes it when it places it on a bank
-       and leaves its waiters out of that cycle's matching. Waiters can join
+       and leaves its waiters out of that cycle's matching. It does not
+       place an answer on a bank whose last use was a fill while a request
+       that has waited 16 cycles or more is queued for that bank, until it
+       has granted a lookup there. Waiters can join
        an answer on offer, so ``waiters`` may grow while valid is high and
        ready low, and so may ``age``. Every other field is stable. The
        tracker compares every broadcast with the answers it holds, under the
@@ -586,8 +594,8 @@ broadcast that covers it is removed by that broadcast.
        covers it has been applied. ``i_walk_ans_ready`` is the one
        combinational signal between units. The scheduler forms it from
        ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
-       registered ``o_slot_open`` and its own write-slot register, in four
-       gate levels, and it must reach the tracker within 30 % of the period
+       registered ``o_slot_open`` and its own hold register (write slot or
+       urgent lookup), in four gate levels, and it must reach the tracker within 30 % of the period
        (500 ps) after the clock edge, wires included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)

@@ -225,8 +225,7 @@ module hs_sched_resolve #(
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_enable[b] = bank_open[b]
-        && !(i_walk_ans_valid && answer_bank == BANK_W'(b) && !answer_hold_r[b]);
+      bank_enable[b] = bank_open[b] && !(place && answer_bank == BANK_W'(b));
     end
     for (int k = 0; k < NUM_BANKS; k++) begin
       position_enable[k] = bank_enable[i_position_bank[k]];

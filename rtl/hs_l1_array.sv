@@ -3,13 +3,15 @@ module hs_l1_array
   import hs_pkg::*;
 #(
     parameter  int unsigned ENTRIES = L1D_ENTRIES,
+    parameter  int unsigned GROUP   = 8,
+    localparam int unsigned GROUPS  = (ENTRIES + GROUP - 1) / GROUP,
     localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // COMPARE PORT
-    input  entry_tag_t               i_probe,
+    input  entry_tag_t [ GROUPS-1:0] i_probe,  // one copy per group
     output logic       [ENTRIES-1:0] o_match,
 
     // INSTALL
@@ -48,14 +50,19 @@ module hs_l1_array
   logic       [INDEX_W-1:0] victim;
 
   // COMPARE
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      o_match[entry] = valid_r[entry] &&
-          (((tag_r[entry].vpn ^ i_probe.vpn) & level_vpn_mask(xlate_r[entry].level)) == '0) &&
-          (tag_r[entry].v == i_probe.v) && (tag_r[entry].vs_bare == i_probe.vs_bare) &&
-          (!i_probe.v || (tag_r[entry].vmid == i_probe.vmid)) &&
-          (xlate_r[entry].is_global || tag_r[entry].vs_bare || (tag_r[entry].asid == i_probe.asid));
-    end
+  // Each group of entries reads its own copy of the probe.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_compare
+    entry_tag_t probe;
+    logic       vpn_hit;
+    logic       context_hit;
+
+    assign probe = i_probe[entry/GROUP];
+    assign vpn_hit = ((tag_r[entry].vpn ^ probe.vpn) & level_vpn_mask(xlate_r[entry].level)) == '0;
+    assign context_hit = (tag_r[entry].v == probe.v) && (tag_r[entry].vs_bare == probe.vs_bare) &&
+                         (!probe.v || (tag_r[entry].vmid == probe.vmid)) &&
+                         (xlate_r[entry].is_global || tag_r[entry].vs_bare ||
+                          (tag_r[entry].asid == probe.asid));
+    assign o_match[entry] = valid_r[entry] && vpn_hit && context_hit;
   end
 
   // INVALIDATION COVERAGE

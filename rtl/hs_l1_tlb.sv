@@ -135,7 +135,6 @@ module hs_l1_tlb
   logic        lookup_fire;
   logic        s0_valid;
   lookup_req_t s0_req;
-  entry_tag_t  probe;
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
   // an entry that no G-stage denial or invalidation can take from it.
@@ -169,20 +168,28 @@ module hs_l1_tlb
     replay_tag.vmid = replay_req_r.ctx.vmid;
   end
 
-  // The probe select has a register of its own, set while neither an install
-  // nor a replay waits. On replay_valid_r it would share a net with the
-  // request select and every stage 0 check.
-  logic probe_port_r;
+  // Each match group gets its own copy of the probe and of the probe select,
+  // so that neither a select nor a probe bit drives the whole array. The
+  // select registers are set while neither an install nor a replay waits. On
+  // replay_valid_r the select would share a net with the request select and
+  // every stage 0 check.
+  logic       [GROUPS-1:0] probe_port_r;
+  entry_tag_t              held_tag;
+  entry_tag_t [GROUPS-1:0] probe;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_port_r <= 1'b1;
+      probe_port_r <= '1;
     end else begin
-      probe_port_r <= !install_next && !s1_park && !(replay_valid_r && !replay_go);
+      probe_port_r <= {GROUPS{!install_next && !s1_park && !(replay_valid_r && !replay_go)}};
     end
   end
 
-  assign probe = probe_port_r ? port_tag : install_valid ? install_tag : replay_tag;
+  assign held_tag = install_valid ? install_tag : replay_tag;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_probe
+    assign probe[group] = probe_port_r[group] ? port_tag : held_tag;
+  end
 
   // STAGE 0 ADDRESS CHECKS
   logic s0_passthrough;
@@ -216,8 +223,9 @@ module hs_l1_tlb
   // ENTRY ARRAY
   logic   [ENTRIES-1:0] match;
   logic   [ENTRIES-1:0] covered;
-  logic   [ENTRIES-1:0] s1_match_r;
   logic   [ENTRIES-1:0] s0_match;
+  logic   [ENTRIES-1:0] s0_first;  // first match of each group
+  logic   [ENTRIES-1:0] s1_first_r;
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
   perm_t  [ENTRIES-1:0] entry_s1_perm;
@@ -228,7 +236,8 @@ module hs_l1_tlb
   xlate_t               read_xlate;
 
   hs_l1_array #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .GROUP  (GROUP)
   ) u_array (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -249,20 +258,31 @@ module hs_l1_tlb
 
   // STAGE 0 MATCH
   // The match is not masked with the entries an install replaces, because an
-  // install never shares the compare port with a lookup. It is also reduced by
-  // groups, so that the ready reduces only a few registers.
+  // install never shares the compare port with a lookup. Each group keeps only
+  // its first match, and stage 1 picks the first group from a flag per group.
+  localparam int unsigned PADDED = GROUPS * GROUP;
+
+  logic [PADDED-1:0] s0_match_padded;
+  logic [PADDED-1:0] s0_first_padded;
+
   assign s0_match = s0_valid ? (match & ~covered) : '0;
 
   always_comb begin
-    s0_found = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      for (int member = 0; member < GROUP; member++) begin
-        if (group * GROUP + member < ENTRIES) begin
-          s0_found[group] = s0_found[group] | s0_match[group*GROUP+member];
-        end
-      end
-    end
+    s0_match_padded              = '0;
+    s0_match_padded[ENTRIES-1:0] = s0_match;
   end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_member
+    hs_first_one #(
+        .WIDTH(GROUP)
+    ) u_member_first (
+        .i_bits (s0_match_padded[group*GROUP+:GROUP]),
+        .o_first(s0_first_padded[group*GROUP+:GROUP]),
+        .o_any  (s0_found[group])
+    );
+  end
+
+  assign s0_first = s0_first_padded[ENTRIES-1:0];
 
   // STAGE 0 PERMISSIONS
   // Every entry checks the lookup's access beside the compare, and stage 1
@@ -302,12 +322,12 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r     <= 1'b0;
-      s1_match_r     <= '0;
+      s1_first_r     <= '0;
       s1_found_r     <= '0;
       replay_valid_r <= 1'b0;
     end else begin
       s1_valid_r     <= s0_valid;
-      s1_match_r     <= s0_match;
+      s1_first_r     <= s0_first;
       s1_found_r     <= s0_found;
       replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
     end
@@ -331,13 +351,11 @@ module hs_l1_tlb
   end
 
   // STAGE 1 HIT SELECT
-  // The first match is found by group, from the registered group flags, and
-  // within each group. The miss decision needs only single bits of the first
-  // match, which are selected within each group before the group select, so
-  // that it does not wait for the wide one-hot vector.
-  localparam int unsigned PADDED = GROUPS * GROUP;
-
-  logic [PADDED-1:0] match_padded;
+  // The first group is found from the registered group flags. The miss
+  // decision needs only single bits of the first match, which are selected
+  // within each group before the group select, so that it does not wait for
+  // the wide one-hot vector.
+  logic [PADDED-1:0] member_first;
   logic [PADDED-1:0] s1_deny_padded;
   logic [PADDED-1:0] g_deny_padded;
   logic [PADDED-1:0] covered_padded;
@@ -345,19 +363,16 @@ module hs_l1_tlb
   logic [GROUPS-1:0] group_s1_deny;
   logic [GROUPS-1:0] group_g_deny;
   logic [GROUPS-1:0] group_covered;
-  logic [PADDED-1:0] member_first;
   logic [PADDED-1:0] padded_first;
   logic              hit_s1_deny;
   logic              hit_g_deny;
 
-  logic [GROUPS-1:0] member_any;
-
   always_comb begin
-    match_padded                = '0;
+    member_first                = '0;
     s1_deny_padded              = '0;
     g_deny_padded               = '0;
     covered_padded              = '0;
-    match_padded[ENTRIES-1:0]   = s1_match_r;
+    member_first[ENTRIES-1:0]   = s1_first_r;
     s1_deny_padded[ENTRIES-1:0] = entry_s1_deny_r;
     g_deny_padded[ENTRIES-1:0]  = entry_g_deny_r;
     covered_padded[ENTRIES-1:0] = covered;
@@ -372,14 +387,6 @@ module hs_l1_tlb
   );
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    hs_first_one #(
-        .WIDTH(GROUP)
-    ) u_member_first (
-        .i_bits (match_padded[group*GROUP+:GROUP]),
-        .o_first(member_first[group*GROUP+:GROUP]),
-        .o_any  (member_any[group])
-    );
-
     assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
     assign group_g_deny[group]  = |(member_first[group*GROUP+:GROUP] & g_deny_padded[group*GROUP+:GROUP]);
     assign group_covered[group] = |(member_first[group*GROUP+:GROUP] & covered_padded[group*GROUP+:GROUP]);
@@ -473,6 +480,19 @@ module hs_l1_tlb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] s1_match_r;  // every match, for the checks only
+  logic [ GROUPS-1:0] member_any;
+
+  always_ff @(posedge i_clk) begin
+    s1_match_r <= s0_match;
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_member_any
+    assign member_any[group] = |member_first[group*GROUP+:GROUP];
+  end
+
+  a_group_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_lookup_ready && !o_answer_valid);
   a_install_alone :
@@ -490,12 +510,10 @@ module hs_l1_tlb
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_match_r != '0) == read_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_first_r != '0) == read_hit);
   a_probe_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    probe_port_r == (!install_valid && !replay_valid_r));
-  a_group_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
+    probe_port_r == {GROUPS{!install_valid && !replay_valid_r}});
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_first == (s1_match_r & (~s1_match_r + 1'b1)));

@@ -256,8 +256,9 @@ module hs_l1_miss
     logic             fill_g_deny;
     logic [MSHRS-1:0] held_s1_deny;
     logic [MSHRS-1:0] held_g_deny;
-    logic [MSHRS-1:0] s1_deny;
-    logic [MSHRS-1:0] g_deny;
+    logic             owner_waits;
+    logic             owner_s1_deny;
+    logic             owner_g_deny;
 
     hs_l1_perm u_fill_perm (
         .i_access  (waiter_access_r[waiter]),
@@ -293,11 +294,14 @@ module hs_l1_miss
       );
     end
 
-    assign s1_deny = (wait_r & {MSHRS{fill_s1_deny}}) | (~wait_r & held_s1_deny);
-    assign g_deny = (wait_r & {MSHRS{fill_g_deny}}) | (~wait_r & held_g_deny);
+    // The owner's state and held result are selected from registers, so
+    // that the fill bus passes a single select.
+    assign owner_waits = |(waiter_owner_r[waiter] & wait_r);
+    assign owner_s1_deny = |(waiter_owner_r[waiter] & held_s1_deny);
+    assign owner_g_deny = |(waiter_owner_r[waiter] & held_g_deny);
 
-    assign waiter_s1_deny[waiter] = |(waiter_owner_r[waiter] & s1_deny);
-    assign waiter_g_deny[waiter] = |(waiter_owner_r[waiter] & g_deny);
+    assign waiter_s1_deny[waiter] = owner_waits ? fill_s1_deny : owner_s1_deny;
+    assign waiter_g_deny[waiter] = owner_waits ? fill_g_deny : owner_g_deny;
     assign waiter_refetch[waiter] = |(waiter_owner_r[waiter] & mshr_clean) &&
                                     !waiter_s1_deny[waiter] && waiter_g_deny[waiter];
   end

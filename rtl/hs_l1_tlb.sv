@@ -258,14 +258,16 @@ module hs_l1_tlb
 
   // STAGE 0 MATCH
   // The match is not masked with the entries an install replaces, because an
-  // install never shares the compare port with a lookup. Each group keeps only
-  // its first match, and stage 1 picks the first group from a flag per group.
+  // install never shares the compare port with a lookup. Nor is it masked
+  // with the late s0_valid: stage 1 reads the match only with s1_valid_r.
+  // Each group keeps only its first match, and stage 1 picks the first group
+  // from a flag per group.
   localparam int unsigned PADDED = GROUPS * GROUP;
 
   logic [PADDED-1:0] s0_match_padded;
   logic [PADDED-1:0] s0_first_padded;
 
-  assign s0_match = s0_valid ? (match & ~covered) : '0;
+  assign s0_match = match & ~covered;
 
   always_comb begin
     s0_match_padded              = '0;
@@ -390,7 +392,8 @@ module hs_l1_tlb
     assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
     assign group_g_deny[group]  = |(member_first[group*GROUP+:GROUP] & g_deny_padded[group*GROUP+:GROUP]);
     assign group_covered[group] = |(member_first[group*GROUP+:GROUP] & covered_padded[group*GROUP+:GROUP]);
-    assign padded_first[group*GROUP+:GROUP] = group_first[group] ? member_first[group*GROUP+:GROUP] : '0;
+    assign padded_first[group*GROUP+:GROUP] =
+        (group_first[group] && s1_valid_r) ? member_first[group*GROUP+:GROUP] : '0;
   end
 
   assign read_first   = padded_first[ENTRIES-1:0];
@@ -404,7 +407,8 @@ module hs_l1_tlb
   logic         hit_refetch;
   logic         s1_local;
   logic         s1_hit;
-  logic         s1_answers;
+  logic         s1_answers;  // stage 1 takes the answer register
+  logic         s1_answer_valid;
   lookup_rsp_t  s1_answer;
 
   always_comb begin
@@ -430,7 +434,8 @@ module hs_l1_tlb
   assign s1_may_miss = s1_valid_r && !s1_local &&
                        ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
   assign s1_hit = read_hit && !read_covered;
-  assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
+  assign s1_answers = s1_valid_r && (s1_local || read_hit);
+  assign s1_answer_valid = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
   assign s1_miss = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
   assign s1_refetch = s1_hit && hit_refetch;
 
@@ -457,7 +462,11 @@ module hs_l1_tlb
   end
 
   // ANSWER
-  // A lookup stage answer always wins, and fill answers take the free cycles.
+  // Stage 1 takes the answer register for every local answer and every hit,
+  // which registers alone decide, so that the wide answer select does not
+  // wait for the hit check. A hit that turns out covered or to need a refetch
+  // leaves the register empty for that cycle. Fill answers take the cycles
+  // that stage 1 leaves.
   logic        answer_valid_r;
   lookup_rsp_t answer_r;
 
@@ -467,7 +476,7 @@ module hs_l1_tlb
     if (!i_rst_n) begin
       answer_valid_r <= 1'b0;
     end else begin
-      answer_valid_r <= s1_answers || drain_valid;
+      answer_valid_r <= s1_answer_valid || (drain_valid && drain_grant);
     end
   end
 
@@ -499,14 +508,16 @@ module hs_l1_tlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) install_valid |-> !s0_valid);
   a_accept_to_stage1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_fire |=> s1_valid_r);
+  a_answer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_answer_valid |-> s1_answers);
   a_hit_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_answers |=> o_answer_valid && (o_answer.tag == $past(
+    s1_answer_valid |=> o_answer_valid && (o_answer.tag == $past(
       s1_req_r.tag
   )));
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_answers |-> !(drain_valid && drain_grant));
+    s1_answer_valid |-> !(drain_valid && drain_grant));
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
@@ -516,7 +527,7 @@ module hs_l1_tlb
     probe_port_r == {GROUPS{!install_valid && !replay_valid_r}});
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_first == (s1_match_r & (~s1_match_r + 1'b1)));
+    s1_valid_r |-> (read_first == (s1_match_r & (~s1_match_r + 1'b1))));
   a_ack_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
 

@@ -865,7 +865,7 @@ module tb_l1_tlb
 
   always @(posedge clk) begin
     if (rst_n) begin
-      count_hit            += (dut.s1_answers && !dut.s1_local) ? 1 : 0;
+      count_hit            += (dut.s1_answer_valid && !dut.s1_local) ? 1 : 0;
       count_park           += dut.s1_park ? 1 : 0;
       count_cached_refetch += (dut.s1_miss && dut.s1_refetch) ? 1 : 0;
       count_fill_refetch   += (dut.u_miss.drain_flagged != '0) ? 1 : 0;

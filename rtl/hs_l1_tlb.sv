@@ -137,7 +137,9 @@ module hs_l1_tlb
   lookup_req_t s0_req;
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
-  // an entry that no G-stage denial or invalidation can take from it.
+  // an entry that no G-stage denial or invalidation can take from it. A G-stage
+  // denial of the first match of any group counts, because it is known before
+  // the group select.
   logic        s1_may_miss;
   logic        s1_may_wait;
 
@@ -431,8 +433,7 @@ module hs_l1_tlb
   );
 
   assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
-  assign s1_may_miss = s1_valid_r && !s1_local &&
-                       ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
+  assign s1_may_miss = s1_valid_r && !s1_local && ((s1_found_r == '0) || (group_g_deny != '0));
   assign s1_hit = read_hit && !read_covered;
   assign s1_answers = s1_valid_r && (s1_local || read_hit);
   assign s1_answer_valid = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));

@@ -1249,9 +1249,9 @@ module tb_l1_tlb
     end
   endtask
 
-  // With every MSHR busy on slow misses, hits to a cached page without a G
-  // stage are still accepted every cycle and answered in two.
-  task automatic directed_hit_under_miss();
+  // With every MSHR busy on slow misses, hits to a cached page are still
+  // accepted every cycle and answered in two, with or without a G stage.
+  task automatic directed_hit_under_miss(bit g_stage);
     lookup_req_t cached;
     lookup_req_t missing;
     int          index;
@@ -1261,12 +1261,12 @@ module tb_l1_tlb
     found = 0;
     for (int attempt = 0; attempt < 200 && found == 0; attempt++) begin
       if (find_request(FAULT_NONE, 0, cached, index) &&
-          !(cached.ctx.v && cached.ctx.g_mode != MODE_BARE)) begin
+          ((cached.ctx.v && cached.ctx.g_mode != MODE_BARE) == g_stage)) begin
         found = 1;
       end
     end
     if (found == 0) begin
-      check(0, "no translation without a G stage for the hit under miss case");
+      check(0, $sformatf("no translation for the hit under miss case (G stage %0d)", g_stage));
       return;
     end
     wait_idle(3000);
@@ -1284,9 +1284,11 @@ module tb_l1_tlb
     baseline     = answered_in_two;
     first_accept = cycle + 1;
     issue(cached, 8);
-    check(accept_of_last == first_accept + 7, "hits under misses not accepted every cycle");
+    check(accept_of_last == first_accept + 7,
+          $sformatf("hits under misses not accepted every cycle (G stage %0d)", g_stage));
     step(3);
-    check(answered_in_two == baseline + 8, "hits under misses not answered in two cycles");
+    check(answered_in_two == baseline + 8,
+          $sformatf("hits under misses not answered in two cycles (G stage %0d)", g_stage));
     wait_idle(1000);
     fill_delay_min = 2;
     fill_delay_max = 30;
@@ -1632,7 +1634,8 @@ module tb_l1_tlb
     directed_coalesce();
     directed_refetch();
     directed_superpage();
-    directed_hit_under_miss();
+    directed_hit_under_miss(0);
+    directed_hit_under_miss(1);
     directed_fence_race();
     directed_drain_fence();
     directed_pressure();

@@ -2,16 +2,16 @@
 module hs_l1_array
   import hs_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = L1D_ENTRIES,
-    parameter  int unsigned GROUP   = 8,
-    localparam int unsigned GROUPS  = (ENTRIES + GROUP - 1) / GROUP,
-    localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+    parameter  int unsigned ENTRIES    = L1D_ENTRIES,
+    parameter  int unsigned PROBE_SPAN = 4,
+    localparam int unsigned PROBES     = (ENTRIES + PROBE_SPAN - 1) / PROBE_SPAN,
+    localparam int unsigned INDEX_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // COMPARE PORT
-    input  entry_tag_t [ GROUPS-1:0] i_probe,  // one copy per group
+    input  entry_tag_t [ PROBES-1:0] i_probe,  // one copy per PROBE_SPAN entries
     output logic       [ENTRIES-1:0] o_match,
 
     // INSTALL
@@ -50,13 +50,13 @@ module hs_l1_array
   logic       [INDEX_W-1:0] victim;
 
   // COMPARE
-  // Each group of entries reads its own copy of the probe.
+  // Each span of entries reads its own copy of the probe.
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_compare
     entry_tag_t probe;
     logic       vpn_hit;
     logic       context_hit;
 
-    assign probe = i_probe[entry/GROUP];
+    assign probe = i_probe[entry/PROBE_SPAN];
     assign vpn_hit = ((tag_r[entry].vpn ^ probe.vpn) & level_vpn_mask(xlate_r[entry].level)) == '0;
     assign context_hit = (tag_r[entry].v == probe.v) && (tag_r[entry].vs_bare == probe.vs_bare) &&
                          (!probe.v || (tag_r[entry].vmid == probe.vmid)) &&

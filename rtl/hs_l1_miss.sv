@@ -70,6 +70,8 @@ module hs_l1_miss
   mshr_state_e  [   MSHRS-1:0]                    state_r;
   mshr_state_e  [   MSHRS-1:0]                    state_nxt;
   logic         [   MSHRS-1:0]                    wait_r;  // state_r is MSHR_WAIT
+  logic         [   MSHRS-1:0]                    held_r;  // state_r is MSHR_DRAIN
+  logic         [   MSHRS-1:0]                    free_r;  // state_r is MSHR_FREE
   logic         [   MSHRS-1:0]                    prefetch_r;
   logic         [   MSHRS-1:0]                    prefetch_nxt;
   logic         [   MSHRS-1:0]                    refetch_r;
@@ -151,6 +153,19 @@ module hs_l1_miss
   ) u_key_index (
       .i_one_hot(key_hit),
       .o_index  (key_mshr)
+  );
+
+  // The key write enables start from a copy of the free flags, so that the
+  // allocation decode, which the next state waits for, drives few pins.
+  logic [MSHRS-1:0] key_write;
+  logic             key_write_any;
+
+  hs_first_one #(
+      .WIDTH(MSHRS)
+  ) u_key_write (
+      .i_bits (free_r),
+      .o_first(key_write),
+      .o_any  (key_write_any)
   );
 
   assign s1_join     = i_s1_miss && (|key_hit);
@@ -640,6 +655,8 @@ module hs_l1_miss
     if (!i_rst_n) begin
       state_r         <= {MSHRS{MSHR_FREE}};
       wait_r          <= '0;
+      held_r          <= '0;
+      free_r          <= '1;
       waiter_valid_r  <= '0;
       waiter_free_r   <= '1;
       own_ready_r     <= '0;
@@ -652,6 +669,8 @@ module hs_l1_miss
       state_r <= state_nxt;
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         wait_r[mshr] <= (state_nxt[mshr] == MSHR_WAIT);
+        held_r[mshr] <= (state_nxt[mshr] == MSHR_DRAIN);
+        free_r[mshr] <= (state_nxt[mshr] == MSHR_FREE);
       end
       waiter_valid_r  <= waiter_valid_nxt;
       waiter_free_r   <= ~waiter_valid_nxt;
@@ -672,17 +691,20 @@ module hs_l1_miss
     // The key and the waiter are written to the free MSHR and slot whether or
     // not the lookup takes them, which keeps the late take decision off the
     // enables. Neither is read while it is free.
-    if (free_any) begin
-      vpn_r[alloc_mshr] <= s1_vpn;
-      ctx_r[alloc_mshr] <= s1_ctx;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (key_write[mshr]) begin
+        vpn_r[mshr] <= s1_vpn;
+        ctx_r[mshr] <= s1_ctx;
+      end
     end
 
     // Every MSHR that holds no fill takes the fill bus each cycle, to keep
     // the fill's MSHR number and keep decision off the enables. A waiting
     // MSHR reads the bus itself, and it leaves the wait state only in the
-    // cycle that its own fill arrives.
+    // cycle that its own fill arrives. The enables read a copy of the drain
+    // state, because its decode from state_r also steers the fill answers.
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (state_r[mshr] != MSHR_DRAIN) begin
+      if (!held_r[mshr]) begin
         result_r[mshr]    <= i_fill.result;
         from_walk_r[mshr] <= i_fill.from_walk;
       end
@@ -738,11 +760,13 @@ module hs_l1_miss
 `ifndef SYNTHESIS
   logic [  MSHRS-1:0] has_waiter;
   logic [  MSHRS-1:0] waiting;
+  logic [  MSHRS-1:0] draining;
   logic [WAITERS-1:0] drain_waiting;
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      waiting[mshr] = (state_r[mshr] == MSHR_WAIT);
+      waiting[mshr]  = (state_r[mshr] == MSHR_WAIT);
+      draining[mshr] = (state_r[mshr] == MSHR_DRAIN);
     end
     has_waiter = '0;
     for (int waiter = 0; waiter < WAITERS; waiter++) begin
@@ -827,6 +851,11 @@ module hs_l1_miss
   end
   a_wait_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r == waiting);
+  a_free_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (free_r == free_vector) && (key_write_any == free_any));
+  a_held_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r == draining);
   a_flag_needs_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiter_flag_r & ~waiter_valid_r) == '0);
   a_held_not_filled :

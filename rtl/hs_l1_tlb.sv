@@ -43,6 +43,8 @@ module hs_l1_tlb
   localparam int unsigned SV48X4_GPA_W = 50;
   localparam int unsigned GROUP = 8;  // entries per stage-1 match group
   localparam int unsigned GROUPS = (ENTRIES + GROUP - 1) / GROUP;
+  localparam int unsigned PROBE_SPAN = 4;  // entries per copy of the probe
+  localparam int unsigned PROBES = (ENTRIES + PROBE_SPAN - 1) / PROBE_SPAN;
 
   // INVALIDATION
   // The broadcast is compared in its arrival cycle and applied in the next:
@@ -170,27 +172,36 @@ module hs_l1_tlb
     replay_tag.vmid = replay_req_r.ctx.vmid;
   end
 
-  // Each match group gets its own copy of the probe and of the probe select,
-  // so that neither a select nor a probe bit drives the whole array. The
-  // select registers are set while neither an install nor a replay waits. On
-  // replay_valid_r the select would share a net with the request select and
-  // every stage 0 check.
-  logic       [GROUPS-1:0] probe_port_r;
+  // Every four entries get their own copy of the probe, and each copy its own
+  // select registers for the page and for the context fields, so that no
+  // select or probe bit drives more than a few entries. The selects are set
+  // while neither an install nor a replay waits. On replay_valid_r they would
+  // share a net with the request select and every stage 0 check.
+  logic       [PROBES-1:0] probe_port_r;  // page number select
+  logic       [PROBES-1:0] probe_context_port_r;
+  logic                    probe_port_nxt;
   entry_tag_t              held_tag;
-  entry_tag_t [GROUPS-1:0] probe;
+  entry_tag_t [PROBES-1:0] probe;
+
+  assign probe_port_nxt = !install_next && !s1_park && !(replay_valid_r && !replay_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_port_r <= '1;
+      probe_port_r         <= '1;
+      probe_context_port_r <= '1;
     end else begin
-      probe_port_r <= {GROUPS{!install_next && !s1_park && !(replay_valid_r && !replay_go)}};
+      probe_port_r         <= {PROBES{probe_port_nxt}};
+      probe_context_port_r <= {PROBES{probe_port_nxt}};
     end
   end
 
   assign held_tag = install_valid ? install_tag : replay_tag;
 
-  for (genvar group = 0; group < GROUPS; group++) begin : g_probe
-    assign probe[group] = probe_port_r[group] ? port_tag : held_tag;
+  for (genvar copy = 0; copy < PROBES; copy++) begin : g_probe
+    always_comb begin
+      probe[copy]     = probe_context_port_r[copy] ? port_tag : held_tag;
+      probe[copy].vpn = probe_port_r[copy] ? port_tag.vpn : held_tag.vpn;
+    end
   end
 
   // STAGE 0 ADDRESS CHECKS
@@ -239,7 +250,7 @@ module hs_l1_tlb
 
   hs_l1_array #(
       .ENTRIES(ENTRIES),
-      .GROUP  (GROUP)
+      .PROBE_SPAN(PROBE_SPAN)
   ) u_array (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -525,7 +536,8 @@ module hs_l1_tlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_first_r != '0) == read_hit);
   a_probe_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    probe_port_r == {GROUPS{!install_valid && !replay_valid_r}});
+    (probe_port_r == {PROBES{!install_valid && !replay_valid_r}}) &&
+    (probe_context_port_r == probe_port_r));
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> (read_first == (s1_match_r & (~s1_match_r + 1'b1))));

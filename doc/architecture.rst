@@ -80,16 +80,29 @@ Units
 Lookup path
 -----------
 
-The L1 entries are flops. Stage 1 compares every entry and registers the
-match vector. Stage 2 selects one entry, checks permissions and registers the
-answer, so an L1 hit is answered two cycles after it is accepted. A miss
-takes an MSHR keyed by page and translation context. A second miss on the
-same key waits on that MSHR. Privilege, SUM, MXR, HLVX and the access type
-stay with each waiting lookup, because a walk never depends on them. Each
-L1 keeps eight waiting lookups, two per MSHR, and one replay register for a
-lookup that needs an MSHR when none is free. A fill is installed one cycle
-after it arrives, through the compare port of that cycle, and its answers use
-the cycles the lookup stage leaves free, so answers never collide.
+The L1 entries are flops in groups of eight. Stage 1 compares every entry,
+checks the lookup's access against every entry beside the compare, and
+registers the first match of each group and one flag per group. Each group
+reads its own copy of the probe through its own select register, so no probe
+or select bit drives the whole array. Stage 2 takes the first group with a
+match, reads that entry and registers the answer, so an L1 hit is answered
+two cycles after it is accepted.
+
+A miss takes an MSHR keyed by page and translation context. A second miss on
+the same key waits on that MSHR. Privilege, SUM, MXR, HLVX and the access type
+stay with each waiting lookup, because a walk never depends on them. Each L1
+keeps eight waiting lookups, two per MSHR, and one replay register for a
+lookup that needs an MSHR when none is free. A lookup in stage 2 holds ready
+low while no MSHR is free only if it can miss: it found no match, a
+broadcast is being applied, or the first match of some group is denied by
+the G stage and may have to be fetched again.
+
+A fill is installed one cycle after it arrives, through the compare port of
+that cycle, and the install removes the matching entries of its own size.
+Stage 2 takes the answer register for every hit and every local answer,
+before it knows whether a broadcast covers the hit or the G stage denies it.
+Such a hit leaves the register empty for that cycle. Fill answers use the
+cycles that stage 2 leaves, so answers never collide.
 
 The scheduler keeps a queue of four requests per port in age order. Each port
 nominates its two oldest. A request's priority is its class exponent

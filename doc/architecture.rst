@@ -82,11 +82,12 @@ Lookup path
 
 The L1 entries are flops in groups of eight. Stage 1 compares every entry,
 checks the lookup's access against every entry beside the compare, and
-registers the first match of each group and one flag per group. Each group
-reads its own copy of the probe through its own select register, so no probe
-or select bit drives the whole array. Stage 2 takes the first group with a
-match, reads that entry and registers the answer, so an L1 hit is answered
-two cycles after it is accepted.
+registers the first match of each group and one flag per group. Every four
+entries read their own copy of the probe, through select registers of their
+own for the page and for the context, so no probe or select bit drives more
+than a few entries. Stage 2 takes the first group with a match, reads that
+entry and registers the answer, so an L1 hit is answered two cycles after it
+is accepted.
 
 A miss takes an MSHR keyed by page and translation context. A second miss on
 the same key waits on that MSHR. Privilege, SUM, MXR, HLVX and the access type

@@ -43,6 +43,8 @@ module hs_l1_tlb
   localparam int unsigned SV48X4_GPA_W = 50;
   localparam int unsigned GROUP = 8;  // entries per stage-1 match group
   localparam int unsigned GROUPS = (ENTRIES + GROUP - 1) / GROUP;
+  localparam int unsigned PROBE_SPAN = 4;  // entries per copy of the probe
+  localparam int unsigned PROBES = (ENTRIES + PROBE_SPAN - 1) / PROBE_SPAN;
 
   // INVALIDATION
   // The broadcast is compared in its arrival cycle and applied in the next:
@@ -135,10 +137,11 @@ module hs_l1_tlb
   logic        lookup_fire;
   logic        s0_valid;
   lookup_req_t s0_req;
-  entry_tag_t  probe;
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
-  // an entry that no G-stage denial or invalidation can take from it.
+  // an entry that no G-stage denial or invalidation can take from it. A G-stage
+  // denial of the first match of any group counts, because it is known before
+  // the group select.
   logic        s1_may_miss;
   logic        s1_may_wait;
 
@@ -169,20 +172,37 @@ module hs_l1_tlb
     replay_tag.vmid = replay_req_r.ctx.vmid;
   end
 
-  // The probe select has a register of its own, set while neither an install
-  // nor a replay waits. On replay_valid_r it would share a net with the
-  // request select and every stage 0 check.
-  logic probe_port_r;
+  // Every four entries get their own copy of the probe, and each copy its own
+  // select registers for the page and for the context fields, so that no
+  // select or probe bit drives more than a few entries. The selects are set
+  // while neither an install nor a replay waits. On replay_valid_r they would
+  // share a net with the request select and every stage 0 check.
+  logic       [PROBES-1:0] probe_port_r;  // page number select
+  logic       [PROBES-1:0] probe_context_port_r;
+  logic                    probe_port_nxt;
+  entry_tag_t              held_tag;
+  entry_tag_t [PROBES-1:0] probe;
+
+  assign probe_port_nxt = !install_next && !s1_park && !(replay_valid_r && !replay_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_port_r <= 1'b1;
+      probe_port_r         <= '1;
+      probe_context_port_r <= '1;
     end else begin
-      probe_port_r <= !install_next && !s1_park && !(replay_valid_r && !replay_go);
+      probe_port_r         <= {PROBES{probe_port_nxt}};
+      probe_context_port_r <= {PROBES{probe_port_nxt}};
     end
   end
 
-  assign probe = probe_port_r ? port_tag : install_valid ? install_tag : replay_tag;
+  assign held_tag = install_valid ? install_tag : replay_tag;
+
+  for (genvar copy = 0; copy < PROBES; copy++) begin : g_probe
+    always_comb begin
+      probe[copy]     = probe_context_port_r[copy] ? port_tag : held_tag;
+      probe[copy].vpn = probe_port_r[copy] ? port_tag.vpn : held_tag.vpn;
+    end
+  end
 
   // STAGE 0 ADDRESS CHECKS
   logic s0_passthrough;
@@ -216,8 +236,9 @@ module hs_l1_tlb
   // ENTRY ARRAY
   logic   [ENTRIES-1:0] match;
   logic   [ENTRIES-1:0] covered;
-  logic   [ENTRIES-1:0] s1_match_r;
   logic   [ENTRIES-1:0] s0_match;
+  logic   [ENTRIES-1:0] s0_first;  // first match of each group
+  logic   [ENTRIES-1:0] s1_first_r;
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
   perm_t  [ENTRIES-1:0] entry_s1_perm;
@@ -228,7 +249,8 @@ module hs_l1_tlb
   xlate_t               read_xlate;
 
   hs_l1_array #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .PROBE_SPAN(PROBE_SPAN)
   ) u_array (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -249,20 +271,33 @@ module hs_l1_tlb
 
   // STAGE 0 MATCH
   // The match is not masked with the entries an install replaces, because an
-  // install never shares the compare port with a lookup. It is also reduced by
-  // groups, so that the ready reduces only a few registers.
-  assign s0_match = s0_valid ? (match & ~covered) : '0;
+  // install never shares the compare port with a lookup. Nor is it masked
+  // with the late s0_valid: stage 1 reads the match only with s1_valid_r.
+  // Each group keeps only its first match, and stage 1 picks the first group
+  // from a flag per group.
+  localparam int unsigned PADDED = GROUPS * GROUP;
+
+  logic [PADDED-1:0] s0_match_padded;
+  logic [PADDED-1:0] s0_first_padded;
+
+  assign s0_match = match & ~covered;
 
   always_comb begin
-    s0_found = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      for (int member = 0; member < GROUP; member++) begin
-        if (group * GROUP + member < ENTRIES) begin
-          s0_found[group] = s0_found[group] | s0_match[group*GROUP+member];
-        end
-      end
-    end
+    s0_match_padded              = '0;
+    s0_match_padded[ENTRIES-1:0] = s0_match;
   end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_member
+    hs_first_one #(
+        .WIDTH(GROUP)
+    ) u_member_first (
+        .i_bits (s0_match_padded[group*GROUP+:GROUP]),
+        .o_first(s0_first_padded[group*GROUP+:GROUP]),
+        .o_any  (s0_found[group])
+    );
+  end
+
+  assign s0_first = s0_first_padded[ENTRIES-1:0];
 
   // STAGE 0 PERMISSIONS
   // Every entry checks the lookup's access beside the compare, and stage 1
@@ -302,12 +337,12 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r     <= 1'b0;
-      s1_match_r     <= '0;
+      s1_first_r     <= '0;
       s1_found_r     <= '0;
       replay_valid_r <= 1'b0;
     end else begin
       s1_valid_r     <= s0_valid;
-      s1_match_r     <= s0_match;
+      s1_first_r     <= s0_first;
       s1_found_r     <= s0_found;
       replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
     end
@@ -331,13 +366,11 @@ module hs_l1_tlb
   end
 
   // STAGE 1 HIT SELECT
-  // The first match is found by group, from the registered group flags, and
-  // within each group. The miss decision needs only single bits of the first
-  // match, which are selected within each group before the group select, so
-  // that it does not wait for the wide one-hot vector.
-  localparam int unsigned PADDED = GROUPS * GROUP;
-
-  logic [PADDED-1:0] match_padded;
+  // The first group is found from the registered group flags. The miss
+  // decision needs only single bits of the first match, which are selected
+  // within each group before the group select, so that it does not wait for
+  // the wide one-hot vector.
+  logic [PADDED-1:0] member_first;
   logic [PADDED-1:0] s1_deny_padded;
   logic [PADDED-1:0] g_deny_padded;
   logic [PADDED-1:0] covered_padded;
@@ -345,19 +378,16 @@ module hs_l1_tlb
   logic [GROUPS-1:0] group_s1_deny;
   logic [GROUPS-1:0] group_g_deny;
   logic [GROUPS-1:0] group_covered;
-  logic [PADDED-1:0] member_first;
   logic [PADDED-1:0] padded_first;
   logic              hit_s1_deny;
   logic              hit_g_deny;
 
-  logic [GROUPS-1:0] member_any;
-
   always_comb begin
-    match_padded                = '0;
+    member_first                = '0;
     s1_deny_padded              = '0;
     g_deny_padded               = '0;
     covered_padded              = '0;
-    match_padded[ENTRIES-1:0]   = s1_match_r;
+    member_first[ENTRIES-1:0]   = s1_first_r;
     s1_deny_padded[ENTRIES-1:0] = entry_s1_deny_r;
     g_deny_padded[ENTRIES-1:0]  = entry_g_deny_r;
     covered_padded[ENTRIES-1:0] = covered;
@@ -372,18 +402,11 @@ module hs_l1_tlb
   );
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    hs_first_one #(
-        .WIDTH(GROUP)
-    ) u_member_first (
-        .i_bits (match_padded[group*GROUP+:GROUP]),
-        .o_first(member_first[group*GROUP+:GROUP]),
-        .o_any  (member_any[group])
-    );
-
     assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
     assign group_g_deny[group]  = |(member_first[group*GROUP+:GROUP] & g_deny_padded[group*GROUP+:GROUP]);
     assign group_covered[group] = |(member_first[group*GROUP+:GROUP] & covered_padded[group*GROUP+:GROUP]);
-    assign padded_first[group*GROUP+:GROUP] = group_first[group] ? member_first[group*GROUP+:GROUP] : '0;
+    assign padded_first[group*GROUP+:GROUP] =
+        (group_first[group] && s1_valid_r) ? member_first[group*GROUP+:GROUP] : '0;
   end
 
   assign read_first   = padded_first[ENTRIES-1:0];
@@ -397,7 +420,8 @@ module hs_l1_tlb
   logic         hit_refetch;
   logic         s1_local;
   logic         s1_hit;
-  logic         s1_answers;
+  logic         s1_answers;  // stage 1 takes the answer register
+  logic         s1_answer_valid;
   lookup_rsp_t  s1_answer;
 
   always_comb begin
@@ -420,10 +444,10 @@ module hs_l1_tlb
   );
 
   assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
-  assign s1_may_miss = s1_valid_r && !s1_local &&
-                       ((s1_found_r == '0) || (s1_req_r.ctx.v && (s1_req_r.ctx.g_mode != MODE_BARE)));
+  assign s1_may_miss = s1_valid_r && !s1_local && ((s1_found_r == '0) || (group_g_deny != '0));
   assign s1_hit = read_hit && !read_covered;
-  assign s1_answers = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
+  assign s1_answers = s1_valid_r && (s1_local || read_hit);
+  assign s1_answer_valid = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
   assign s1_miss = s1_valid_r && !s1_local && (!s1_hit || hit_refetch);
   assign s1_refetch = s1_hit && hit_refetch;
 
@@ -450,7 +474,11 @@ module hs_l1_tlb
   end
 
   // ANSWER
-  // A lookup stage answer always wins, and fill answers take the free cycles.
+  // Stage 1 takes the answer register for every local answer and every hit,
+  // which registers alone decide, so that the wide answer select does not
+  // wait for the hit check. A hit that turns out covered or to need a refetch
+  // leaves the register empty for that cycle. Fill answers take the cycles
+  // that stage 1 leaves.
   logic        answer_valid_r;
   lookup_rsp_t answer_r;
 
@@ -460,7 +488,7 @@ module hs_l1_tlb
     if (!i_rst_n) begin
       answer_valid_r <= 1'b0;
     end else begin
-      answer_valid_r <= s1_answers || drain_valid;
+      answer_valid_r <= s1_answer_valid || (drain_valid && drain_grant);
     end
   end
 
@@ -473,32 +501,46 @@ module hs_l1_tlb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [ENTRIES-1:0] s1_match_r;  // every match, for the checks only
+  logic [ GROUPS-1:0] member_any;
+
+  always_ff @(posedge i_clk) begin
+    s1_match_r <= s0_match;
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_member_any
+    assign member_any[group] = |member_first[group*GROUP+:GROUP];
+  end
+
+  a_group_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_lookup_ready && !o_answer_valid);
   a_install_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) install_valid |-> !s0_valid);
   a_accept_to_stage1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_fire |=> s1_valid_r);
+  a_answer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_answer_valid |-> s1_answers);
   a_hit_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_answers |=> o_answer_valid && (o_answer.tag == $past(
+    s1_answer_valid |=> o_answer_valid && (o_answer.tag == $past(
       s1_req_r.tag
   )));
   a_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_answers |-> !(drain_valid && drain_grant));
+    s1_answer_valid |-> !(drain_valid && drain_grant));
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_match_r != '0) == read_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_first_r != '0) == read_hit);
   a_probe_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    probe_port_r == (!install_valid && !replay_valid_r));
-  a_group_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
+    (probe_port_r == {PROBES{!install_valid && !replay_valid_r}}) &&
+    (probe_context_port_r == probe_port_r));
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_first == (s1_match_r & (~s1_match_r + 1'b1)));
+    s1_valid_r |-> (read_first == (s1_match_r & (~s1_match_r + 1'b1))));
   a_ack_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
 

@@ -127,9 +127,20 @@ module hs_gtlb
   // INVALIDATION
   // HFENCE.GVMA removes the entries of its VMID that cover its address, or
   // every entry of the VMID without one. Other fences leave the G stage alone.
+  // A fill in the broadcast cycle is judged by the same rule and is not
+  // kept when the broadcast covers it.
   logic [VPN_W-1:0] inv_gpn;
+  logic [VPN_W-1:0] fill_mask;
+  logic             fill_vmid_match;
+  logic             fill_addr_match;
+  logic             fill_covered;
 
   assign inv_gpn = i_fence.addr[PAGE_OFFSET_W+:VPN_W];
+  assign fill_mask = level_vpn_mask(i_fill_level);
+  assign fill_vmid_match = !i_fence.has_vmid || (i_fence.vmid == i_fill_key.vmid);
+  assign fill_addr_match = !i_fence.has_addr || ~|((i_fill_key.gpn ^ inv_gpn) & fill_mask);
+  assign fill_covered = i_inv_valid && (i_fence.kind == FENCE_HFENCE_GVMA)
+                     && fill_vmid_match && fill_addr_match;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_inv
     logic vmid_match;
@@ -150,8 +161,8 @@ module hs_gtlb
   // from the next state and registered, which gives the same entry as a
   // choice from the current state and keeps the encoder off the fill path.
   // The choice leaves out entries freed by an invalidation in the same cycle,
-  // to keep the fence compare off it. No fill comes in the cycle after an
-  // invalidation, and the victim is chosen again before the next fill.
+  // to keep the fence compare off it, so a fill in the next cycle can take a
+  // valid entry while a freed one waits.
   logic [ENTRIES-1:0] valid_kept;  // next valid entries without a fill
   logic [ENTRIES-1:0] valid_taken;  // and with one
   logic [ENTRIES-1:0] held_kept;  // the same before the invalidation
@@ -174,7 +185,7 @@ module hs_gtlb
   // selects one.
   always_comb begin
     valid_kept  = valid_r & ~inv_clear;
-    valid_taken = valid_kept | victim_line_r;
+    valid_taken = (valid_kept & ~victim_line_r) | (victim_line_r & {ENTRIES{!fill_covered}});
     held_kept   = valid_r;
     held_taken  = valid_r | victim_line_r;
   end
@@ -283,12 +294,6 @@ module hs_gtlb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_fill))
   else $error("G-stage TLB read and fill in one cycle");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill |-> !i_inv_valid)
-  else $error("G-stage TLB fill during an invalidation");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |=> !i_fill)
-  else $error("G-stage TLB fill in the cycle after an invalidation");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_fill |-> (i_fill_leaf || (i_fill_level != LEVEL_4K)))

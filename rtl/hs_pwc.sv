@@ -25,6 +25,7 @@ module hs_pwc
     input  pwc_key_t               i_alloc_key,
     output logic                   o_alloc_ok,
     output logic     [INDEX_W-1:0] o_alloc_line,
+    input  logic                   i_release,      // the last cycle's allocation is withdrawn
     input  logic                   i_write,
     input  logic     [INDEX_W-1:0] i_write_line,
     input  logic     [ SLOT_W-1:0] i_write_slot,
@@ -50,6 +51,7 @@ module hs_pwc
   logic     [ENTRIES-1:0]            filling_r;
   pwc_key_t [ENTRIES-1:0]            key_r;
   logic     [ENTRIES-1:0][SLOTS-1:0] slot_valid_r;
+  logic     [ENTRIES-1:0]            stale_r;  // covered by a broadcast while filled
 
   // ALLOCATION
   // A free line goes first, else the pseudo-LRU victim. A victim that is
@@ -77,6 +79,7 @@ module hs_pwc
   logic     [ENTRIES-1:0]            commit_here;
   logic     [ENTRIES-1:0]            commit_ready;  // the same before the invalidation
   logic     [ENTRIES-1:0]            done_here;
+  logic     [ENTRIES-1:0]            release_here;
   logic     [ENTRIES-1:0]            inv_clear;
 
   assign o_alloc_ok   = ~|(filling_r & victim_line_r);
@@ -89,9 +92,9 @@ module hs_pwc
 
   // The next victim is found for both outcomes of the allocation, which
   // then only selects one. An allocated line is filling, so it is not free.
-  // Lines freed by an invalidation in the same cycle are left out, to keep
-  // the fence compare off the choice. No allocation comes in the cycle after
-  // an invalidation, and the victim is chosen again before the next one.
+  // Lines freed by an invalidation or a release in the same cycle are left
+  // out, to keep the fence compare off the choice, so an allocation in the
+  // next cycle can take a valid line while a freed one waits.
   always_comb begin
     free_kept  = ~(valid_r | commit_ready) & ~(filling_r & ~done_here);
     free_taken = free_kept & ~victim_line_r;
@@ -159,6 +162,10 @@ module hs_pwc
   assign o_line_busy = line_busy_r;
 
   // INVALIDATION
+  // A broadcast clears the valid lines it covers and marks the covered lines
+  // being filled, whose data may have been read before it. A marked line is
+  // not committed. The allocation cycle is not judged, because the line's
+  // read is issued later.
 
   for (genvar line = 0; line < ENTRIES; line++) begin : g_inv
     logic asid_match;
@@ -237,23 +244,39 @@ module hs_pwc
     done_here = '0;
     commit_ready = '0;
     commit_ready[write_line_r] = write_valid_r && write_last_r && write_commit_r;
-    commit_here = commit_ready & ~{ENTRIES{i_inv_valid}};
+    commit_here = commit_ready & ~stale_r & ~inv_clear;
     done_here[write_line_r] = write_valid_r && write_last_r;
+  end
+
+  // RELEASE
+  logic [INDEX_W-1:0] alloc_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (alloc_take) begin
+      alloc_line_r <= victim_r;
+    end
+  end
+
+  always_comb begin
+    release_here = '0;
+    release_here[alloc_line_r] = i_release;
   end
 
   // LINE STATE
   assign valid_nxt   = (valid_r & ~inv_clear & ~alloc_here) | commit_here;
-  assign filling_nxt = (filling_r & ~done_here) | alloc_here;
+  assign filling_nxt = (filling_r & ~done_here & ~release_here) | alloc_here;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       filling_r <= '0;
+      stale_r <= '0;
       victim_r <= '0;
       victim_line_r <= ENTRIES'(1);
     end else begin
       valid_r <= valid_nxt;
       filling_r <= filling_nxt;
+      stale_r <= (stale_r | (filling_r & inv_clear)) & ~alloc_here;
       victim_r <= victim_nxt;
       victim_line_r <= ENTRIES'(1) << victim_nxt;
     end
@@ -351,11 +374,11 @@ module hs_pwc
     victim_line_r == (ENTRIES'(1) << victim_r))
   else $error("decoded victim differs from the victim");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> !i_alloc)
-  else $error("line allocated during an invalidation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> filling_r[alloc_line_r])
+  else $error("release of a line that is not being filled");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |=> !i_alloc)
-  else $error("line allocated in the cycle after an invalidation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> $past(alloc_take))
+  else $error("release without an allocation in the cycle before");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_write |-> (filling_r[i_write_line] || alloc_here[i_write_line]))

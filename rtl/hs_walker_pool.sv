@@ -46,7 +46,7 @@ module hs_walker_pool
   logic        [NUM_WALKERS-1:0]             from_cache_r;  // beat_r holds a walk cache PTE
   logic        [NUM_WALKERS-1:0]             rd_line_r;  // the read is a line burst
   logic        [NUM_WALKERS-1:0][SLOT_W-1:0] beat_count_r;
-  logic        [NUM_WALKERS-1:0]             fill_ok_r;  // no broadcast since the read was issued
+  logic        [NUM_WALKERS-1:0]             fill_ok_r;  // no error beat since the read was issued
 
   logic        [NUM_WALKERS-1:0]             idle;
   logic        [NUM_WALKERS-1:0]             ready;
@@ -231,9 +231,14 @@ module hs_walker_pool
   end
 
   // The walk cache decisions are prepared in the look cycle from the fences
-  // seen so far. A broadcast in the look or write-back cycle cancels them, so
-  // the step reads memory and fills no G-stage entry. This keeps the snoop
-  // off the walk cache paths.
+  // seen so far and are not cancelled by a later broadcast, which keeps the
+  // snoop off the walk cache paths. A step overtaken in the look or
+  // write-back cycle still reads the cache or allocates a line, but its
+  // cached PTE is never delivered and its line is released a cycle later.
+  // A G-stage entry is filled only when no broadcast overtook the walk up to
+  // the look cycle. The G-stage TLB itself judges a broadcast in the fill
+  // cycle, and the VS-stage walk cache judges every broadcast that lands
+  // while a line is filled.
   logic look_held;
   logic wb_quiet_r;
   logic wb_fill_r;
@@ -248,9 +253,9 @@ module hs_walker_pool
       wb_quiet_r <= 1'b0;
       wb_fill_r  <= 1'b0;
     end else begin
-      wb_quiet_r <= look_valid_r && !look_held && !i_inv_valid && look_step_r.read;
-      wb_fill_r  <= look_valid_r && !look_held && !i_inv_valid && look_step_r.g_entry
-                 && !look_from_cache_r && fill_ok_r[look_index_r];
+      wb_quiet_r <= look_valid_r && !look_held && look_step_r.read;
+      wb_fill_r  <= look_valid_r && !look_held && !snoop_overtake[look_index_r]
+                 && look_step_r.g_entry && !look_from_cache_r;
     end
   end
 
@@ -265,7 +270,6 @@ module hs_walker_pool
   logic        [SLOT_W-1:0] look_pwc_slot;
   gtlb_key_t                look_gtlb_key;
   walk_state_t              wb_next;
-  logic                     wb_quiet_read;
   logic                     g_start;
   pwc_key_t                 pwc_key;
   logic        [SLOT_W-1:0] pwc_slot;
@@ -295,7 +299,6 @@ module hs_walker_pool
   end
 
   assign wb_next = wb_step_r.state;
-  assign wb_quiet_read = wb_quiet_r && !i_inv_valid;
   assign g_start = (wb_next.phase == PHASE_G) && (wb_next.g_level == mode_top_level(
       wb_next.ctx.g_mode
   ));
@@ -309,9 +312,9 @@ module hs_walker_pool
     pwc_slot = wb_next.s1_addr[LINE_OFFSET_W-1:PTE_OFFSET_W];
   end
 
-  assign pwc_take   = wb_quiet_read && pwc_slot_hit
+  assign pwc_take   = wb_quiet_r && pwc_slot_hit
                    && ((wb_next.phase == PHASE_S1) || (g_start && !wb_next.g_final));
-  assign gtlb_take = wb_quiet_read && g_start && gtlb_hit && !pwc_take;
+  assign gtlb_take = wb_quiet_r && g_start && gtlb_hit && !pwc_take;
   assign cache_take = pwc_take || gtlb_take;
 
   // A VS-stage read above the last level fetches the whole line when the
@@ -322,8 +325,9 @@ module hs_walker_pool
   logic                    pwc_alloc;
   logic                    pwc_alloc_ok;
   logic [LINE_INDEX_W-1:0] pwc_alloc_line;
+  logic                    pwc_release_r;
 
-  assign pwc_alloc = wb_quiet_read && (wb_next.phase == PHASE_S1)
+  assign pwc_alloc = wb_quiet_r && (wb_next.phase == PHASE_S1)
                   && (wb_next.s1_level != LEVEL_4K) && !pwc_line_hit && !pwc_line_busy;
   assign wb_line = pwc_alloc && pwc_alloc_ok;
 
@@ -345,9 +349,11 @@ module hs_walker_pool
     if (!i_rst_n) begin
       cache_valid_r1 <= 1'b0;
       cache_valid_r2 <= 1'b0;
+      pwc_release_r  <= 1'b0;
     end else begin
-      cache_valid_r1 <= cache_take;
+      cache_valid_r1 <= cache_take && !wb_overtaken;
       cache_valid_r2 <= cache_valid_r1;
+      pwc_release_r  <= wb_line && wb_overtaken;
     end
   end
 
@@ -365,11 +371,13 @@ module hs_walker_pool
   assign cache_pte = cache_pwc_r2 ? pwc_pte : gtlb_pte;
 
   // G-STAGE TLB FILL
-  // Only a G-stage PTE read from memory that passed its checks is filled,
-  // and only when no broadcast came after its read was issued.
+  // Only a G-stage PTE read from memory that passed its checks is filled.
+  // Every HFENCE.GVMA of the walk's VMID overtakes the walk, so a walk that
+  // was not overtaken since its read was issued saw no broadcast that covers
+  // the PTE.
   logic gtlb_fill;
 
-  assign gtlb_fill = wb_fill_r && !i_inv_valid;
+  assign gtlb_fill = wb_fill_r;
 
   hs_gtlb #(
       .ENTRIES(GTLB_ENTRIES)
@@ -392,9 +400,9 @@ module hs_walker_pool
 
   // WALK CACHE FILL
   // Beats of a line are registered and written one a cycle. The line becomes
-  // valid with its last beat when no broadcast came after its read was
-  // issued, which is the epoch rule for walk cache fills without a wrapping
-  // compare.
+  // valid with its last beat when no beat failed and no broadcast that
+  // covers the line came while it was filled, which the walk cache tracks by
+  // line.
   logic [NUM_WALKERS-1:0]                   beat_match;
   logic [    INDEX_W-1:0]                   beat_index;
   logic                                     beat_line;
@@ -429,7 +437,7 @@ module hs_walker_pool
       fill_beat_count_r <= beat_count_r[beat_index];
       fill_beat_pte_r   <= i_beat.data;
       fill_beat_last_r  <= i_beat.last;
-      fill_beat_ok_r    <= fill_ok_r[beat_index] && !i_beat.error && !i_inv_valid;
+      fill_beat_ok_r    <= fill_ok_r[beat_index] && !i_beat.error;
     end
   end
 
@@ -456,12 +464,13 @@ module hs_walker_pool
       .i_alloc_key   (pwc_key),
       .o_alloc_ok    (pwc_alloc_ok),
       .o_alloc_line  (pwc_alloc_line),
+      .i_release     (pwc_release_r),
       .i_write       (fill_beat_valid_r),
       .i_write_line  (fill_line_r[fill_beat_index_r]),
       .i_write_slot  (fill_beat_count_r),
       .i_write_pte   (fill_beat_pte_r),
       .i_write_last  (fill_beat_last_r),
-      .i_write_commit(fill_beat_ok_r && !i_inv_valid),
+      .i_write_commit(fill_beat_ok_r),
       .i_inv_valid   (i_inv_valid),
       .i_fence       (i_inv.fence)
   );
@@ -603,12 +612,12 @@ module hs_walker_pool
         status_r[k] <= status_nxt[k];
         if (issue_here) begin
           beat_count_r[k] <= '0;
-          fill_ok_r[k]    <= !overtaken_r[k] && !snoop_overtake[k] && !i_inv_valid;
+          fill_ok_r[k]    <= 1'b1;
         end else begin
           if (beat_here && (status_r[k] == STATUS_WAIT)) begin
             beat_count_r[k] <= beat_count_r[k] + 1'b1;
           end
-          if (i_inv_valid || (beat_here && i_beat.error)) begin
+          if (beat_here && i_beat.error) begin
             fill_ok_r[k] <= 1'b0;
           end
         end
@@ -773,8 +782,15 @@ module hs_walker_pool
   else $error("both walk caches taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cache_take || wb_line || gtlb_fill) |-> (wb_valid_r && !wb_overtaken))
-  else $error("walk cache used by an overtaken step");
+    (cache_take || wb_line || gtlb_fill) |-> wb_valid_r)
+  else $error("walk cache used outside a write back");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gtlb_fill |-> !overtaken_r[wb_index_r])
+  else $error("G-stage TLB fill from a step overtaken before its write back");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cache_valid_r1 |-> (status_r[cache_index_r1] == STATUS_CACHE))
+  else $error("cached PTE read for a context that does not wait for it");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gtlb_fill |-> wb_step_r.g_entry)
   else $error("G-stage TLB fill from a step without a checked G-stage PTE");

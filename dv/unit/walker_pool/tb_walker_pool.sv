@@ -1134,6 +1134,312 @@ module tb_walker_pool
     g_cases++;
   endtask
 
+  // DENSE UNRELATED BROADCASTS
+  // A context walks pages of one 2 MiB region, one walk at a time, while
+  // broadcasts that cover none of its walk cache entries come two or three
+  // cycles apart. The first walk fills the walk caches and every later walk
+  // reads its first-stage leaf only.
+  localparam int DENSE_PAGES = 24;
+  localparam int DENSE_LATENCY = 50;
+  localparam int SWEEP_LATENCY = 12;
+  localparam int SWEEP_SPAN = SWEEP_LATENCY + 14;  // offsets past the line's last write
+  localparam int SWEEP_PAGES = 8;
+  localparam int READ_WAIT = 2000;
+
+  bit dense_on;
+  int dense_ctx;
+  int dense_sent;
+  int dense_cases;
+  int sweep_rounds;
+
+  function automatic bit [63:0] plain_pointer(bit [55:0] table_addr);
+    bit [63:0] pte = '0;
+    pte[0]     = 1'b1;
+    pte[53:10] = table_addr[55:12];
+    return pte;
+  endfunction
+
+  // Fence address whose top first-stage index differs from the region's.
+  function automatic bit [63:0] far_address(ctx_t ctx, bit [37:0] vpn);
+    bit [37:0] far = vpn;
+    if (ctx.s1_mode == MODE_SV48) begin
+      far[35] = !far[35];
+      far[37:36] = {2{far[35]}};
+    end else begin
+      far[26] = !far[26];
+      far[37:27] = {11{far[26]}};
+    end
+    return {{14{far[37]}}, far, 12'($urandom)};
+  endfunction
+
+  function automatic fence_t dense_fence(ctx_t ctx, bit [37:0] vpn);
+    fence_t fence = '0;
+    fence.asid = ctx.asid;
+    fence.vmid = ctx.vmid;
+    if (!ctx.v) begin
+      unique case ($urandom_range(0, 4))
+        0: fence.kind = FENCE_HFENCE_GVMA;
+        1: begin
+          fence.kind     = FENCE_HFENCE_GVMA;
+          fence.has_vmid = 1'b1;
+          fence.vmid     = VMID_W'($urandom);
+          fence.has_addr = 1'($urandom);
+          fence.addr     = random64();
+        end
+        2: begin
+          fence.kind     = FENCE_HFENCE_VVMA;
+          fence.has_vmid = 1'($urandom);
+          fence.vmid     = VMID_W'($urandom);
+          fence.has_asid = 1'($urandom);
+        end
+        3: begin
+          fence.kind     = FENCE_SFENCE_VMA;
+          fence.has_asid = 1'b1;
+          fence.asid     = ctx.asid ^ ASID_W'(1);
+        end
+        default: begin
+          fence.kind     = FENCE_SFENCE_VMA;
+          fence.has_asid = 1'($urandom);
+          fence.has_addr = 1'b1;
+          fence.addr     = far_address(ctx, vpn);
+        end
+      endcase
+    end else begin
+      unique case ($urandom_range(0, 4))
+        0: begin
+          fence.kind     = FENCE_HFENCE_GVMA;
+          fence.has_vmid = 1'b1;
+          fence.vmid     = ctx.vmid ^ VMID_W'(1);
+          fence.has_addr = 1'($urandom);
+          fence.addr     = random64();
+        end
+        1: begin
+          fence.kind     = FENCE_HFENCE_VVMA;
+          fence.has_vmid = 1'b1;
+          fence.has_asid = 1'b1;
+          fence.asid     = ctx.asid ^ ASID_W'(1);
+        end
+        2: begin
+          fence.kind     = FENCE_HFENCE_VVMA;
+          fence.has_vmid = 1'b1;
+          fence.vmid     = ctx.vmid ^ VMID_W'(1);
+        end
+        3: begin
+          fence.kind     = FENCE_HFENCE_VVMA;
+          fence.has_vmid = 1'b1;
+          fence.has_asid = 1'($urandom);
+          fence.has_addr = 1'b1;
+          fence.addr     = far_address(ctx, vpn);
+        end
+        default: begin
+          fence.kind     = FENCE_SFENCE_VMA;
+          fence.has_asid = 1'($urandom);
+          fence.asid     = ASID_W'($urandom);
+        end
+      endcase
+    end
+    return fence;
+  endfunction
+
+  task automatic dense_fences(bit [37:0] vpn);
+    while (dense_on) begin
+      if (actions.size() == 0 && $urandom_range(0, 2) != 0) begin
+        automatic action_t action;
+        action.fence = dense_fence(contexts[dense_ctx], vpn);
+        action.addr  = {};
+        action.value = {};
+        actions.push_back(action);
+        dense_sent++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic walk_alone(target_t target, output int reads);
+    int start_reads = ar_count;
+    offer_queue.push_back(target);
+    while (offer_queue.size() > 0 || outstanding.size() > 0 || walk_req_valid) @(posedge clk);
+    reads = ar_count - start_reads;
+  endtask
+
+  // A fresh context whose first-stage leaves map one 2 MiB region. A guest
+  // context gets 2 MiB G-stage leaves over its table pool and its data.
+  function automatic int region_context(bit v, output bit [37:0] base, output target_t pages[$]);
+    int c;
+    c = add_context(v, MODE_SV39, v ? MODE_SV39 : MODE_BARE, -1);
+    if (v) begin
+      map_page(c, 1'b1, 44'h8_0000, 1, make_leaf(random_frame(1, 56, 1'b1), 1'b1) | 64'h2);
+      map_page(c, 1'b1, 44'h4_0000, 1, make_leaf(random_frame(1, 56, 1'b1), 1'b1) | 64'h2);
+    end
+    base = random_vpn(contexts[c]);
+    base[8:0]   = '0;
+    base[37:26] = '0;
+    pages = {};
+    for (int n = 0; n < DENSE_PAGES; n++) begin
+      target_t   page;
+      bit [43:0] frame = v ? 44'h4_0000 + 44'(n) : random_frame(0, 56, 1'b1);
+      page.ctx_index = c;
+      page.vpn       = base + 38'(n);
+      map_page(c, 1'b0, 44'(page.vpn), 0, make_leaf(frame, 1'b0));
+      pages.push_back(page);
+    end
+    return c;
+  endfunction
+
+  task automatic dense_case(bit v);
+    int        c;
+    bit [37:0] base;
+    target_t   pages[$];
+    int        reads;
+    int        first_reads;
+    int        later_reads;
+    int        over;
+    int        sent_before = dense_sent;
+    c = region_context(v, base, pages);
+    ready_percent = 100;
+    latency_min   = DENSE_LATENCY;
+    latency_max   = DENSE_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+    dense_ctx     = c;
+    dense_on      = 1'b1;
+    fork
+      dense_fences(base);
+    join_none
+    walk_alone(pages[0], first_reads);
+    over = 0;
+    later_reads = 0;
+    for (int n = 1; n < DENSE_PAGES; n++) begin
+      walk_alone(pages[n], reads);
+      later_reads += reads;
+      if (reads != 1) over++;
+    end
+    dense_on = 1'b0;
+    wait_drain();
+    check(over == 0, $sformatf("context %0d: %0d of %0d walks under unrelated broadcasts read more than their leaf",
+                               c, over, DENSE_PAGES - 1));
+    $display("walker_pool: dense broadcasts v%0d, %0d broadcasts, first walk %0d reads, %0d later walks %0d reads",
+             v, dense_sent - sent_before, first_reads, DENSE_PAGES - 1, later_reads);
+    dense_cases++;
+  endtask
+
+  // COVERING BROADCASTS DURING WALK CACHE FILLS
+  // A walk reads a line or a G-stage PTE, and a broadcast that covers it,
+  // with a change of the PTE, lands at each offset from the read's
+  // acceptance to past its fill. The next walk through the same entry must
+  // see the change.
+  task automatic wait_read(bit [55:0] addr, bit line, output bit seen);
+    seen = 1'b0;
+    for (int n = 0; n < READ_WAIT && !seen; n++) begin
+      @(posedge clk);
+      seen = rd_valid && rd_ready && (rd.line == line)
+          && (rd.addr == (line ? {addr[55:6], 6'd0} : addr));
+    end
+  endtask
+
+  task automatic sweep_round(target_t first, target_t second, bit [55:0] read_addr, bit line,
+                             int offset, bit [55:0] addr, bit [63:0] value, fence_t fence,
+                             fence_t flush);
+    bit      seen;
+    action_t action;
+    action.fence = flush;
+    action.addr  = {};
+    action.value = {};
+    actions.push_back(action);
+    wait_drain();
+    offer_queue.push_back(first);
+    wait_read(read_addr, line, seen);
+    check(seen, $sformatf("sweep: read of %h not seen", read_addr));
+    repeat (offset) @(posedge clk);
+    action.fence = fence;
+    action.addr  = {addr};
+    action.value = {value};
+    actions.push_back(action);
+    wait_drain();
+    offer_queue.push_back(second);
+    wait_drain();
+    sweep_rounds++;
+  endtask
+
+  task automatic line_sweep();
+    int        c;
+    bit [37:0] base;
+    target_t   pages[$];
+    bit [55:0] root;
+    bit [55:0] l1[2];
+    bit [55:0] l0[3];
+    bit [55:0] root_slot;
+    bit [55:0] l1_slot[2];
+    fence_t    fence = '0;
+    int        active;
+    c = region_context(1'b0, base, pages);
+    root = {contexts[c].s1_root, 12'h000};
+    foreach (l1[n]) l1[n] = alloc_host_table(1);
+    foreach (l0[n]) l0[n] = alloc_host_table(1);
+    root_slot = root + 56'(base[26:18]) * 8;
+    foreach (l1[n]) l1_slot[n] = l1[n] + 56'(base[17:9]) * 8;
+    memory.write(root_slot, plain_pointer(l1[0]));
+    foreach (l1[n]) memory.write(l1_slot[n], plain_pointer(l0[n]));
+    foreach (l0[n]) begin
+      for (int page = 0; page < SWEEP_PAGES; page++) begin
+        memory.write(l0[n] + 56'(base[8:0] + page) * 8, make_leaf(random_frame(0, 56, 1'b1), 1'b0));
+      end
+    end
+    ready_percent = 100;
+    latency_min   = SWEEP_LATENCY;
+    latency_max   = SWEEP_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+    fence.kind     = FENCE_SFENCE_VMA;
+    fence.has_asid = 1'b1;
+    fence.asid     = contexts[c].asid;
+
+    // root line: the first-stage pointer to the level-1 table moves
+    active = 0;
+    for (int offset = 0; offset <= SWEEP_SPAN; offset++) begin
+      active = 1 - active;
+      sweep_round(pages[offset % SWEEP_PAGES], pages[(offset + 1) % SWEEP_PAGES], root_slot, 1'b1,
+                  offset, root_slot, plain_pointer(l1[active]), fence, fence);
+    end
+
+    // level-1 line of the table now in use: its pointer to the leaf table moves
+    for (int offset = 0; offset <= SWEEP_SPAN; offset++) begin
+      bit [55:0] leaf_table = (offset % 2 == 0) ? l0[2] : l0[active];
+      sweep_round(pages[offset % SWEEP_PAGES], pages[(offset + 1) % SWEEP_PAGES], l1_slot[active], 1'b1,
+                  offset, l1_slot[active], plain_pointer(leaf_table), fence, fence);
+    end
+  endtask
+
+  task automatic g_sweep();
+    int        c;
+    bit [37:0] base;
+    target_t   pages[$];
+    load_t     final_leaf;
+    fence_t    fence = '0;
+    fence_t    flush = '0;
+    c = region_context(1'b1, base, pages);
+    void'(model.walk(contexts[c], pages[0].vpn, NOW));
+    foreach (model.trace[n]) if (model.trace[n].g_stage && model.trace[n].final_gpa) final_leaf = model.trace[n];
+    check(final_leaf.level == 1, "sweep: data region not mapped by a 2 MiB G-stage leaf");
+    ready_percent = 100;
+    latency_min   = SWEEP_LATENCY;
+    latency_max   = SWEEP_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+    flush.kind     = FENCE_HFENCE_GVMA;
+    flush.has_vmid = 1'b1;
+    flush.vmid     = contexts[c].vmid;
+    for (int offset = 0; offset <= SWEEP_SPAN; offset++) begin
+      bit [63:0] moved = final_leaf.pte;
+      moved[53:10]   = random_frame(1, 56, 1'b1);
+      fence          = flush;
+      fence.has_addr = 1'(offset % 2);
+      fence.addr     = 64'(final_leaf.gpa);
+      sweep_round(pages[offset % SWEEP_PAGES], pages[(offset + 1) % SWEEP_PAGES], final_leaf.pa, 1'b0,
+                  offset, final_leaf.pa, moved, fence, flush);
+    end
+  endtask
+
   // WALK WORKLOAD
   // A 1 GiB guest footprint of 4 KiB pages over a random permutation of a
   // 1 GiB guest physical region, guest tables in their own pool, and 2 MiB
@@ -1324,6 +1630,14 @@ module tb_walker_pool
     foreach (g_contexts[n]) g_case(g_contexts[n]);
     $display("walker_pool: directed walk cache cases done at cycle %0d", cycle);
 
+    // WALK CACHES UNDER DENSE UNRELATED BROADCASTS
+    dense_case(1'b0);
+    dense_case(1'b1);
+    line_sweep();
+    g_sweep();
+    $display("walker_pool: dense broadcast cases and %0d fill sweep rounds done at cycle %0d", sweep_rounds,
+             cycle);
+
     // PAGE-TABLE CHANGES UNDER WALKS IN FLIGHT
     ready_percent = 70;
     latency_min = 5;
@@ -1428,6 +1742,7 @@ module tb_walker_pool
     check(resets_done > 0, "no reset in mid-walk");
     check(line_cases == line_contexts.size(), "walk cache line cases missing");
     check(g_cases == g_contexts.size(), "G-stage change cases missing");
+    check(dense_cases == 2, "dense broadcast cases missing");
     check(line_count > 0 && pwc_hits > 0 && pwc_fills > 0, "walk cache never filled or hit");
     check(gtlb_hits > 0 && gtlb_fills > 0, "G-stage TLB never filled or hit");
     $display("walker_pool: %0d reads, %0d of them lines, walk caches %0d line hits, %0d G-stage hits, %0d lines and %0d G-stage entries filled",

@@ -158,26 +158,26 @@ module hs_gtlb
   // The tag is valid from the cycle after the fill and the RAM word is written
   // in that cycle, so the earliest read of it, one cycle later, finds it.
   // A free entry goes first, else the pseudo-LRU victim. The victim is chosen
-  // from the next state and registered, which gives the same entry as a
-  // choice from the current state and keeps the encoder off the fill path.
-  // The choice leaves out entries freed by an invalidation in the same cycle,
-  // to keep the fence compare off it, so a fill in the next cycle can take a
-  // valid entry while a freed one waits.
+  // a cycle ahead and registered, decoded as well, which keeps the choice
+  // off the fill path. Free entries are taken from the registers alone, so
+  // an entry freed by an invalidation counts as free one cycle later, and a
+  // fill in that cycle can take a valid entry while a freed one waits.
   logic [ENTRIES-1:0] valid_kept;  // next valid entries without a fill
   logic [ENTRIES-1:0] valid_taken;  // and with one
-  logic [ENTRIES-1:0] held_kept;  // the same before the invalidation
-  logic [ENTRIES-1:0] held_taken;
-  logic [INDEX_W-1:0] lru_kept;
-  logic [INDEX_W-1:0] lru_taken;
+  logic [ENTRIES-1:0] free_kept;  // free entries without a fill
+  logic [ENTRIES-1:0] free_taken;  // and with one
   logic [INDEX_W-1:0] free_index_kept;
   logic [INDEX_W-1:0] free_index_taken;
   logic               free_any_kept;
   logic               free_any_taken;
-  logic [INDEX_W-1:0] victim_kept;
-  logic [INDEX_W-1:0] victim_taken;
+  logic [INDEX_W-1:0] lru_kept;
+  logic [INDEX_W-1:0] lru_taken;
+  logic [ENTRIES-1:0] lru_line_kept;
+  logic [ENTRIES-1:0] lru_line_taken;
   logic [INDEX_W-1:0] victim_r;
   logic [ENTRIES-1:0] victim_line_r;  // victim_r decoded
   logic [INDEX_W-1:0] victim_nxt;
+  logic [ENTRIES-1:0] victim_line_nxt;
 
   assign fill_here = victim_line_r & {ENTRIES{i_fill}};
 
@@ -186,14 +186,14 @@ module hs_gtlb
   always_comb begin
     valid_kept  = valid_r & ~inv_clear;
     valid_taken = (valid_kept & ~victim_line_r) | (victim_line_r & {ENTRIES{!fill_covered}});
-    held_kept   = valid_r;
-    held_taken  = valid_r | victim_line_r;
+    free_kept   = ~valid_r;
+    free_taken  = ~(valid_r | victim_line_r);
   end
 
   hs_first_index #(
       .WIDTH(ENTRIES)
   ) u_free_kept (
-      .i_bits (~held_kept),
+      .i_bits (free_kept),
       .o_index(free_index_kept),
       .o_any  (free_any_kept)
   );
@@ -201,14 +201,20 @@ module hs_gtlb
   hs_first_index #(
       .WIDTH(ENTRIES)
   ) u_free_taken (
-      .i_bits (~held_taken),
+      .i_bits (free_taken),
       .o_index(free_index_taken),
       .o_any  (free_any_taken)
   );
 
-  assign victim_kept  = free_any_kept ? free_index_kept : lru_kept;
-  assign victim_taken = free_any_taken ? free_index_taken : lru_taken;
-  assign victim_nxt   = i_fill ? victim_taken : victim_kept;
+  always_comb begin
+    if (i_fill) begin
+      victim_nxt      = free_any_taken ? free_index_taken : lru_taken;
+      victim_line_nxt = free_any_taken ? (ENTRIES'(1) << free_index_taken) : lru_line_taken;
+    end else begin
+      victim_nxt      = free_any_kept ? free_index_kept : lru_kept;
+      victim_line_nxt = free_any_kept ? (ENTRIES'(1) << free_index_kept) : lru_line_kept;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,7 +224,7 @@ module hs_gtlb
     end else begin
       valid_r       <= i_fill ? valid_taken : valid_kept;
       victim_r      <= victim_nxt;
-      victim_line_r <= ENTRIES'(1) << victim_nxt;
+      victim_line_r <= victim_line_nxt;
     end
   end
 
@@ -240,14 +246,16 @@ module hs_gtlb
   hs_pwc_plru #(
       .ENTRIES(ENTRIES)
   ) u_plru (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .o_victim_touched(lru_taken),
-      .o_victim_idle   (lru_kept),
-      .i_first_touch   (i_fill),
-      .i_first_index   (victim_r),
-      .i_second_touch  (read_valid_r),
-      .i_second_index  (read_index_r)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_victim_taken     (lru_taken),
+      .o_victim_kept      (lru_kept),
+      .o_victim_line_taken(lru_line_taken),
+      .o_victim_line_kept (lru_line_kept),
+      .i_hit_touch        (read_valid_r),
+      .i_hit_index        (read_index_r),
+      .i_alloc_touch      (i_fill),
+      .i_alloc_index      (victim_r)
   );
 
   // DATA
@@ -291,6 +299,10 @@ module hs_gtlb
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> o_hit)
   else $error("G-stage TLB read without a hit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    victim_line_r == (ENTRIES'(1) << victim_r))
+  else $error("decoded victim differs from the victim");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_fill))
   else $error("G-stage TLB read and fill in one cycle");

@@ -56,28 +56,27 @@ module hs_pwc
   // ALLOCATION
   // A free line goes first, else the pseudo-LRU victim. A victim that is
   // still being filled refuses the new line, which is then not cached. The
-  // victim is chosen from the next state and registered, which gives the
-  // same line as a choice from the current state and keeps the encoder off
-  // the allocation path.
+  // victim is chosen a cycle ahead and registered, decoded as well, which
+  // keeps the choice off the allocation path.
   logic     [ENTRIES-1:0]            valid_nxt;
   logic     [ENTRIES-1:0]            filling_nxt;
-  logic     [ENTRIES-1:0]            free_kept;  // next free lines without an allocation
+  logic     [ENTRIES-1:0]            free_kept;  // free lines without an allocation
   logic     [ENTRIES-1:0]            free_taken;  // and with one
-  logic     [INDEX_W-1:0]            lru_kept;
-  logic     [INDEX_W-1:0]            lru_taken;
   logic     [INDEX_W-1:0]            free_index_kept;
   logic     [INDEX_W-1:0]            free_index_taken;
   logic                              free_any_kept;
   logic                              free_any_taken;
-  logic     [INDEX_W-1:0]            victim_kept;
-  logic     [INDEX_W-1:0]            victim_taken;
+  logic     [INDEX_W-1:0]            lru_kept;
+  logic     [INDEX_W-1:0]            lru_taken;
+  logic     [ENTRIES-1:0]            lru_line_kept;
+  logic     [ENTRIES-1:0]            lru_line_taken;
   logic     [INDEX_W-1:0]            victim_r;
   logic     [ENTRIES-1:0]            victim_line_r;  // victim_r decoded
   logic     [INDEX_W-1:0]            victim_nxt;
+  logic     [ENTRIES-1:0]            victim_line_nxt;
   logic                              alloc_take;
   logic     [ENTRIES-1:0]            alloc_here;
   logic     [ENTRIES-1:0]            commit_here;
-  logic     [ENTRIES-1:0]            commit_ready;  // the same before the invalidation
   logic     [ENTRIES-1:0]            done_here;
   logic     [ENTRIES-1:0]            release_here;
   logic     [ENTRIES-1:0]            inv_clear;
@@ -91,12 +90,13 @@ module hs_pwc
   end
 
   // The next victim is found for both outcomes of the allocation, which
-  // then only selects one. An allocated line is filling, so it is not free.
-  // Lines freed by an invalidation or a release in the same cycle are left
-  // out, to keep the fence compare off the choice, so an allocation in the
-  // next cycle can take a valid line while a freed one waits.
+  // then only selects one, and its decoded copy is selected from decoded
+  // choices. Free lines are taken from the registers alone, so a line that
+  // ends its fill, is released or is invalidated counts as free one cycle
+  // later. An allocation in that cycle can therefore take a valid line while
+  // a free one waits.
   always_comb begin
-    free_kept  = ~(valid_r | commit_ready) & ~(filling_r & ~done_here);
+    free_kept  = ~(valid_r | filling_r);
     free_taken = free_kept & ~victim_line_r;
   end
 
@@ -116,9 +116,15 @@ module hs_pwc
       .o_any  (free_any_taken)
   );
 
-  assign victim_kept  = free_any_kept ? free_index_kept : lru_kept;
-  assign victim_taken = free_any_taken ? free_index_taken : lru_taken;
-  assign victim_nxt   = alloc_take ? victim_taken : victim_kept;
+  always_comb begin
+    if (alloc_take) begin
+      victim_nxt      = free_any_taken ? free_index_taken : lru_taken;
+      victim_line_nxt = free_any_taken ? (ENTRIES'(1) << free_index_taken) : lru_line_taken;
+    end else begin
+      victim_nxt      = free_any_kept ? free_index_kept : lru_kept;
+      victim_line_nxt = free_any_kept ? (ENTRIES'(1) << free_index_kept) : lru_line_kept;
+    end
+  end
 
   // LOOKUP
   // A line is allocated when its read is issued, about a memory latency
@@ -242,10 +248,8 @@ module hs_pwc
 
   always_comb begin
     done_here = '0;
-    commit_ready = '0;
-    commit_ready[write_line_r] = write_valid_r && write_last_r && write_commit_r;
-    commit_here = commit_ready & ~stale_r & ~inv_clear;
     done_here[write_line_r] = write_valid_r && write_last_r;
+    commit_here = done_here & {ENTRIES{write_commit_r}} & ~stale_r & ~inv_clear;
   end
 
   // RELEASE
@@ -278,7 +282,7 @@ module hs_pwc
       filling_r <= filling_nxt;
       stale_r <= (stale_r | (filling_r & inv_clear)) & ~alloc_here;
       victim_r <= victim_nxt;
-      victim_line_r <= ENTRIES'(1) << victim_nxt;
+      victim_line_r <= victim_line_nxt;
     end
   end
 
@@ -325,14 +329,16 @@ module hs_pwc
   hs_pwc_plru #(
       .ENTRIES(ENTRIES)
   ) u_plru (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .o_victim_touched(lru_taken),
-      .o_victim_idle   (lru_kept),
-      .i_first_touch   (alloc_take),
-      .i_first_index   (victim_r),
-      .i_second_touch  (read_valid_r),
-      .i_second_index  (read_line_r)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_victim_taken     (lru_taken),
+      .o_victim_kept      (lru_kept),
+      .o_victim_line_taken(lru_line_taken),
+      .o_victim_line_kept (lru_line_kept),
+      .i_hit_touch        (read_valid_r),
+      .i_hit_index        (read_line_r),
+      .i_alloc_touch      (alloc_take),
+      .i_alloc_index      (victim_r)
   );
 
   // Reset gates the enables, since the registers behind them are unknown

@@ -233,12 +233,11 @@ module hs_walker_pool
   // The walk cache decisions are prepared in the look cycle from the fences
   // seen so far and are not cancelled by a later broadcast, which keeps the
   // snoop off the walk cache paths. A step overtaken in the look or
-  // write-back cycle still reads the cache or allocates a line, but its
-  // cached PTE is never delivered and its line is released a cycle later.
-  // A G-stage entry is filled only when no broadcast overtook the walk up to
-  // the look cycle. The G-stage TLB itself judges a broadcast in the fill
-  // cycle, and the VS-stage walk cache judges every broadcast that lands
-  // while a line is filled.
+  // write-back cycle still reads the cache or allocates a line, but the next
+  // cycle finds its context back in the ready state, so its cached PTE is
+  // dropped and its line released. The G-stage TLB judges a broadcast in
+  // its fill cycle, and the VS-stage walk cache judges every broadcast that
+  // lands while a line is filled.
   logic look_held;
   logic wb_quiet_r;
   logic wb_fill_r;
@@ -254,8 +253,7 @@ module hs_walker_pool
       wb_fill_r  <= 1'b0;
     end else begin
       wb_quiet_r <= look_valid_r && !look_held && look_step_r.read;
-      wb_fill_r  <= look_valid_r && !look_held && !snoop_overtake[look_index_r]
-                 && look_step_r.g_entry && !look_from_cache_r;
+      wb_fill_r  <= look_valid_r && !look_held && look_step_r.g_entry && !look_from_cache_r;
     end
   end
 
@@ -325,7 +323,9 @@ module hs_walker_pool
   logic                    pwc_alloc;
   logic                    pwc_alloc_ok;
   logic [LINE_INDEX_W-1:0] pwc_alloc_line;
-  logic                    pwc_release_r;
+  logic                    alloc_valid_r;
+  logic [     INDEX_W-1:0] alloc_index_r;
+  logic                    pwc_release;
 
   assign pwc_alloc = wb_quiet_r && (wb_next.phase == PHASE_S1)
                   && (wb_next.s1_level != LEVEL_4K) && !pwc_line_hit && !pwc_line_busy;
@@ -349,11 +349,11 @@ module hs_walker_pool
     if (!i_rst_n) begin
       cache_valid_r1 <= 1'b0;
       cache_valid_r2 <= 1'b0;
-      pwc_release_r  <= 1'b0;
+      alloc_valid_r  <= 1'b0;
     end else begin
-      cache_valid_r1 <= cache_take && !wb_overtaken;
-      cache_valid_r2 <= cache_valid_r1;
-      pwc_release_r  <= wb_line && wb_overtaken;
+      cache_valid_r1 <= cache_take;
+      cache_valid_r2 <= cache_valid_r1 && (status_r[cache_index_r1] == STATUS_CACHE);
+      alloc_valid_r  <= wb_line;
     end
   end
 
@@ -366,18 +366,23 @@ module hs_walker_pool
       cache_index_r2 <= cache_index_r1;
       cache_pwc_r2   <= cache_pwc_r1;
     end
+    if (wb_line) begin
+      alloc_index_r <= wb_index_r;
+    end
   end
 
-  assign cache_pte = cache_pwc_r2 ? pwc_pte : gtlb_pte;
+  assign pwc_release = alloc_valid_r && (status_r[alloc_index_r] != STATUS_ISSUE);
+
+  assign cache_pte   = cache_pwc_r2 ? pwc_pte : gtlb_pte;
 
   // G-STAGE TLB FILL
   // Only a G-stage PTE read from memory that passed its checks is filled.
   // Every HFENCE.GVMA of the walk's VMID overtakes the walk, so a walk that
   // was not overtaken since its read was issued saw no broadcast that covers
-  // the PTE.
+  // the PTE. The overtake mark holds the broadcasts up to the look cycle.
   logic gtlb_fill;
 
-  assign gtlb_fill = wb_fill_r;
+  assign gtlb_fill = wb_fill_r && !overtaken_r[wb_index_r];
 
   hs_gtlb #(
       .ENTRIES(GTLB_ENTRIES)
@@ -464,7 +469,7 @@ module hs_walker_pool
       .i_alloc_key   (pwc_key),
       .o_alloc_ok    (pwc_alloc_ok),
       .o_alloc_line  (pwc_alloc_line),
-      .i_release     (pwc_release_r),
+      .i_release     (pwc_release),
       .i_write       (fill_beat_valid_r),
       .i_write_line  (fill_line_r[fill_beat_index_r]),
       .i_write_slot  (fill_beat_count_r),
@@ -785,12 +790,15 @@ module hs_walker_pool
     (cache_take || wb_line || gtlb_fill) |-> wb_valid_r)
   else $error("walk cache used outside a write back");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gtlb_fill |-> !overtaken_r[wb_index_r])
-  else $error("G-stage TLB fill from a step overtaken before its write back");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cache_valid_r1 |-> ((status_r[cache_index_r1] == STATUS_CACHE)
+                     || (status_r[cache_index_r1] == STATUS_READY)))
+  else $error("cached PTE read for a context that neither waits for it nor restarts");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cache_valid_r1 |-> (status_r[cache_index_r1] == STATUS_CACHE))
-  else $error("cached PTE read for a context that does not wait for it");
+    alloc_valid_r |-> ((status_r[alloc_index_r] == STATUS_ISSUE)
+                    || (status_r[alloc_index_r] == STATUS_READY)))
+  else $error("line allocated by a context that neither issues its read nor restarts");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gtlb_fill |-> wb_step_r.g_entry)
   else $error("G-stage TLB fill from a step without a checked G-stage PTE");

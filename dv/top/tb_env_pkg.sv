@@ -55,6 +55,15 @@ package tb_env_pkg;
     int fence_kind;
     int fence_operands;  // address, then ASID or VMID
     bit fence_from_far_end;
+    int misaligned_stage;
+    int misaligned_level;
+    int split_levels;  // 4 * guest level + host level
+    int race_delay;
+    bit race_last_read;
+    bit race_new;
+    int global_kind;
+    int burst_together;
+    bit burst_two_cores;
 
     covergroup cg_answer;
       cp_mode_mix: coverpoint mode_mix {
@@ -108,10 +117,75 @@ package tb_env_pkg;
       }
     endgroup
 
+    // CORNER CASES
+    // Superpage faults by stage: V=0, VS stage, implicit and final G stage
+    covergroup cg_misaligned;
+      cp_stage: coverpoint misaligned_stage {
+        bins first_v0 = {0};
+        bins first_vs = {1};
+        bins guest_implicit = {2};
+        bins guest_final = {3};
+      }
+      cp_level: coverpoint misaligned_level {
+        bins mega = {1};
+        bins giga = {2};
+      }
+      cp_stage_level: cross cp_stage, cp_level;
+    endgroup
+
+    // Translations of a guest superpage past its first host page
+    covergroup cg_split;
+      cp_levels: coverpoint split_levels {
+        bins guest_2m_host_4k = {4};
+        bins guest_1g_host_4k = {8};
+        bins guest_1g_host_2m = {9};
+      }
+    endgroup
+
+    // A leaf changed and fenced after the walk read it
+    covergroup cg_race;
+      cp_delay: coverpoint race_delay {
+        bins same = {0};
+        bins near = {[1:4]};
+        bins far = {[5:16]};
+      }
+      cp_last_read: coverpoint race_last_read;
+      cp_outcome: coverpoint race_new {
+        bins old_mapping = {0};
+        bins new_mapping = {1};
+      }
+      cp_delay_last: cross cp_delay, cp_last_read;
+    endgroup
+
+    // A global page kept in the L1 across a fence of its ASID
+    covergroup cg_global;
+      cp_kind: coverpoint global_kind {
+        bins sfence_vma = {0};
+        bins hfence_vvma = {1};
+      }
+    endgroup
+
+    // Lookups of one cold page accepted in one cycle
+    covergroup cg_burst;
+      cp_together: coverpoint burst_together {
+        bins two = {2};
+        bins three = {3};
+        bins more = {[4:6]};
+      }
+      cp_two_cores: coverpoint burst_two_cores {
+        bins cores = {1};
+      }
+    endgroup
+
     function new();
       cg_answer = new();
       cg_coalesce = new();
       cg_fence = new();
+      cg_misaligned = new();
+      cg_split = new();
+      cg_race = new();
+      cg_global = new();
+      cg_burst = new();
     endfunction
 
     function void sample_fence(fence_t fence, bit from_far_end);
@@ -132,6 +206,37 @@ package tb_env_pkg;
       access = request.hlvx ? 4 : int'(request.access);
       path = int'(kind);
       cg_answer.sample();
+      if (model.reason == REASON_MISALIGNED) begin
+        misaligned_stage = model.stage == STAGE_FIRST ? int'(request.ctx.v) :
+                           model.stage == STAGE_G_IMPLICIT ? 2 : 3;
+        misaligned_level = model.stage == STAGE_FIRST ? model.s1_level : model.g_level;
+        cg_misaligned.sample();
+      end
+      if (request.ctx.v && model.rsp.fault == FAULT_NONE && model.g_level >= 0 &&
+          model.s1_level > model.g_level &&
+          ((request.vaddr >> (PAGE_OFFSET_W + LEVEL_VPN_W * model.g_level)) &
+           ((64'd1 << (LEVEL_VPN_W * (model.s1_level - model.g_level))) - 1)) != 0) begin
+        split_levels = 4 * model.s1_level + model.g_level;
+        cg_split.sample();
+      end
+    endfunction
+
+    function void sample_race(int delay, bit last_read, bit new_mapping);
+      race_delay = delay;
+      race_last_read = last_read;
+      race_new = new_mapping;
+      cg_race.sample();
+    endfunction
+
+    function void sample_global(bit guest);
+      global_kind = int'(guest);
+      cg_global.sample();
+    endfunction
+
+    function void sample_burst(int together, bit two_cores);
+      burst_together = together;
+      burst_two_cores = two_cores;
+      cg_burst.sample();
     endfunction
 
     function void sample_pair(access_e first, access_e second);
@@ -174,6 +279,15 @@ package tb_env_pkg;
     int              max_no_walk_latency;
     int              port_max_slow[NUM_PORTS];
     int              port_slow_answers[NUM_PORTS];
+
+    // Answers for watched pages accepted from watch_since on
+    bit              watched[longint unsigned];
+    longint unsigned watch_since;
+    longint unsigned watch_write_cycle;
+    int              watch_fast;
+    int              watch_slow;
+    int              watch_old;
+    int              watch_new;
 
     function new(tb_memory mem);
       this.mem = mem;
@@ -292,6 +406,18 @@ package tb_env_pkg;
         coverage.sample_pair(entry.request.access, entry.pair_access);
       if (legal[0].rsp.fault == FAULT_NONE)
         translated[page_key(entry.request.ctx, entry.request.vaddr)] = 1;
+      if (watched.exists(page_key(entry.request.ctx, entry.request.vaddr)) &&
+          entry.accept_cycle >= watch_since) begin
+        if (latency <= L1_HIT_CYCLES) watch_fast++;
+        else watch_slow++;
+        // Memory holds the new mapping once it has been written
+        if (cycle > watch_write_cycle) begin
+          model_rsp_t now;
+          now = model.translate(entry.request);
+          if (now.rsp == seen) watch_new++;
+          else watch_old++;
+        end
+      end
 
       if (latency > L1_HIT_CYCLES) begin
         port_slow_answers[port]++;
@@ -306,6 +432,16 @@ package tb_env_pkg;
         end
       end
       return latency;
+    endfunction
+
+    function void watch(longint unsigned since);
+      watched.delete();
+      watch_since = since;
+      watch_write_cycle = NEVER;
+      watch_fast = 0;
+      watch_slow = 0;
+      watch_old = 0;
+      watch_new = 0;
     endfunction
 
     function void open_window();
@@ -529,6 +665,10 @@ package tb_env_pkg;
     lookup_req_t               current;
     bit                        tag_busy[TAGS];
     int                        busy;
+    bit                        hold;           // no new lookup but a burst one
+    lookup_req_t               burst_items[$];
+    bit                        current_burst;
+    longint unsigned           burst_accept_cycle;
 
     function new(int port);
       this.port = port;
@@ -537,7 +677,9 @@ package tb_env_pkg;
       max_outstanding = TAGS;
     endfunction
 
-    function void accepted();
+    function void accepted(longint unsigned cycle);
+      if (current_burst) burst_accept_cycle = cycle;
+      current_burst = 0;
       presenting = 0;
       tag_busy[current.tag] = 1;
       busy++;
@@ -558,22 +700,32 @@ package tb_env_pkg;
     function void drop_pending();
       lookup_req_t item;
       presenting = 0;
+      current_burst = 0;
+      burst_items.delete();
       budget = 0;
       while (items.try_get(item) > 0) begin
       end
     endfunction
 
     function bit idle();
-      return !presenting && items.num() == 0 && budget == 0;
+      return !presenting && items.num() == 0 && budget == 0 && burst_items.size() == 0;
     endfunction
 
     // Valid for the next cycle
+    // A burst lookup skips the idle draw, so that every port of a burst
+    // presents in the same cycle.
     function bit drive();
-      if (!presenting && busy < max_outstanding && $urandom_range(99) >= idle_percent) begin
+      bit burst;
+      burst = !presenting && burst_items.size() != 0 && busy < max_outstanding;
+      if (burst || (!presenting && !hold && busy < max_outstanding && $urandom_range(99) >= idle_percent)) begin
         lookup_req_t item;
         bit have;
         have = 0;
-        if (items.try_get(item) > 0) have = 1;
+        if (burst) begin
+          item = burst_items.pop_front();
+          current_burst = 1;
+          have = 1;
+        end else if (items.try_get(item) > 0) have = 1;
         else if (traffic != null && budget > 0) begin
           item = traffic.next(port);
           budget--;
@@ -1372,6 +1524,128 @@ package tb_env_pkg;
       fence.vmid = has_vmid ? vmids[vmid_pick] : noise[47:34];
       return fence;
     endfunction
+  endclass
+
+  // CORNER-CASE STIMULUS
+  typedef enum int {
+    MISALIGNED_FIRST_V0,
+    MISALIGNED_FIRST_VS,
+    MISALIGNED_GUEST_IMPLICIT,
+    MISALIGNED_GUEST_FINAL
+  } misaligned_stage_e;
+
+  // A superpage with a PPN bit set below its size, in one stage
+  class tb_misaligned_item;
+    rand misaligned_stage_e stage;
+    rand int unsigned       level;
+    rand int unsigned       ppn_bit;     // the stray bit of the PPN
+    rand int unsigned       region;      // 1 GiB region of the lookup
+    rand bit [11:0]         table_index; // PTE index the implicit read lands on
+
+    constraint c_superpage {
+      level inside {1, 2};
+      ppn_bit < LEVEL_VPN_W * level;
+    }
+    constraint c_place {
+      region inside {[1:200]};
+      table_index < 512;
+    }
+  endclass
+
+  // A guest superpage over smaller host pages, each with its own frame
+  class tb_split_item;
+    rand int unsigned guest_level;
+    rand int unsigned host_level;
+    rand int unsigned pieces;            // host pages mapped
+    rand int unsigned missing_percent;   // pieces left unmapped
+    rand int unsigned readonly_percent;
+    rand int unsigned frame_stride;
+    rand int unsigned region;
+
+    constraint c_levels {
+      guest_level inside {1, 2};
+      host_level < guest_level;
+    }
+    constraint c_pieces {
+      pieces inside {[32:512]};
+      missing_percent inside {[0:15]};
+      readonly_percent inside {[0:30]};
+      frame_stride inside {[1:600]};
+      frame_stride % 2 == 1;
+      region inside {[1:6]};
+    }
+  endclass
+
+  // A leaf changed and fenced a few cycles after a walk read it
+  class tb_race_item;
+    rand int unsigned delay;
+    rand int unsigned delay_weight;
+    rand int unsigned ports;
+    rand int unsigned first_port;
+    rand int unsigned page;          // 4 KiB page inside the leaf
+    rand bit          by_address;
+    rand int unsigned core;
+    int unsigned      pages;
+
+    constraint c_delay {
+      delay_weight < 8;
+      (delay_weight < 2) -> delay == 0;
+      (delay_weight inside {[2:4]}) -> delay inside {[1:4]};
+      (delay_weight > 4) -> delay inside {[5:16]};
+    }
+    constraint c_lookups {
+      ports inside {[1:4]};
+      first_port < NUM_PORTS;
+      page < pages;
+      core < NUM_CORES;
+    }
+  endclass
+
+  // Global and non-global pages of one ASID under a fence of that ASID
+  class tb_global_item;
+    rand bit          guest;
+    rand bit          change_global;
+    rand bit          change_local;
+    rand bit          by_address;
+    rand int unsigned page;
+    rand int unsigned core;
+    int unsigned      pages;
+
+    constraint c_change {
+      change_global dist {0 := 1, 1 := 1};
+      change_local dist {0 := 1, 1 := 3};
+      by_address dist {0 := 3, 1 := 1};
+    }
+    constraint c_operands {
+      page < pages;
+      core < NUM_CORES;
+    }
+  endclass
+
+  // Ports of a burst: different cores, presented in one cycle
+  class tb_burst_item;
+    rand int unsigned ports;
+    rand int unsigned first_port;
+    rand int unsigned stride;
+
+    constraint c_ports {
+      ports inside {[2:6]};
+      first_port < NUM_PORTS;
+      stride inside {2, 3, 5, 7};
+    }
+  endclass
+
+  // Corner-case steps of one phase
+  class tb_corner_phase;
+    rand int unsigned races;
+    rand int unsigned global_rounds;
+    rand int unsigned bursts;
+
+    constraint c_steps {
+      races inside {[1:4]};
+      global_rounds inside {[0:2]};
+      bursts inside {[1:4]};
+    }
   endclass
 
 endpackage

@@ -5,41 +5,7 @@ module tb_top;
   import tb_model_pkg::*;
   import tb_env_pkg::*;
 
-  // DUT SIGNALS
-  logic                           clk;
-  logic                           rst_n;
-  logic        [NUM_PORTS-1:0]    lookup_valid;
-  logic        [NUM_PORTS-1:0]    lookup_ready;
-  lookup_req_t [NUM_PORTS-1:0]    lookup;
-  logic        [NUM_PORTS-1:0]    answer_valid;
-  lookup_rsp_t [NUM_PORTS-1:0]    answer;
-  logic        [NUM_CORES-1:0]    fence_valid;
-  fence_t      [NUM_CORES-1:0]    fence;
-  logic        [NUM_CORES-1:0]    fence_done;
-  logic                           xc_enable;
-  logic                           xc_req_valid_out;
-  xc_req_t                        xc_req_out;
-  logic                           xc_ack_valid_in;
-  xc_ack_t                        xc_ack_in;
-  logic                           xc_req_valid_in;
-  xc_req_t                        xc_req_in;
-  logic                           xc_ack_valid_out;
-  xc_ack_t                        xc_ack_out;
-  logic                           axi_arvalid;
-  logic                           axi_arready;
-  logic        [AXI_ID_W-1:0]     axi_arid;
-  logic        [AXI_ADDR_W-1:0]   axi_araddr;
-  logic        [7:0]              axi_arlen;
-  logic        [2:0]              axi_arsize;
-  logic        [1:0]              axi_arburst;
-  logic        [3:0]              axi_arcache;
-  logic        [2:0]              axi_arprot;
-  logic                           axi_rvalid;
-  logic                           axi_rready;
-  logic        [AXI_ID_W-1:0]     axi_rid;
-  logic        [AXI_DATA_W-1:0]   axi_rdata;
-  logic        [1:0]              axi_rresp;
-  logic                           axi_rlast;
+  `include "tb_top_nets.svh"
 
   hs_tlb dut (
     .i_clk           (clk),
@@ -194,7 +160,7 @@ module tb_top;
       if (lookup_valid[p] && lookup_ready[p]) begin
         sb.accept(p, lookup[p], cycle);
         last_accept[p] = cycle;
-        agents[p].accepted();
+        agents[p].accepted(cycle);
         accepted[p] = 1;
         keys[p] = page_key(lookup[p].ctx, lookup[p].vaddr);
       end

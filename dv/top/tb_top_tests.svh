@@ -1558,14 +1558,23 @@
     end
   endtask
 
-  task automatic test_random_scenario();
+`include "tb_top_corner_tests.svh"
+
+  // The corner-case steps run only with corners set, so that the draws of
+  // the other scenario tests stay as they were.
+  task automatic test_random_scenario(bit corners);
     tb_scenario scenario;
     tb_lookup_mix mix;
     tb_phase_item phase;
     tb_pte_mutation mutation;
     tb_fence_item fence;
     tb_lookup_item burst;
+    tb_corner_phase corner;
+    tb_race_item race;
+    tb_global_item global_item;
+    tb_burst_item burst_ports;
     int counts[5];  // mutations, fences, far-end fences, bursts, resets
+    int phases;
     scenario = new();
     mix = new();
     phase = new();
@@ -1577,8 +1586,17 @@
       sb.fail("scenario: randomize failed");
       return;
     end
+    // Longer runs take their phase count from the command line
+    if ($value$plusargs("phases=%d", phases)) scenario.phases = phases;
     scenario.apply(axi);
     build_scenario_world(scenario);
+    if (corners) begin
+      corner = new();
+      race = new();
+      global_item = new();
+      burst_ports = new();
+      build_corner_world();
+    end
     xc_enable = scenario.xc_enable;
     $display("scenario: %0d contexts, leaves %0d/%0d/%0d/%0d %% by size, memory %0d+%0d cycles, AR ready %0d %%, R valid %0d %%, cross-cluster %0d, %0d phases",
              scenario.contexts, scenario.percent_4k, scenario.percent_2m, scenario.percent_1g,
@@ -1618,6 +1636,7 @@
           counts[3]++;
         end
       end
+      if (corners) corner_steps(corner, race, mutation, global_item, burst_ports, burst);
       for (int i = 0; i < int'(phase.far_fences); i++) begin
         if (!draw_fence(fence)) begin
           sb.fail("far-end fence: randomize failed");
@@ -1636,6 +1655,12 @@
              $sformatf("scenario: %0d block resets seen, %0d drawn", reset_count - 1, counts[4]));
     $display("scenario: %0d mutations, %0d fences, %0d far-end fences, %0d bursts and %0d resets",
              counts[0], counts[1], counts[2], counts[3], counts[4]);
+    if (corners) begin
+      $display("scenario corners: %0d races with the leaf read, %0d bursts accepted together", races_seen,
+               bursts_together);
+      sb.check(races_seen != 0, "scenario corners: no race saw its walk read the leaf");
+      sb.check(bursts_together != 0, "scenario corners: no burst was accepted in one cycle");
+    end
   endtask
 
   // An access fault on the final G-stage read, for every access type, then a
@@ -2043,7 +2068,8 @@
       "walk_fence_loop": test_walk_fence_loop();
       "fill_broadcast_cycle": test_fill_broadcast_cycle();
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
-      "scenario_1", "scenario_2", "scenario_3": test_random_scenario();
+      "scenario_1", "scenario_2", "scenario_3": test_random_scenario(0);
+      "corner_1", "corner_2", "corner_3": test_random_scenario(1);
       "access_fault_final": test_access_fault_final();
       "guest_512g_host_2m": test_guest_512g_host_2m();
       "measure_l2_latency": test_measure_l2_latency();

@@ -444,6 +444,16 @@ package tb_env_pkg;
       watch_new = 0;
     endfunction
 
+    function int watched_outstanding();
+      int count;
+      count = 0;
+      foreach (pending[port, tag])
+        if (pending[port][tag].valid && pending[port][tag].accept_cycle >= watch_since &&
+            watched.exists(page_key(pending[port][tag].request.ctx, pending[port][tag].request.vaddr)))
+          count++;
+      return count;
+    endfunction
+
     function void open_window();
       window_answers = 0;
       window_slow_answers = 0;
@@ -1025,6 +1035,13 @@ package tb_env_pkg;
       record.scope.global_page = pte[5];
       record.scope.vmid = ctx.vmid;
       leaves.push_back(record);
+      if (pte[5]) begin
+        global_rec_t global_page;
+        global_page.ctx = ctx;
+        global_page.base = record.scope.base;
+        global_page.level = level;
+        mem.globals.push_back(global_page);
+      end
       return addr;
     endfunction
 

@@ -75,9 +75,17 @@ package tb_mem_pkg;
     return 1;
   endfunction
 
+  // A first-stage leaf with G set, by the context that maps it
+  typedef struct {
+    ctx_t      ctx;
+    bit [63:0] base;
+    int        level;
+  } global_rec_t;
+
   // MEMORY
   class tb_memory;
     bit [63:0]       words[bit [52:0]];
+    global_rec_t     globals[$];
     bit [1:0]        line_resp[bit [49:0]];
     write_rec_t      history[$];
     longint unsigned now;

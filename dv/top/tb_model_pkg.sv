@@ -320,10 +320,40 @@ package tb_model_pkg;
     endfunction
 
     // Every answer legal for a lookup accepted at first and answered at last.
-    // Words with more than one legal value are branched on only where a walk
-    // reads them.
+    // A page marked global in another address space of the same VMID may be
+    // translated by that mapping too, because the privileged specification
+    // lets either mapping be used when software marks a page global that is
+    // mapped otherwise elsewhere. The lookup's own answers come first.
     function void legal_answers(lookup_req_t request, longint unsigned first,
                                 longint unsigned last, ref model_rsp_t answers[$]);
+      own_answers(request, first, last, answers);
+      if (request.ctx.s1_mode == MODE_BARE) return;
+      foreach (mem.globals[i]) begin
+        global_rec_t other;
+        bit [63:0] size;
+        lookup_req_t alias_request;
+        model_rsp_t alias_answers[$];
+        other = mem.globals[i];
+        size = 64'd1 << (PAGE_OFFSET_W + LEVEL_VPN_W * other.level);
+        if (other.ctx.v != request.ctx.v || (request.ctx.v && other.ctx.vmid != request.ctx.vmid)) continue;
+        if (other.ctx.asid == request.ctx.asid && other.ctx.s1_root == request.ctx.s1_root) continue;
+        if ((request.vaddr & ~(size - 1)) != (other.base & ~(size - 1))) continue;
+        alias_request = request;
+        alias_request.ctx = other.ctx;
+        own_answers(alias_request, first, last, alias_answers);
+        foreach (alias_answers[k]) begin
+          bit duplicate;
+          duplicate = 0;
+          foreach (answers[j]) if (answers[j].rsp == alias_answers[k].rsp) duplicate = 1;
+          if (!duplicate) answers.push_back(alias_answers[k]);
+        end
+      end
+    endfunction
+
+    // Words with more than one legal value are branched on only where a walk
+    // reads them.
+    function void own_answers(lookup_req_t request, longint unsigned first,
+                              longint unsigned last, ref model_rsp_t answers[$]);
       bit [52:0] ambiguous_list[$];
       bit ambiguous[bit [52:0]];
       tb_choice work[$];

@@ -158,14 +158,15 @@
   endfunction
 
   // CORNER-CASE STEPS
-  task automatic wait_mailboxes(int limit);
+  // Until the queued lookups are accepted and the watched ones answered
+  task automatic wait_watched(int limit);
     int waited;
     bit busy;
     waited = 0;
     busy = 1;
     while (busy && waited < limit) begin
-      busy = 0;
-      foreach (agents[p]) if (agents[p].items.num() != 0 || agents[p].presenting) busy = 1;
+      busy = sb.watched_outstanding() != 0;
+      foreach (agents[p]) if (agents[p].items.num() != 0) busy = 1;
       if (busy) begin
         @(negedge clk);
         waited++;
@@ -225,8 +226,7 @@
     mem.write(leaf.addr, mutation.apply(mem.read(leaf.addr)), leaf.scope);
     void'(fencers[race.core].items.try_put(covering_fence(leaf, race.by_address)));
     wait_fences(3000);
-    wait_mailboxes(3000);
-    wait_cycles(40);
+    wait_watched(5000);
     if (read_seen && sb.watch_old + sb.watch_new != 0)
       coverage_race(int'(race.delay), last_read, sb.watch_new != 0 && sb.watch_old == 0);
     sb.watched.delete();
@@ -256,8 +256,8 @@
       touch(other, GLOBAL_BASE + 64'(i) * 4096);
       touch(fenced, GLOBAL_BASE + 64'(GLOBAL_PAGES + i) * 4096);
     end
-    wait_mailboxes(5000);
-    wait_cycles(60);
+    wait_watched(5000);
+    wait_cycles(20);
 
     // Both ASIDs must map a global page alike, so both words change together
     if (item.change_global) begin
@@ -289,8 +289,7 @@
       touch(other, GLOBAL_BASE + 64'(i) * 4096);
       touch(fenced, GLOBAL_BASE + 64'(GLOBAL_PAGES + i) * 4096);
     end
-    wait_mailboxes(5000);
-    wait_cycles(60);
+    wait_watched(5000);
     $display("global step: V=%0d, fence by address %0d, global page %0s, local page %0s: %0d global lookups from the L1, %0d later",
              guest, item.by_address, item.change_global ? "changed" : "kept",
              item.change_local ? "changed" : "kept", sb.watch_fast, sb.watch_slow);

@@ -1,6 +1,101 @@
 Verification
 ============
 
+Top-level testbench
+-------------------
+
+The top-level testbench (``tb_top``) drives every port of ``hs_tlb``. Each
+lookup port has its own agent, each core a fence agent, the cross-cluster
+port a far end with its own reset and link delay, and the AXI4 master a slave
+that answers from a page-table memory. The memory keeps every write that a
+test makes while traffic runs, with the cycle in which the fence that covers
+it completed.
+
+The scoreboard takes each accepted lookup and checks its answer against the
+reference model, which walks the page tables in memory as the privileged
+specification and the interface specification define. A word written
+between the lookup's acceptance and the completion of a covering fence has
+two legal values, and the model accepts the answer of either. An answer
+without a lookup outstanding, a second answer for one tag, an answer that
+the L1 gives alone later than two cycles after acceptance, and a lookup left
+unanswered for ``no_answer_cycles`` each fail the test. The whole-block
+properties of ``tb_top_props.sv`` repeat the answer checks as concurrent
+assertions and add the grant bound of every miss.
+
+The privileged specification lets either mapping be used when software marks
+a page global that another address space maps otherwise. The random worlds
+make such pages, since 15 % of their first-stage leaves have G set and a
+mutation changes the leaf of one address space only. The model therefore
+also accepts the translation through a global leaf of another ASID of the
+same VMID (or of V=0) that covers the address. The L1 does return such
+translations: ``scenario_1`` on seed 1021 failed 19 checks before the model
+had this rule and passes with it, and the wrong answers that it printed were
+L1 hits.
+
+The block's nets are declared once, in ``dv/top/tb_top_nets.svh``, which
+``tb_top`` and the reset check of the netlist (``dv/gate/tb_reset_x.sv``)
+include inside their module bodies after importing ``hs_pkg``.
+
+Constrained-random scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scenario_1`` to ``scenario_3`` draw a ``tb_scenario`` (contexts, page-size
+mix, memory latency and back-pressure, cross-cluster port, phases). Each
+phase draws a ``tb_phase_item`` (page-table mutations, fences, far-end
+fences, bursts, a reset point) and a ``tb_lookup_mix`` within whose ranges
+the agents draw lookups procedurally, because ``randomize()`` per lookup is
+too slow in Verilator.
+
+``corner_1`` to ``corner_3`` run the same phases and add the corner cases of
+the specification. Their world gets the pages below at build time, and each
+phase draws a ``tb_corner_phase`` with one to four races, up to two global
+rounds and one to four synchronized bursts, run while the phase's traffic
+continues. Every answer goes through the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Stimulus
+     - Covergroup
+   * - an invalidation between a walk's last PTE read and its fill
+     - ``tb_race_item``: a leaf is fenced so that nothing holds it, one to
+       four ports look it up, and 0 to 16 cycles after the walk's read of
+       the leaf has returned the leaf is changed and a covering fence raised.
+       Every port then looks the page up again and must see the new value.
+     - ``cg_race``: delay, whether the leaf was the walk's last read (V=0 or
+       a Bare G stage) and whether the raced lookups got the old or the new
+       mapping
+   * - global pages across an ASID fence
+     - ``tb_global_item``: six global pages mapped alike in two ASIDs, and
+       six non-global pages of the first, in V=0 and in a guest. Every port
+       caches them, a global and a non-global leaf may change, and a fence of
+       the first ASID (with or without an address) is raised. A fence of
+       every ASID follows when the global leaf changed.
+     - ``cg_global``: an unchanged global page answered from the L1 after an
+       SFENCE.VMA or HFENCE.VVMA of its ASID
+   * - a guest superpage over smaller host pages
+     - ``tb_split_item``: a guest 2 MiB page over host 4 KiB pages and guest
+       1 GiB pages over host 4 KiB and 2 MiB pages, with 32 to 512 pieces of
+       their own frames, some missing and some read-only
+     - ``cg_split``: a translation past the first host page, by guest and
+       host size
+   * - two cores missing on one page in one cycle
+     - ``tb_burst_item``: two to six ports of a stride that keeps them on
+       different cores hold their traffic, then present lookups of one cold
+       page (``tb_lookup_item``) in the same cycle
+     - ``cg_burst``: lookups accepted in one cycle, from two cores or more,
+       beside ``cg_coalesce`` for the access pairs of one walk
+   * - a misaligned superpage faulting in its own stage
+     - ``tb_misaligned_item``: a 2 MiB and a 1 GiB misaligned leaf in each of
+       V=0, the VS stage, the G stage of the final address and the G stage
+       of a VS page-table page
+     - ``cg_misaligned``: stage by size, sampled on answers whose model
+       fault is the misaligned superpage, with the ``gpa`` and ``implicit``
+       fields checked by the scoreboard
+
+Longer runs set the phase count on the command line (``+phases=N``).
+
 Measurements
 ------------
 

@@ -2068,8 +2068,8 @@
       "walk_fence_loop": test_walk_fence_loop();
       "fill_broadcast_cycle": test_fill_broadcast_cycle();
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
-      "scenario_1", "scenario_2", "scenario_3": test_random_scenario(0);
-      "corner_1", "corner_2", "corner_3": test_random_scenario(1);
+      "scenario_1", "scenario_2", "scenario_3", "scenario_4": test_random_scenario(0);
+      "corner_1", "corner_2", "corner_3", "corner_4": test_random_scenario(1);
       "access_fault_final": test_access_fault_final();
       "guest_512g_host_2m": test_guest_512g_host_2m();
       "measure_l2_latency": test_measure_l2_latency();

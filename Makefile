@@ -238,10 +238,11 @@ $(BUILD)/test/none.result: FORCE
 test: $(TEST_RESULTS)
 	@$(call summarize,$^)
 
-# One test by name, as mutants/run.sh calls it: UNIT:SEED, top:NAME or verilator:NAME.
+# One test by name, as mutants/run.sh calls it: UNIT:SEED, top:NAME or verilator:NAME,
+# or one proof as formal:FILE-TASK.
 # A unit run named by a word instead of a seed is one of its listed runs.
 test_kind = $(if $(filter top:% verilator:%,$(1)),,$(if $(shell echo '$(1)' | grep -E ':[0-9]+$$'),unit/,extra/))
-test_result = $(BUILD)/test/$(call test_kind,$(1))$(subst :,/,$(1)).result
+test_result = $(if $(filter formal:%,$(1)),$(BUILD)/formal/$(1:formal:%=%).result,$(BUILD)/test/$(call test_kind,$(1))$(subst :,/,$(1)).result)
 
 test-one: $(call test_result,$(TEST))
 

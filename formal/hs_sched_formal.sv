@@ -5,7 +5,7 @@ module hs_sched_formal
     parameter int unsigned NUM_PORTS   = 4,
     parameter int unsigned NUM_BANKS   = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
-    parameter int unsigned BOUND       = QUEUE_DEPTH * NUM_PORTS,
+    parameter int unsigned BOUND       = 64,
     parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound alone
     localparam int unsigned BANK_W     = $clog2(NUM_BANKS)
 ) (
@@ -24,10 +24,11 @@ module hs_sched_formal
     input logic                             i_watch  // picks the request that is followed
 );
 
-  localparam bit OPEN_BANKS = (CHECK == 2);  // every slot open and no walk answer
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned AGE_W = $clog2(BOUND + 2);
   localparam int unsigned MARK = BANK_W;  // VPN bit that marks the followed request
+  localparam int unsigned WAIT_W = $clog2(BOUND + 1);  // the scheduler's wait counter
+  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
   miss_req_t [NUM_PORTS-1:0] miss;
   walk_ans_t                 walk_ans;
@@ -162,9 +163,42 @@ module hs_sched_formal
     end
   end
 
-  // BANKS ALWAYS OPEN
+  // CONDITION OF THE GRANT BOUND
+  // No bank closes its slot in two cycles in a row, and no walk answer is
+  // offered in the ANSWER_GAP - 1 cycles after one is placed. While the
+  // followed request waits, at most QUEUE_DEPTH - 1 placed walk answers name
+  // its port, one for each other request that its L1 can have outstanding.
+  localparam int unsigned ANSWER_GAP = 8;
+
+  logic [NUM_BANKS-1:0] slot_open_r;
+  logic [CREDIT_W-1:0]  watch_answers_r;
+  logic                 watch_waiting;
+  logic [2:0]           answer_gap_r;  // cycles left before the next answer
+
+  assign watch_waiting = watch_taken_r && !watch_granted_r;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_open_r     <= '1;
+      watch_answers_r <= '0;
+      answer_gap_r    <= '0;
+    end else begin
+      slot_open_r <= i_slot_open;
+      if (walk_ans_ready) answer_gap_r <= 3'(ANSWER_GAP - 1);
+      else if (answer_gap_r != '0) answer_gap_r <= answer_gap_r - 1'b1;
+      if (!watch_waiting) watch_answers_r <= '0;
+      else if (walk_ans_ready && i_walk_ans_waiters[watch_port_r]) watch_answers_r <= watch_answers_r + 1'b1;
+    end
+  end
+
   always_comb begin
-    if (OPEN_BANKS) assume (i_slot_open == '1 && !i_walk_ans_valid);
+    if (CHECK == 2 && i_rst_n) begin
+      assume ((i_slot_open | slot_open_r) == '1);
+      if (answer_gap_r != '0) assume (!i_walk_ans_valid);
+      if (watch_waiting && watch_answers_r == CREDIT_W'(QUEUE_DEPTH - 1)) begin
+        assume (!(walk_ans_ready && i_walk_ans_waiters[watch_port_r]));
+      end
+    end
   end
 
   // PAST VALUES
@@ -261,15 +295,19 @@ module hs_sched_formal
   // QUEUE INVARIANTS
   // Every credit the L1 lacks is a queued request or a grant on its way to
   // the bank, and the followed request sits in exactly one of those places.
+  // Wait counters follow the queue order, and the followed request's age is
+  // its wait counter plus one.
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_valid;
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] queue_marked;
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0] marked_bank;
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] marked_prefetch;
   logic [NUM_PORTS-1:0]                  grant_valid;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][WAIT_W-1:0] queue_wait;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_queue_view
     assign queue_valid[port] = u_dut.g_queue[port].u_queue.valid_r;
     assign grant_valid[port] = u_dut.u_resolve.o_grant_valid[port];
+    assign queue_wait[port]  = u_dut.g_queue[port].u_queue.wait_r;
     for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
       assign queue_marked[port][slot] = queue_valid[port][slot] && u_dut.g_queue[port].u_queue.entry_r[slot].vpn[MARK];
       assign marked_bank[port][slot] = u_dut.g_queue[port].u_queue.entry_r[slot].vpn[BANK_W-1:0];
@@ -295,7 +333,7 @@ module hs_sched_formal
   end
 
   always @(posedge i_clk) begin
-    if (CHECK == 1 && i_rst_n && !start_r && past_rst_n_r) begin
+    if (CHECK != 0 && i_rst_n && !start_r && past_rst_n_r) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         assert ((CREDIT_W + 1)'(credits_r[port]) + held[port] == (CREDIT_W + 1)'(QUEUE_DEPTH));
       end
@@ -309,6 +347,13 @@ module hs_sched_formal
         end
       end
       a_watch_place : assert (marked_count == (CREDIT_W + 3)'(watch_taken_r && !watch_granted_r));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          if (queue_marked[port][slot] && queue_wait[port][slot] < WAIT_MAX) begin
+            assert (32'(watch_age_r) == 32'(queue_wait[port][slot]) + 1);
+          end
+        end
+      end
     end
   end
 
@@ -317,8 +362,7 @@ module hs_sched_formal
   // slot with the same bank, or is the grant registered at the last edge. The
   // lists by bank match those by position, and a listed entry's nominee is
   // marked granted exactly when it is that grant. These make the properties
-  // above provable by induction. The grant bound task leaves them out, because
-  // it is a bounded search and they only slow each step.
+  // above provable by induction, and the grant bound task takes them too.
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][BANK_W-1:0]  queue_bank;
   logic [NUM_PORTS-1:0][1:0]                          nominee_valid;
   logic [NUM_PORTS-1:0][1:0][$clog2(QUEUE_DEPTH)-1:0] nominee_slot;
@@ -363,7 +407,7 @@ module hs_sched_formal
   endfunction
 
   always @(posedge i_clk) begin
-    if (CHECK != 2 && i_rst_n && !start_r && past_rst_n_r) begin
+    if (i_rst_n && !start_r && past_rst_n_r) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int n = 0; n < 2; n++) begin
           if (nominee_valid[port][n]) begin
@@ -376,6 +420,7 @@ module hs_sched_formal
           for (int j = 0; j < QUEUE_DEPTH; j++) begin
             if (i != j && queue_valid[port][i] && queue_valid[port][j]) begin
               assert (queue_older[port][i][j] != queue_older[port][j][i]);
+              if (queue_older[port][i][j]) assert (queue_wait[port][j] > queue_wait[port][i] || queue_wait[port][i] == WAIT_MAX);
               for (int k = 0; k < QUEUE_DEPTH; k++) begin
                 if (k != i && k != j && queue_valid[port][k] && queue_older[port][i][j] && queue_older[port][j][k]) begin
                   assert (queue_older[port][i][k]);

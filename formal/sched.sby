@@ -9,15 +9,15 @@ slots: mode prove
 slots: depth 7
 credits: mode prove
 credits: depth 7
-bound: mode bmc
-bound: depth 20
+bound: mode prove
+bound: depth 8
 cover: mode cover
 cover: depth 16
 
 [engines]
 slots: smtbmc bitwuzla
 credits: smtbmc bitwuzla
-bound: abc bmc3
+bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

@@ -134,8 +134,9 @@ offers. We rely on these conditions:
 
 * Every bank opens its slot at least every other cycle. Sweeps and set reads
   keep every other bank cycle for lookups.
-* Walk answers are placed at most once per cycle, and after a fill the bank
-  takes an urgent lookup before the next one, as above.
+* Walk answers are rare next to lookups (the formal harness offers at most
+  one in eight cycles), and after a fill the bank takes an urgent lookup
+  before the next one, as above.
 * The misses of the sixteen ports are spread over the banks, as with uniform
   random L2 hits.
 

@@ -291,4 +291,5 @@ written yet.
        serve 64 requests within the bound.
      - Scheduler unit test (``stress`` run: closure rounds and a one-bank
        round), the top-level tests ``measure_l2_throughput`` and
-       ``reset_twice_late_resync``, and the formal task ``sched-bound``.
+       ``reset_twice_late_resync``. The formal task ``sched-bound`` states
+       the condition but does not decide the bound yet.

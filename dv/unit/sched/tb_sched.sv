@@ -604,7 +604,7 @@ module tb_sched;
     drain();
 
     // Saturating traffic with closed slots, and every port on one bank. The
-    // grant bound is not expected to hold here, so these run only on request.
+    // grant bound is not guaranteed here, so these run only on request.
     if ($test$plusargs("stress")) begin
       for (int round = 0; round < 4; round++) begin
         miss_percent = 100;
@@ -620,6 +620,7 @@ module tb_sched;
       hot_bank = -1;
       drain();
       $display("sched: %0d cycles a walk answer waited for an urgent lookup", answers_held);
+      check(answers_held > 0, "no walk answer waited for an urgent lookup");
     end
 
     $display("sched: %0d grants, %0d requests dropped by resets", grants,

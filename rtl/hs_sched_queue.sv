@@ -140,7 +140,10 @@ module hs_sched_queue #(
   end
 
   // URGENT REQUESTS
+  // Waits grow with age, so the oldest request is urgent whenever any is.
+  // Taking it from the OR keeps the age rank off the nomination's valid.
   logic [QUEUE_DEPTH-1:0] urgent;
+  logic                   oldest_urgent;
 
   always_comb begin
     o_urgent_bank = '0;
@@ -148,6 +151,7 @@ module hs_sched_queue #(
       urgent[s] = wait_r[s] >= WAIT_W'(URGENT_WAIT);
       if (valid_r[s] && urgent[s]) o_urgent_bank[entry_r[s].vpn[BANK_W-1:0]] = 1'b1;
     end
+    oldest_urgent = |(valid_r & urgent);
   end
 
   always_comb begin
@@ -174,7 +178,7 @@ module hs_sched_queue #(
 
     // An urgent oldest request is nominated alone, because a younger
     // nominee could otherwise take the port at another bank every cycle.
-    if (nominee_urgent[0]) nominee_valid_nxt[NOMINEES-1:1] = '0;
+    if (oldest_urgent) nominee_valid_nxt[NOMINEES-1:1] = '0;
   end
 
   // PRIORITY
@@ -315,6 +319,9 @@ module hs_sched_queue #(
 
   a_to_bank_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_nominee_to_bank_copy == o_nominee_to_bank);
+
+  a_oldest_urgent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oldest_urgent == nominee_urgent[0]);
 
   a_nominee_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -128,9 +128,10 @@ Grant bound
 The specification's bound is 64 cycles, counted from the first cycle a
 request spends in its queue (cycle 1) to the cycle it is at the bank input.
 It is the same figure at every size. An urgent request waits only for older
-urgent requests to its bank and for slots that its bank does not offer, so
-the bound holds when the load that reaches one bank fits the slots that bank
-offers. We rely on these conditions:
+requests to its bank or in its own port, for slots that its bank does not
+offer, and for cycles in which a placed walk answer names its port. The
+bound therefore holds when the load that reaches one bank fits the slots
+that bank offers. We rely on these conditions:
 
 * Every bank opens its slot at least every other cycle. Sweeps and set reads
   keep every other bank cycle for lookups.
@@ -151,7 +152,10 @@ different cycles, such as the class weights make in the first 16 cycles,
 can push the request served last past the bound. A bank that is closed in a
 fraction f of its cycles takes 1 - f lookups per cycle, and the mean wait
 becomes 64 / (1 - f) - 1 cycles, which is over the bound for any f above
-1/65. With the bank open every other cycle it is 127 cycles.
+1/65. With the bank open every other cycle it is 127 cycles. The one-bank
+round of the scheduler's stress run, with every slot open and no walk
+answers, puts its last request at the bank in exactly its 64th cycle
+(``make test``, ``sched:stress``).
 
 .. list-table:: L2 hit latency
    :header-rows: 1

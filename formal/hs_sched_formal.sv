@@ -6,7 +6,7 @@ module hs_sched_formal
     parameter int unsigned NUM_BANKS   = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned BOUND       = 64,
-    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound alone
+    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound, 3 oldest urgent
     localparam int unsigned BANK_W     = $clog2(NUM_BANKS)
 ) (
     input logic i_clk,
@@ -192,7 +192,7 @@ module hs_sched_formal
   end
 
   always_comb begin
-    if (CHECK == 2 && i_rst_n) begin
+    if (CHECK >= 2 && i_rst_n) begin
       assume ((i_slot_open | slot_open_r) == '1);
       if (answer_gap_r != '0) assume (!i_walk_ans_valid);
       if (watch_waiting && watch_answers_r == CREDIT_W'(QUEUE_DEPTH - 1)) begin
@@ -453,6 +453,50 @@ module hs_sched_formal
         end
       end
       assert (position_bank[0] != position_bank[1]);
+    end
+  end
+
+  // OLDEST URGENT REQUEST
+  // Under the condition of the grant bound, the followed request leaves its
+  // queue within HEAD_LIMIT + 1 cycles of being urgent and strictly older
+  // than every other queued request.
+  localparam int unsigned HEAD_LIMIT = 10;
+  localparam int unsigned URGENT_WAIT = 16;  // the scheduler's
+
+  logic       watch_oldest;
+  logic [3:0] oldest_cycles_r;  // cycles the followed request has been the oldest
+
+  always_comb begin
+    logic [WAIT_W-1:0] watch_wait;
+    logic              queued;
+    watch_wait = '0;
+    queued = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (queue_marked[port][slot]) begin
+          queued = 1'b1;
+          watch_wait = queue_wait[port][slot];
+        end
+      end
+    end
+    watch_oldest = queued && watch_wait >= WAIT_W'(URGENT_WAIT) && watch_wait < WAIT_MAX;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (queue_valid[port][slot] && !queue_marked[port][slot] && queue_wait[port][slot] >= watch_wait) begin
+          watch_oldest = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !watch_oldest) oldest_cycles_r <= '0;
+    else if (oldest_cycles_r != '1) oldest_cycles_r <= oldest_cycles_r + 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 3 && i_rst_n) begin
+      a_oldest_granted : assert (oldest_cycles_r <= 4'(HEAD_LIMIT));
     end
   end
 

@@ -2,6 +2,7 @@
 slots
 credits
 bound
+head
 cover
 
 [options]
@@ -11,6 +12,8 @@ credits: mode prove
 credits: depth 7
 bound: mode prove
 bound: depth 8
+head: mode prove
+head: depth 14
 cover: mode cover
 cover: depth 16
 
@@ -18,12 +21,14 @@ cover: depth 16
 slots: smtbmc bitwuzla
 credits: smtbmc bitwuzla
 bound: smtbmc bitwuzla
+head: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 slots: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=0
 credits: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2
+head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=3
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 prep -top hs_sched_formal
 

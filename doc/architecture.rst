@@ -141,6 +141,13 @@ that bank offers. We rely on these conditions:
 * The misses of the sixteen ports are spread over the banks, as with uniform
   random L2 hits.
 
+At four ports and two banks, with no bank closed in two cycles in a row, no
+walk answer offered within eight cycles of the last one placed, and at most
+three placed answers naming the port, a request that is urgent and older
+than every other queued request leaves its queue within 11 cycles (formal
+task ``sched-head``, k-induction). The 64-cycle bound itself is not decided
+at that size (formal task ``sched-bound``).
+
 With every port on one bank the bound cannot hold in general. Sixteen ports
 with four credits each keep 64 requests waiting for that bank, and a bank
 takes at most one lookup per cycle. A credit returns in its grant cycle and

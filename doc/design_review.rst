@@ -291,5 +291,7 @@ written yet.
        serve 64 requests within the bound.
      - Scheduler unit test (``stress`` run: closure rounds and a one-bank
        round), the top-level tests ``measure_l2_throughput`` and
-       ``reset_twice_late_resync``. The formal task ``sched-bound`` states
-       the condition but does not decide the bound yet.
+       ``reset_twice_late_resync``. The formal task ``sched-head`` proves
+       that the oldest urgent request is served within 11 cycles at four
+       ports and two banks. The formal task ``sched-bound`` does not decide
+       the 64-cycle bound yet.

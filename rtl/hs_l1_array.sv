@@ -11,8 +11,9 @@ module hs_l1_array
     input logic i_rst_n,
 
     // COMPARE PORT
-    input  entry_tag_t [ PROBES-1:0] i_probe,  // one copy per PROBE_SPAN entries
+    input  entry_tag_t [ PROBES-1:0] i_probe,     // one copy per PROBE_SPAN entries
     output logic       [ENTRIES-1:0] o_match,
+    output logic       [ PROBES-1:0] o_span_used, // a span may hold a valid entry next cycle
 
     // INSTALL
     input logic       i_install_valid,
@@ -147,6 +148,25 @@ module hs_l1_array
     end
   end
 
+  // SPAN OCCUPANCY
+  // Entries only become valid by an install, so a span can hold a valid entry
+  // in the next cycle only if it holds one now or takes this cycle's install.
+  localparam int unsigned PADDED = PROBES * PROBE_SPAN;
+
+  logic [PADDED-1:0] used_padded;
+
+  always_comb begin
+    used_padded              = '0;
+    used_padded[ENTRIES-1:0] = valid_r;
+    if (i_install_valid) begin
+      used_padded[victim] = 1'b1;
+    end
+  end
+
+  for (genvar span = 0; span < PROBES; span++) begin : g_span
+    assign o_span_used[span] = |used_padded[span*PROBE_SPAN+:PROBE_SPAN];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
@@ -185,6 +205,16 @@ module hs_l1_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_read_first));
   a_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_first & ~valid_r) == '0);
+
+  logic [PADDED-1:0] valid_padded;
+
+  assign valid_padded = PADDED'(valid_r);
+
+  for (genvar span = 0; span < PROBES; span++) begin : g_span_check
+    a_span_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_span_used[span] |=> (valid_padded[span*PROBE_SPAN+:PROBE_SPAN] == '0));
+  end
 `endif
 
 endmodule

@@ -155,19 +155,6 @@ module hs_l1_miss
       .o_index  (key_mshr)
   );
 
-  // The key write enables start from a copy of the free flags, so that the
-  // allocation decode, which the next state waits for, drives few pins.
-  logic [MSHRS-1:0] key_write;
-  logic             key_write_any;
-
-  hs_first_one #(
-      .WIDTH(MSHRS)
-  ) u_key_write (
-      .i_bits (free_r),
-      .o_first(key_write),
-      .o_any  (key_write_any)
-  );
-
   assign s1_join     = i_s1_miss && (|key_hit);
   assign s1_allocate = i_s1_miss && !(|key_hit) && free_any;
   assign s1_take     = s1_join || s1_allocate;
@@ -688,11 +675,13 @@ module hs_l1_miss
     refetch_r  <= refetch_nxt;
     miss_r     <= miss_nxt;
 
-    // The key and the waiter are written to the free MSHR and slot whether or
-    // not the lookup takes them, which keeps the late take decision off the
-    // enables. Neither is read while it is free.
+    // The key is written to every free MSHR and the waiter to the free slot
+    // whether or not the lookup takes them, which keeps the late take decision
+    // off the enables. Neither is read while it is free. The key enables read
+    // a copy of the free flags, so that the allocation decode, which the next
+    // state waits for, drives few pins.
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (key_write[mshr]) begin
+      if (free_r[mshr]) begin
         vpn_r[mshr] <= s1_vpn;
         ctx_r[mshr] <= s1_ctx;
       end
@@ -851,9 +840,8 @@ module hs_l1_miss
   end
   a_wait_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r == waiting);
-  a_free_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (free_r == free_vector) && (key_write_any == free_any));
+  a_free_copy_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == free_vector);
   a_held_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r == draining);
   a_flag_needs_waiter :

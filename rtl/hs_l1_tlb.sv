@@ -140,8 +140,7 @@ module hs_l1_tlb
 
   // The lookup in stage 1 can need an MSHR unless it is settled locally or hits
   // an entry that no G-stage denial or invalidation can take from it. A G-stage
-  // denial of the first match of any group counts, because it is known before
-  // the group select.
+  // denial of any match counts, which needs no first-match select.
   logic        s1_may_miss;
   logic        s1_may_wait;
 
@@ -172,14 +171,16 @@ module hs_l1_tlb
     replay_tag.vmid = replay_req_r.ctx.vmid;
   end
 
-  // Every four entries get their own copy of the probe, and each copy its own
-  // select registers for the page and for the context fields, so that no
-  // select or probe bit drives more than a few entries. The selects are set
-  // while neither an install nor a replay waits. On replay_valid_r they would
-  // share a net with the request select and every stage 0 check.
-  logic       [PROBES-1:0] probe_port_r;  // page number select
-  logic       [PROBES-1:0] probe_context_port_r;
+  // Every four entries get their own copy of the probe and of its select
+  // register, so that no select or probe bit drives more than a few entries.
+  // A select is set while neither an install nor a replay waits, and also
+  // while its span holds no valid entry, whose compare no probe changes. The
+  // span term keeps the copies apart, so synthesis does not join them. On
+  // replay_valid_r the select would share a net with the request select and
+  // every stage 0 check.
+  logic       [PROBES-1:0] probe_port_r;
   logic                    probe_port_nxt;
+  logic       [PROBES-1:0] span_used;
   entry_tag_t              held_tag;
   entry_tag_t [PROBES-1:0] probe;
 
@@ -187,21 +188,16 @@ module hs_l1_tlb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      probe_port_r         <= '1;
-      probe_context_port_r <= '1;
+      probe_port_r <= '1;
     end else begin
-      probe_port_r         <= {PROBES{probe_port_nxt}};
-      probe_context_port_r <= {PROBES{probe_port_nxt}};
+      probe_port_r <= {PROBES{probe_port_nxt}} | ~span_used;
     end
   end
 
   assign held_tag = install_valid ? install_tag : replay_tag;
 
   for (genvar copy = 0; copy < PROBES; copy++) begin : g_probe
-    always_comb begin
-      probe[copy]     = probe_context_port_r[copy] ? port_tag : held_tag;
-      probe[copy].vpn = probe_port_r[copy] ? port_tag.vpn : held_tag.vpn;
-    end
+    assign probe[copy] = probe_port_r[copy] ? port_tag : held_tag;
   end
 
   // STAGE 0 ADDRESS CHECKS
@@ -236,9 +232,8 @@ module hs_l1_tlb
   // ENTRY ARRAY
   logic   [ENTRIES-1:0] match;
   logic   [ENTRIES-1:0] covered;
+  logic   [ENTRIES-1:0] s1_match_r;
   logic   [ENTRIES-1:0] s0_match;
-  logic   [ENTRIES-1:0] s0_first;  // first match of each group
-  logic   [ENTRIES-1:0] s1_first_r;
   logic   [ GROUPS-1:0] s0_found;
   logic   [ GROUPS-1:0] s1_found_r;
   perm_t  [ENTRIES-1:0] entry_s1_perm;
@@ -256,6 +251,7 @@ module hs_l1_tlb
       .i_rst_n        (i_rst_n),
       .i_probe        (probe),
       .o_match        (match),
+      .o_span_used    (span_used),
       .i_install_valid(install_valid),
       .i_install_drop (install_drop),
       .i_install_tag  (install_tag),
@@ -273,12 +269,11 @@ module hs_l1_tlb
   // The match is not masked with the entries an install replaces, because an
   // install never shares the compare port with a lookup. Nor is it masked
   // with the late s0_valid: stage 1 reads the match only with s1_valid_r.
-  // Each group keeps only its first match, and stage 1 picks the first group
-  // from a flag per group.
+  // It is also reduced by groups, so that the ready reduces only a few
+  // registers.
   localparam int unsigned PADDED = GROUPS * GROUP;
 
   logic [PADDED-1:0] s0_match_padded;
-  logic [PADDED-1:0] s0_first_padded;
 
   assign s0_match = match & ~covered;
 
@@ -287,17 +282,9 @@ module hs_l1_tlb
     s0_match_padded[ENTRIES-1:0] = s0_match;
   end
 
-  for (genvar group = 0; group < GROUPS; group++) begin : g_member
-    hs_first_one #(
-        .WIDTH(GROUP)
-    ) u_member_first (
-        .i_bits (s0_match_padded[group*GROUP+:GROUP]),
-        .o_first(s0_first_padded[group*GROUP+:GROUP]),
-        .o_any  (s0_found[group])
-    );
+  for (genvar group = 0; group < GROUPS; group++) begin : g_found
+    assign s0_found[group] = |s0_match_padded[group*GROUP+:GROUP];
   end
-
-  assign s0_first = s0_first_padded[ENTRIES-1:0];
 
   // STAGE 0 PERMISSIONS
   // Every entry checks the lookup's access beside the compare, and stage 1
@@ -309,6 +296,7 @@ module hs_l1_tlb
   logic [ENTRIES-1:0] entry_g_deny;
   logic [ENTRIES-1:0] entry_s1_deny_r;
   logic [ENTRIES-1:0] entry_g_deny_r;
+  logic               s1_g_denied;  // some match is denied by the G stage
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_perm
     hs_l1_perm u_perm (
@@ -337,12 +325,12 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r     <= 1'b0;
-      s1_first_r     <= '0;
+      s1_match_r     <= '0;
       s1_found_r     <= '0;
       replay_valid_r <= 1'b0;
     end else begin
       s1_valid_r     <= s0_valid;
-      s1_first_r     <= s0_first;
+      s1_match_r     <= s0_match;
       s1_found_r     <= s0_found;
       replay_valid_r <= s1_park || (replay_valid_r && !replay_go);
     end
@@ -366,11 +354,11 @@ module hs_l1_tlb
   end
 
   // STAGE 1 HIT SELECT
-  // The first group is found from the registered group flags. The miss
-  // decision needs only single bits of the first match, which are selected
-  // within each group before the group select, so that it does not wait for
-  // the wide one-hot vector.
-  logic [PADDED-1:0] member_first;
+  // The first match is found by group, from the registered group flags, and
+  // within each group. The miss decision needs only single bits of the first
+  // match, which are selected within each group before the group select, so
+  // that it does not wait for the wide one-hot vector.
+  logic [PADDED-1:0] match_padded;
   logic [PADDED-1:0] s1_deny_padded;
   logic [PADDED-1:0] g_deny_padded;
   logic [PADDED-1:0] covered_padded;
@@ -378,16 +366,19 @@ module hs_l1_tlb
   logic [GROUPS-1:0] group_s1_deny;
   logic [GROUPS-1:0] group_g_deny;
   logic [GROUPS-1:0] group_covered;
+  logic [PADDED-1:0] member_first;
   logic [PADDED-1:0] padded_first;
   logic              hit_s1_deny;
   logic              hit_g_deny;
 
+  logic [GROUPS-1:0] member_any;
+
   always_comb begin
-    member_first                = '0;
+    match_padded                = '0;
     s1_deny_padded              = '0;
     g_deny_padded               = '0;
     covered_padded              = '0;
-    member_first[ENTRIES-1:0]   = s1_first_r;
+    match_padded[ENTRIES-1:0]   = s1_match_r;
     s1_deny_padded[ENTRIES-1:0] = entry_s1_deny_r;
     g_deny_padded[ENTRIES-1:0]  = entry_g_deny_r;
     covered_padded[ENTRIES-1:0] = covered;
@@ -402,6 +393,14 @@ module hs_l1_tlb
   );
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    hs_first_one #(
+        .WIDTH(GROUP)
+    ) u_member_first (
+        .i_bits (match_padded[group*GROUP+:GROUP]),
+        .o_first(member_first[group*GROUP+:GROUP]),
+        .o_any  (member_any[group])
+    );
+
     assign group_s1_deny[group] = |(member_first[group*GROUP+:GROUP] & s1_deny_padded[group*GROUP+:GROUP]);
     assign group_g_deny[group]  = |(member_first[group*GROUP+:GROUP] & g_deny_padded[group*GROUP+:GROUP]);
     assign group_covered[group] = |(member_first[group*GROUP+:GROUP] & covered_padded[group*GROUP+:GROUP]);
@@ -444,7 +443,8 @@ module hs_l1_tlb
   );
 
   assign s1_local = s1_noncanonical_r || s1_passthrough_r || s1_gpa_fault_r;
-  assign s1_may_miss = s1_valid_r && !s1_local && ((s1_found_r == '0) || (group_g_deny != '0));
+  assign s1_may_miss = s1_valid_r && !s1_local && ((s1_found_r == '0) || s1_g_denied);
+  assign s1_g_denied = |(s1_match_r & entry_g_deny_r);
   assign s1_hit = read_hit && !read_covered;
   assign s1_answers = s1_valid_r && (s1_local || read_hit);
   assign s1_answer_valid = s1_valid_r && (s1_local || (s1_hit && !hit_refetch));
@@ -501,19 +501,6 @@ module hs_l1_tlb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [ENTRIES-1:0] s1_match_r;  // every match, for the checks only
-  logic [ GROUPS-1:0] member_any;
-
-  always_ff @(posedge i_clk) begin
-    s1_match_r <= s0_match;
-  end
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_member_any
-    assign member_any[group] = |member_first[group*GROUP+:GROUP];
-  end
-
-  a_group_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_lookup_ready && !o_answer_valid);
   a_install_alone :
@@ -533,11 +520,12 @@ module hs_l1_tlb
   a_single_park :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_park |-> !replay_valid_r);
   a_found_groups :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_first_r != '0) == read_hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_match_r != '0) == read_hit);
   a_probe_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (probe_port_r == {PROBES{!install_valid && !replay_valid_r}}) &&
-    (probe_context_port_r == probe_port_r));
+    (probe_port_r | {PROBES{install_valid || replay_valid_r}}) == '1);
+  a_group_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) member_any == s1_found_r);
   a_first_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid_r |-> (read_first == (s1_match_r & (~s1_match_r + 1'b1))));

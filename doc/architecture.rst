@@ -82,10 +82,11 @@ Lookup path
 
 The L1 entries are flops in groups of eight. Stage 1 compares every entry,
 checks the lookup's access against every entry beside the compare, and
-registers the first match of each group and one flag per group. Every four
-entries read their own copy of the probe, through select registers of their
-own for the page and for the context, so no probe or select bit drives more
-than a few entries. Stage 2 takes the first group with a match, reads that
+registers the matches and one flag per group. Every four entries read their
+own copy of the probe through a select register of their own, so no probe or
+select bit drives more than a few entries. A copy stays on the port's lookup
+while its four entries hold no valid entry, because no probe changes their
+compare. Stage 2 takes the first match of the first group with a match, reads that
 entry and registers the answer, so an L1 hit is answered two cycles after it
 is accepted.
 
@@ -95,8 +96,8 @@ stay with each waiting lookup, because a walk never depends on them. Each L1
 keeps eight waiting lookups, two per MSHR, and one replay register for a
 lookup that needs an MSHR when none is free. A lookup in stage 2 holds ready
 low while no MSHR is free only if it can miss: it found no match, a
-broadcast is being applied, or the first match of some group is denied by
-the G stage and may have to be fetched again.
+broadcast is being applied, or some match is denied by the G stage and may
+have to be fetched again.
 
 A fill is installed one cycle after it arrives, through the compare port of
 that cycle, and the install removes the matching entries of its own size.

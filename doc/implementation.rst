@@ -165,19 +165,20 @@ answer paths were reworked, and the whole block has not been synthesized
 since. The L1's worst path there ran from its probe select through every
 entry's compare into the valid bits. We changed the L1 in these ways:
 
-- Every four entries read their own copy of the probe, selected by registers
-  of their own for the page and the context fields, so no select or probe bit
-  drives more than a few entries. The select registers are equal copies
-  without ``keep`` or ``dont_touch``. The unit run keeps all 24 of the data
-  L1, and the whole-block run has not been checked for them.
-- Stage 1 registers the first match of each group of eight and the
-  permission results per entry. Its match is not masked with the accept
-  decision, because stage 2 reads it only with its valid bit.
+- Every four entries read their own copy of the probe through a select
+  register of their own, so no select or probe bit drives more than a few
+  entries. A select also stays on the port while its four entries hold no
+  valid entry, so the copies differ and synthesis cannot join them. Equal
+  copies without ``keep`` or ``dont_touch`` were joined into one register in
+  a synthesis of the small top.
+- The match of stage 1 is not masked with the accept decision, because
+  stage 2 reads it only with its valid bit.
 - Stage 2 takes the answer register for every hit and local answer, decided
   from registers, before the hit check ends.
 - A waiter's owner state and held result are selected from registers before
-  the fill's permission check, and the MSHR result and key write enables read
-  state flags of their own.
+  the fill's permission check. The MSHR result and key write enables read
+  state flags of their own, and a new key is written into every free MSHR,
+  so no priority select sits before the key enables.
 
 The data L1 alone (48 entries) gives these figures in ``make synth-units``.
 The L1 inputs driven by registers in the block take 250 ps, and the lookups
@@ -190,16 +191,16 @@ the full port delay.
      - Value
      - Make target
    * - Worst setup slack, netlist timing
-     - +208.1 ps (``i_fill`` to ``answer_r``)
+     - +212.7 ps (``i_fill`` to ``answer_r``)
      - ``make synth-units``
    * - Worst setup slack, layout estimate
-     - +40 ps (``s1_found_r`` to ``u_miss.miss_r``)
+     - +39 ps (``u_miss.install_valid_r`` to ``entry_g_deny_r``)
      - ``make synth-units``
    * - Cells
-     - 42,941
+     - 42,469
      - ``make synth-units``
    * - Flip-flops
-     - 8,660
+     - 8,648
      - ``make synth-units``
 
 The layout estimate is not a stable figure for the L1 alone. Synthesis spends

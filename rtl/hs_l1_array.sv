@@ -148,25 +148,6 @@ module hs_l1_array
     end
   end
 
-  // SPAN OCCUPANCY
-  // Entries only become valid by an install, so a span can hold a valid entry
-  // in the next cycle only if it holds one now or takes this cycle's install.
-  localparam int unsigned PADDED = PROBES * PROBE_SPAN;
-
-  logic [PADDED-1:0] used_padded;
-
-  always_comb begin
-    used_padded              = '0;
-    used_padded[ENTRIES-1:0] = valid_r;
-    if (i_install_valid) begin
-      used_padded[victim] = 1'b1;
-    end
-  end
-
-  for (genvar span = 0; span < PROBES; span++) begin : g_span
-    assign o_span_used[span] = |used_padded[span*PROBE_SPAN+:PROBE_SPAN];
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
@@ -196,6 +177,23 @@ module hs_l1_array
     end
   end
 
+  // SPAN OCCUPANCY
+  // Entries only become valid by an install, so a span can hold a valid entry
+  // in the next cycle only if it holds one now or takes this cycle's install.
+  localparam int unsigned PADDED = PROBES * PROBE_SPAN;
+
+  logic [PADDED-1:0] valid_padded;
+  logic [PADDED-1:0] victim_padded;
+  logic [PADDED-1:0] used_padded;
+
+  assign valid_padded  = PADDED'(valid_r);
+  assign victim_padded = i_install_valid ? (PADDED'(1) << victim) : '0;
+  assign used_padded   = valid_padded | victim_padded;
+
+  for (genvar span = 0; span < PROBES; span++) begin : g_span
+    assign o_span_used[span] = |used_padded[span*PROBE_SPAN+:PROBE_SPAN];
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_victim_in_range :
@@ -205,11 +203,6 @@ module hs_l1_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_read_first));
   a_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_first & ~valid_r) == '0);
-
-  logic [PADDED-1:0] valid_padded;
-
-  assign valid_padded = PADDED'(valid_r);
-
   for (genvar span = 0; span < PROBES; span++) begin : g_span_check
     a_span_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -186,9 +186,13 @@ module hs_l1_array
   logic [PADDED-1:0] victim_padded;
   logic [PADDED-1:0] used_padded;
 
-  assign valid_padded  = PADDED'(valid_r);
-  assign victim_padded = i_install_valid ? (PADDED'(1) << victim) : '0;
-  assign used_padded   = valid_padded | victim_padded;
+  always_comb begin
+    valid_padded              = '0;
+    valid_padded[ENTRIES-1:0] = valid_r;
+    victim_padded             = '0;
+    victim_padded[victim]     = i_install_valid;
+    used_padded               = valid_padded | victim_padded;
+  end
 
   for (genvar span = 0; span < PROBES; span++) begin : g_span
     assign o_span_used[span] = |used_padded[span*PROBE_SPAN+:PROBE_SPAN];

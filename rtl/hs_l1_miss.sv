@@ -678,8 +678,8 @@ module hs_l1_miss
     // The key is written to every free MSHR and the waiter to the free slot
     // whether or not the lookup takes them, which keeps the late take decision
     // off the enables. Neither is read while it is free. The key enables read
-    // a copy of the free flags, so that the allocation decode, which the next
-    // state waits for, drives few pins.
+    // a copy of the free flags, so that the decode of state_r, which the
+    // allocation waits for, drives few pins.
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       if (free_r[mshr]) begin
         vpn_r[mshr] <= s1_vpn;

@@ -11,8 +11,9 @@ module hs_l1_array
     input logic i_rst_n,
 
     // COMPARE PORT
-    input  entry_tag_t [ PROBES-1:0] i_probe,  // one copy per PROBE_SPAN entries
+    input  entry_tag_t [ PROBES-1:0] i_probe,     // one copy per PROBE_SPAN entries
     output logic       [ENTRIES-1:0] o_match,
+    output logic       [ PROBES-1:0] o_span_used, // a span may hold a valid entry next cycle
 
     // INSTALL
     input logic       i_install_valid,
@@ -176,6 +177,27 @@ module hs_l1_array
     end
   end
 
+  // SPAN OCCUPANCY
+  // Entries only become valid by an install, so a span can hold a valid entry
+  // in the next cycle only if it holds one now or takes this cycle's install.
+  localparam int unsigned PADDED = PROBES * PROBE_SPAN;
+
+  logic [PADDED-1:0] valid_padded;
+  logic [PADDED-1:0] victim_padded;
+  logic [PADDED-1:0] used_padded;
+
+  always_comb begin
+    valid_padded              = '0;
+    valid_padded[ENTRIES-1:0] = valid_r;
+    victim_padded             = '0;
+    victim_padded[victim]     = i_install_valid;
+    used_padded               = valid_padded | victim_padded;
+  end
+
+  for (genvar span = 0; span < PROBES; span++) begin : g_span
+    assign o_span_used[span] = |used_padded[span*PROBE_SPAN+:PROBE_SPAN];
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_victim_in_range :
@@ -185,6 +207,11 @@ module hs_l1_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_read_first));
   a_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_first & ~valid_r) == '0);
+  for (genvar span = 0; span < PROBES; span++) begin : g_span_check
+    a_span_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_span_used[span] |=> (valid_padded[span*PROBE_SPAN+:PROBE_SPAN] == '0));
+  end
 `endif
 
 endmodule

@@ -180,7 +180,30 @@ cached PTE returns to its walk as if it were a memory beat. The VS-stage walk
 cache keeps 64 lines of eight PTEs with a valid bit per slot, set only for a
 valid non-leaf PTE, and reserves a line when its burst is issued. The G-stage
 TLB keeps 128 G-stage PTEs and returns the leaf, or else the deepest non-leaf
-entry. Both replace by tree pseudo-LRU.
+entry. Both take a free entry first and otherwise replace by tree
+pseudo-LRU. The next victim is chosen a cycle ahead from registers alone, so
+an entry freed in one cycle counts as free from the next choice on.
+
+A broadcast drops a walk-cache fill only when it covers the filled entry
+under the cache's own invalidation rule. Dropping fills on every broadcast
+left the caches empty under fences a few cycles apart, and every walk then
+read all its PTEs. The rules are these:
+
+* The VS-stage walk cache marks a line being filled when a broadcast covers
+  its key, from the cycle after the allocation to the commit, and does not
+  make a marked line valid. A broadcast in the allocation cycle is not
+  counted, because the line's read is issued later.
+* The G-stage TLB takes a fill only from a walk that no broadcast overtook
+  after its read was issued. Every HFENCE.GVMA of the walk's VMID overtakes
+  it. A broadcast in the fill cycle itself is judged by the TLB, which does
+  not keep a fill that the broadcast covers.
+* Lookups, allocations and fills are decided in the look cycle and are not
+  cancelled by a later broadcast. A step overtaken in the look or write-back
+  cycle gets no cached PTE, and a line that it allocated is released in the
+  next cycle, when its context is seen back in the ready state.
+* A walk that a first-stage address fence overtakes can still fill entries
+  that the fence does not cover, because an address fence covers leaf PTEs
+  only. Its answer is never filled, and it is walked again.
 
 A walk answer goes through the scheduler to its home bank, which writes it
 and answers every waiter. The answer carries the walker pool's epoch at the
@@ -216,7 +239,10 @@ The protocol was model-checked in Murphi before the engine was written
   address fences the walk then completes, where replaying on every address
   fence starves it.
 * Walk-cache and G-stage TLB fills are dropped when the pool's epoch has
-  changed since their read was issued.
+  changed since their read was issued. The RTL drops only the fills that a
+  broadcast covers (Miss path). In the model's single walk context every
+  fence that covers a cached entry also overtakes the walk, and the model
+  still compares epochs.
 * A fill that reaches a bank in the broadcast cycle is checked against the
   incoming epoch, because one checked against the registered epoch can be
   written in the same cycle as the one-cycle clear of the V copy and

@@ -157,6 +157,16 @@ ready (see the interface specification, walk answer row), so the chain from
 the engine's broadcast through the banks' slot signals into the scheduler
 and the tracker that set the earlier layout estimate is gone.
 
+The walker pool's row is from the RTL before its walk caches chose their
+next victim from registers alone. On the current RTL the walker pool
+synthesized alone (``make synth-units``) meets setup with 126.2 ps in the
+netlist timing and 22.8 ps by the layout estimate. Its worst inner paths are
+the G-stage TLB's victim choice at +126.5 ps and the VS-stage walk cache's
+line state at +350.8 ps. On the RTL before, the same run gave +75.3 ps for
+the walk cache's victim choice and +103.9 ps for the G-stage TLB's. The
+whole block and the walker pool's layout have not been run on the current
+RTL.
+
 Storage
 ~~~~~~~
 

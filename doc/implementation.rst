@@ -207,6 +207,15 @@ The layout estimate is not a stable figure for the L1 alone. Synthesis spends
 spare time on area until its own estimate is nearly met, and in our runs on
 nearly equal RTL it ranged from 1 to 104 ps. The instruction L1 (32 entries)
 is not a run of ``make synth-units``.
+The walker pool's row is from the RTL before its walk caches chose their
+next victim from registers alone. On the current RTL the walker pool
+synthesized alone (``make synth-units``) meets setup with 126.2 ps in the
+netlist timing and 22.8 ps by the layout estimate. Its worst inner paths are
+the G-stage TLB's victim choice at +126.5 ps and the VS-stage walk cache's
+line state at +350.8 ps. On the RTL before, the same run gave +75.3 ps for
+the walk cache's victim choice and +103.9 ps for the G-stage TLB's. The
+whole block and the walker pool's layout have not been run on the current
+RTL.
 
 Storage
 ~~~~~~~

@@ -48,8 +48,8 @@ too slow in Verilator.
 
 ``corner_1`` to ``corner_3`` run the same phases and add the corner cases of
 the specification. Their world gets the pages below at build time, and each
-phase draws a ``tb_corner_phase`` with one to four races, up to two global
-rounds and one to four synchronized bursts, run while the phase's traffic
+phase draws a ``tb_corner_phase`` with two to six races, up to two global
+rounds and two to six synchronized bursts, run while the phase's traffic
 continues. Every answer goes through the scoreboard.
 
 .. list-table::
@@ -64,8 +64,8 @@ continues. Every answer goes through the scoreboard.
        the leaf has returned the leaf is changed and a covering fence raised.
        Every port then looks the page up again and must see the new value.
      - ``cg_race``: delay, whether the leaf was the walk's last read (V=0 or
-       a Bare G stage) and whether the raced lookups got the old or the new
-       mapping
+       a Bare G stage), and whether the raced lookups were answered before
+       the write or with the new mapping after it
    * - global pages across an ASID fence
      - ``tb_global_item``: six global pages mapped alike in two ASIDs, and
        six non-global pages of the first, in V=0 and in a guest. Every port

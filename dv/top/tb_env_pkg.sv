@@ -60,7 +60,7 @@ package tb_env_pkg;
     int split_levels;  // 4 * guest level + host level
     int race_delay;
     bit race_last_read;
-    bit race_new;
+    int race_outcome;  // answered before the write, with the new mapping after it, or the old
     int global_kind;
     int burst_together;
     bit burst_two_cores;
@@ -150,9 +150,9 @@ package tb_env_pkg;
         bins far = {[5:16]};
       }
       cp_last_read: coverpoint race_last_read;
-      cp_outcome: coverpoint race_new {
-        bins old_mapping = {0};
-        bins new_mapping = {1};
+      cp_outcome: coverpoint race_outcome {
+        bins before_write = {0};
+        bins new_after_write = {1};
       }
       cp_delay_last: cross cp_delay, cp_last_read;
     endgroup
@@ -209,7 +209,8 @@ package tb_env_pkg;
       if (model.reason == REASON_MISALIGNED) begin
         misaligned_stage = model.stage == STAGE_FIRST ? int'(request.ctx.v) :
                            model.stage == STAGE_G_IMPLICIT ? 2 : 3;
-        misaligned_level = model.stage == STAGE_FIRST ? model.s1_level : model.g_level;
+        misaligned_level = model.stage == STAGE_FIRST ? model.s1_level :
+                           model.stage == STAGE_G_IMPLICIT ? model.implicit_level : model.g_level;
         cg_misaligned.sample();
       end
       if (request.ctx.v && model.rsp.fault == FAULT_NONE && model.g_level >= 0 &&
@@ -221,10 +222,10 @@ package tb_env_pkg;
       end
     endfunction
 
-    function void sample_race(int delay, bit last_read, bit new_mapping);
+    function void sample_race(int delay, bit last_read, int outcome);
       race_delay = delay;
       race_last_read = last_read;
-      race_new = new_mapping;
+      race_outcome = outcome;
       cg_race.sample();
     endfunction
 
@@ -1659,9 +1660,9 @@ package tb_env_pkg;
     rand int unsigned bursts;
 
     constraint c_steps {
-      races inside {[1:4]};
+      races inside {[2:6]};
       global_rounds inside {[0:2]};
-      bursts inside {[1:4]};
+      bursts inside {[2:6]};
     }
   endclass
 

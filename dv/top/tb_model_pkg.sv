@@ -33,6 +33,7 @@ package tb_model_pkg;
     bit          no_walk;   // answered by the L1 alone
     int          s1_level;  // -1 for a Bare or unreached stage
     int          g_level;
+    int          implicit_level;  // G-stage leaf of a faulting implicit read, else -1
   } model_rsp_t;
 
   typedef enum int {
@@ -232,6 +233,7 @@ package tb_model_pkg;
       result.no_walk = 0;
       result.s1_level = -1;
       result.g_level = -1;
+      result.implicit_level = -1;
 
       // Pass-through
       if (ctx.s1_mode == MODE_BARE && !g_paged) begin
@@ -280,6 +282,7 @@ package tb_model_pkg;
           reason_e reason;
           g_status_e status;
           status = g_walk(ctx, entry_gpa, entry_pa, g_leaf, g_level, reason);
+          result.implicit_level = g_level;
           if (status == G_ACCESS_FAULT)
             return fault(FAULT_ACCESS, reason, STAGE_G_IMPLICIT, 0, 0, result);
           if (status == G_GUEST_FAULT)

@@ -10,6 +10,7 @@
   leaf_rec_t global_leaf[2][2][GLOBAL_PAGES];
   leaf_rec_t local_leaf[2][GLOBAL_PAGES];
   int        races_seen;       // races whose walk read the leaf
+  int        races_old;        // races answered after the write with the old leaf
   int        bursts_together;  // bursts with two or more lookups accepted in one cycle
 
   function automatic leaf_rec_t last_leaf();
@@ -227,16 +228,19 @@
     void'(fencers[race.core].items.try_put(covering_fence(leaf, race.by_address)));
     wait_fences(3000);
     wait_watched(5000);
-    if (read_seen && sb.watch_old + sb.watch_new != 0)
-      coverage_race(int'(race.delay), last_read, sb.watch_new != 0 && sb.watch_old == 0);
+    // Answers before the write saw the old leaf alone, so they count apart
+    if (read_seen && sb.watch_fast + sb.watch_slow != 0)
+      coverage_race(int'(race.delay), last_read,
+                    sb.watch_old != 0 ? 2 : sb.watch_new != 0 ? 1 : 0);
+    if (sb.watch_old != 0) races_old++;
     sb.watched.delete();
 
     // Every port after the fence
     touch(leaf.ctx, page);
   endtask
 
-  function automatic void coverage_race(int delay, bit last_read, bit new_mapping);
-    sb.coverage.sample_race(delay, last_read, new_mapping);
+  function automatic void coverage_race(int delay, bit last_read, int outcome);
+    sb.coverage.sample_race(delay, last_read, outcome);
     races_seen++;
   endfunction
 

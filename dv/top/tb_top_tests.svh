@@ -1587,7 +1587,10 @@
       return;
     end
     // Longer runs take their phase count from the command line
-    if ($value$plusargs("phases=%d", phases)) scenario.phases = phases;
+    if ($value$plusargs("phases=%d", phases)) begin
+      scenario.phases = phases;
+      watchdog_cycles = 40000 * longint'(phases) + 100000;
+    end
     scenario.apply(axi);
     build_scenario_world(scenario);
     if (corners) begin
@@ -1656,8 +1659,8 @@
     $display("scenario: %0d mutations, %0d fences, %0d far-end fences, %0d bursts and %0d resets",
              counts[0], counts[1], counts[2], counts[3], counts[4]);
     if (corners) begin
-      $display("scenario corners: %0d races with the leaf read, %0d bursts accepted together", races_seen,
-               bursts_together);
+      $display("scenario corners: %0d races with the leaf read, %0d of them answered after the write with the old leaf, %0d bursts accepted together",
+               races_seen, races_old, bursts_together);
       sb.check(races_seen != 0, "scenario corners: no race saw its walk read the leaf");
       sb.check(bursts_together != 0, "scenario corners: no burst was accepted in one cycle");
     end

@@ -96,6 +96,58 @@ continues. Every answer goes through the scoreboard.
 
 Longer runs set the phase count on the command line (``+phases=N``).
 
+Seed sweeps
+~~~~~~~~~~~
+
+The Makefile runs each top-level test on the one seed of ``dv/top/tests.txt``,
+so we ran the scenario tests on further seeds with the simulator command of
+the test target, one or two runs at a time. Two runs (``scenario_1`` on seed
+1021, and ``corner_2`` on seed 51) first failed on answers through a global
+page of another ASID, and were run again once the model accepted them. After
+that no scoreboard check failed in any run, and no answer was wrong, lost or
+given twice. Every failing run failed only on the whole-block grant bound,
+the known failure of ``sched:stress``.
+The corner-case runs used the draw ranges before the last change to
+``tb_corner_phase`` (one to four races and bursts a phase).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Phases
+     - Passed
+     - Failed on the grant bound only
+   * - ``scenario_1``
+     - 1001 to 1040
+     - 3 to 6
+     - 33
+     - 7 (1001, 1002, 1003, 1006, 1024, 1031, 1034)
+   * - ``scenario_1``
+     - 4001 to 4004
+     - 20
+     - 1
+     - 2 (4001, 4002), and 4004 stopped at the watchdog of 400,000 cycles
+       after 18 of its 20 phases, which the long runs now raise
+   * - ``random``
+     - 2001 to 2020
+     - one run
+     - 20
+     - 0
+   * - ``corner_1``
+     - 3001 to 3030
+     - 3 to 6
+     - 24
+     - 6 (3001, 3002, 3011, 3018, 3020, 3028)
+   * - ``corner_1``
+     - 5001 to 5004
+     - 20
+     - 2
+     - 2 (5001, 5004)
+
+``scenario_4`` (seed 1001) and ``corner_4`` (seed 3011) keep one failing
+seed of each kind in the test list, as known failures.
+
 Measurements
 ------------
 

@@ -539,6 +539,212 @@ module hs_miss_tracker_formal
     end
   end
 
+
+  // ANSWER BOUND
+  // Under the bound task's environment every entry state has a longest stay,
+  // so an entry has an upper bound on its cycles until free (its rank). Misses
+  // in line take entries in order: the first two as the busy entries free, the
+  // next two a whole entry life after the first two were allocated. A miss in
+  // an entry is free with it. The age plus the remaining cycles of every miss
+  // stays under the bound, which makes the bound itself inductive. The line and
+  // ranks are written for two entries, two banks and two pending slots.
+  localparam int unsigned RANK_W = 7;
+  localparam int unsigned LINE = 6;  // pending head, next word, two RAM words, registered and compared miss
+  localparam int unsigned FILL_RANK = REPORT_DELAY;
+  localparam int unsigned OFFER_RANK = FILL_RANK + TAKE_WAIT + 1;
+  localparam int unsigned DONE_RANK = OFFER_RANK + TAKE_WAIT + 1;  // picked while the offer ahead waits
+  localparam int unsigned WALK_RANK = DONE_RANK + WALK_WAIT + 2;  // the other walk may end first
+  localparam int unsigned REQUEST_RANK = WALK_RANK + 1;
+  localparam int unsigned QUEUED_RANK = REQUEST_RANK + 1;
+  localparam int unsigned LIFE = QUEUED_RANK + 1;  // allocate decision to a free entry
+  localparam int unsigned INTAKE_CLOSED = 2;  // cycles a closed intake can stay closed
+  localparam int unsigned OTHER_BANK = INTAKE_CLOSED + 1;  // the other bank's grant and the closing after it
+  localparam int unsigned GRANT_TO_HEAD = 5;  // compare, decide, then the trip through the pending RAM
+  localparam logic [RANK_W-1:0] RANK_MAX = '1;
+
+  if (BOUNDED && (ENTRIES != 2 || NUM_BANKS != 2 || PENDING_DEPTH != 2)) begin : g_bound_size
+    $error("hs_miss_tracker_formal: the answer bound invariants need two entries, banks and pending slots");
+  end
+
+  logic [ENTRIES-1:0][1:0]          state_time_r;  // cycles in the current state
+  logic [ENTRIES-1:0][1:0]          fill_stage;
+  logic [ENTRIES-1:0][RANK_W-1:0]   entry_rank;
+  logic [RANK_W-1:0]                rank_low;
+  logic [RANK_W-1:0]                rank_high;
+  logic [LINE-1:0]                  line_valid;
+  logic [LINE-1:0][RANK_W-1:0]      line_alloc;  // cycles until the miss is allocated, at most
+  logic [3:0]                       line_count;
+  int unsigned                      intake_fill;
+  int unsigned                      intake_closing;
+  logic [NUM_BANKS-1:0][RANK_W-1:0] grant_rank;  // cycles until the bank's offer is taken
+  logic [NUM_BANKS-1:0][RANK_W-1:0] offer_alloc;
+  logic [SLOTS-1:0][RANK_W-1:0]     slot_rank;  // cycles the slot stays busy after this one
+
+  always @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!i_rst_n || u_dut.state_nxt[entry] != u_dut.state_r[entry]) state_time_r[entry] <= '0;
+      else if (state_time_r[entry] != '1) state_time_r[entry] <= state_time_r[entry] + 1'b1;
+    end
+  end
+
+  function automatic logic [RANK_W-1:0] rank_max(logic [RANK_W-1:0] first, logic [RANK_W-1:0] second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // the entry that the next miss in line gets, with some misses ahead
+  function automatic logic [RANK_W-1:0] entry_turn(logic [3:0] ahead, logic [RANK_W-1:0] low, logic [RANK_W-1:0] high,
+                                                   logic [3:0][RANK_W-1:0] taken);
+    case (ahead)
+      4'd0: return low;
+      4'd1: return high;
+      4'd2: return taken[0] + RANK_W'(LIFE);
+      4'd3: return taken[1] + RANK_W'(LIFE);
+      4'd4: return taken[2] + RANK_W'(LIFE);
+      default: return RANK_MAX;
+    endcase
+  endfunction
+
+  // cycles a place needs to become the pending head
+  function automatic logic [RANK_W-1:0] head_trip(int place);
+    case (place)
+      0: return RANK_W'(0);
+      1: return RANK_W'(1);
+      2: return RANK_W'(2);
+      5: return RANK_W'(4);
+      default: return RANK_W'(3);
+    endcase
+  endfunction
+
+  // ENTRY RANKS
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      fill_stage[entry] = '0;
+      for (int stage = 0; stage < REPORT_DELAY; stage++) begin
+        if (report_pipe_r[stage] && 32'(report_entry_r[stage]) == entry) fill_stage[entry] = 2'(stage);
+      end
+      case (u_dut.state_r[entry])
+        3'd1: entry_rank[entry] = RANK_W'(QUEUED_RANK);
+        3'd2: entry_rank[entry] = RANK_W'(REQUEST_RANK);
+        3'd3: entry_rank[entry] = RANK_W'(WALK_RANK) - RANK_W'(walk_age_r[entry]);
+        3'd4: entry_rank[entry] = RANK_W'(DONE_RANK) - RANK_W'(state_time_r[entry]);
+        3'd5: entry_rank[entry] = RANK_W'(OFFER_RANK) - RANK_W'(offer_age_r);
+        3'd6: entry_rank[entry] = RANK_W'(FILL_RANK) - RANK_W'(fill_stage[entry]);
+        default: entry_rank[entry] = '0;
+      endcase
+    end
+    rank_low  = (entry_rank[0] < entry_rank[1]) ? entry_rank[0] : entry_rank[1];
+    rank_high = rank_max(entry_rank[0], entry_rank[1]);
+  end
+
+  // LINE RANKS
+  always_comb begin
+    logic [3:0][RANK_W-1:0] taken;
+    logic [RANK_W-1:0]      last;
+    logic [RANK_W-1:0]      turn;
+    logic [3:0]             ahead;
+
+    line_valid[0] = u_dut.u_pending.head_valid_r;
+    line_valid[1] = u_dut.u_pending.next_valid_r;
+    line_valid[2] = u_dut.u_pending.count_r != '0;
+    line_valid[3] = 32'(u_dut.u_pending.count_r) > 1;
+    line_valid[4] = u_dut.new_valid_r;
+    line_valid[5] = u_dut.compare_valid_r;
+
+    taken = '0;
+    last  = '0;
+    ahead = '0;
+    for (int place = 0; place < LINE; place++) begin
+      turn = entry_turn(ahead, rank_low, rank_high, taken);
+      line_alloc[place] = rank_max(turn, head_trip(place));
+      if (ahead != '0) line_alloc[place] = rank_max(line_alloc[place], last + 1'b1);
+      // With nothing ahead and an entry free, the registered miss is allocated
+      // now and the compared one in the next cycle, without the pending RAM.
+      if (place == 4 && ahead == '0 && turn == '0) line_alloc[place] = '0;
+      if (place == 5 && turn <= RANK_W'(1) && (ahead == '0 || (ahead == 4'd1 && line_valid[4] && line_alloc[4] == '0)))
+        line_alloc[place] = RANK_W'(1);
+      if (line_valid[place]) begin
+        taken[ahead[1:0]] = line_alloc[place];
+        last  = line_alloc[place];
+        ahead = ahead + 1'b1;
+      end
+    end
+    line_count = ahead;
+
+    // A bank offer waits out a closed intake and, when the other bank comes
+    // first, one grant of that bank and the closing after it. It then follows
+    // the line, behind the other bank's miss if that one may still go first.
+    intake_fill = 32'(u_dut.u_pending.count_r) + 32'(u_dut.compare_valid_r) + 32'(u_dut.new_valid_r);
+    intake_closing = (intake_fill < PENDING_DEPTH) ? 0 :
+        (intake_fill > PENDING_DEPTH || u_dut.u_pending.count_r == '0) ? INTAKE_CLOSED : 1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [3:0] queued_ahead;
+      logic       other_first;
+      other_first = (bank == 0) ? u_dut.u_bank_rr.above_mask_r[1] : !u_dut.u_bank_rr.above_mask_r[1];
+      grant_rank[bank] = RANK_W'(intake_closing) + (other_first ? RANK_W'(OTHER_BANK) : '0);
+      queued_ahead = line_count;
+      if (other_first && (bank_offer[1-bank] || busy_slots < CAPACITY)) queued_ahead = queued_ahead + 1'b1;
+      offer_alloc[bank] = rank_max(entry_turn(queued_ahead, rank_low, rank_high, taken), grant_rank[bank] + RANK_W'(GRANT_TO_HEAD));
+      if (line_count != '0) offer_alloc[bank] = rank_max(offer_alloc[bank], last + (other_first ? RANK_W'(2) : RANK_W'(1)));
+    end
+  end
+
+  // MISS RANKS
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_rank[slot] = RANK_MAX;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (slot_place[slot][4+PENDING_DEPTH+entry] || (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry))
+          slot_rank[slot] = entry_rank[entry] - 1'b1;
+      end
+      if (slot_place[slot][2]) slot_rank[slot] = line_alloc[0] + RANK_W'(LIFE - 1);
+      if (slot_place[slot][3]) slot_rank[slot] = line_alloc[1] + RANK_W'(LIFE - 1);
+      for (int word = 0; word < PENDING_DEPTH; word++) begin
+        if (slot_place[slot][4+word])
+          slot_rank[slot] = ((32'(u_dut.u_pending.read_ptr_r) == word) ? line_alloc[2] : line_alloc[3]) + RANK_W'(LIFE - 1);
+      end
+      if (slot_place[slot][1]) slot_rank[slot] = line_alloc[4] + RANK_W'(LIFE - 1);
+      if (slot_place[slot][0]) slot_rank[slot] = line_alloc[5] + RANK_W'(LIFE - 1);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_offer[bank] && names_slot(1'b1, miss_q[bank].port, miss_q[bank].miss.mshr, slot))
+          slot_rank[slot] = offer_alloc[bank] + RANK_W'(LIFE - 1);
+      end
+    end
+  end
+
+  // BOUND INVARIANTS
+  always @(posedge i_clk) begin
+    if (BOUNDED && PLACE_CHECKS && i_rst_n) begin
+      // no broadcast, so no answer ages
+      a_bound_quiet : assert (u_dut.age_r == '0 && u_dut.at_limit_r == '0 && u_dut.near_limit_r == '0
+                              && u_dut.u_snoop.inv_valid_r == 1'b0 && u_dut.u_snoop.hit_r == '0
+                              && (!u_dut.answer_valid_r || u_dut.answer_age_r == '0));
+      a_bound_bank_turn : assert (u_dut.u_bank_rr.above_mask_r[0] == 1'b0);
+      a_bound_queued : assert ((u_dut.queued & (u_dut.queued - 1'b1)) == '0);
+      a_bound_done : assert ((u_dut.done & (u_dut.done - 1'b1)) == '0);
+      a_bound_offer_age : assert (!walk_ans_valid || 32'(offer_age_r) <= TAKE_WAIT);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.state_r[entry] == 3'd1 || u_dut.state_r[entry] == 3'd2) assert (state_time_r[entry] == '0);
+        if (u_dut.state_r[entry] == 3'd3) begin
+          assert (32'(walk_age_r[entry]) <= WALK_WAIT + 1);
+          for (int other = 0; other < ENTRIES; other++) begin
+            if (other != entry && walking_r[other]) begin
+              assert (walk_age_r[entry] != walk_age_r[other] && 32'(walk_age_r[entry]) <= WALK_WAIT);
+            end
+          end
+        end
+        // a done entry is the answer pick and leaves with the offer ahead of it
+        if (u_dut.state_r[entry] == 3'd4) begin
+          assert (u_dut.answer_pick == ENTRIES'(1) << entry);
+          if (u_dut.answer_valid_r) assert (32'(state_time_r[entry]) <= 32'(offer_age_r));
+          else assert (state_time_r[entry] == '0);
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_r[slot] != SLOT_FREE) assert (32'(slot_age_r[slot]) + 32'(slot_rank[slot]) < BOUND);
+      end
+    end
+  end
+
   // COVER
   always @(posedge i_clk) begin
     if (i_rst_n) begin

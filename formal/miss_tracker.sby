@@ -6,19 +6,19 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-bound: mode bmc
-bound: depth 44
+bound: mode prove
+bound: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: smtbmc yices
-bound: abc bmc3
+bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G PLACE_CHECKS=1
-bound: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G BOUNDED=1 -G SAFETY_CHECKS=0
+bound: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal -G BOUNDED=1 -G PLACE_CHECKS=1
 cover: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_formal.sv --top hs_miss_tracker_formal
 prep -top hs_miss_tracker_formal
 

@@ -263,9 +263,9 @@ Results
        reports come in time
      - ``hs_miss_tracker``
      - 2 banks, 2 entries, 2 pending
-     - bounded from reset, ``abc bmc3`` (``miss_tracker-bound``)
-     - 44
-     - pass, bounded only
+     - k-induction (``miss_tracker-bound``)
+     - 3
+     - pass
    * - One broadcast outstanding; a fence is done only after every agent
        acknowledged its broadcast and, with the far end enabled, after an
        acknowledge matching its own request; done once per fence; the
@@ -315,14 +315,35 @@ pending head, the word behind it, the RAM words, or the waiters of an open
 entry), that an answered miss has exactly one fill report on its way, that
 the registered key matches agree with the keys of busy entries, and that
 the request, answer and pick registers agree with the entry states.
-With these the properties are 4-inductive. The answer bound is only checked
-from reset to step 43, where a miss offered in the first three cycles has
-lived its 40 cycles. An induction with remaining-time ranks per entry and
-per miss in line was tried and left out. The ranks charge both entries
-their worst walk, answer and fill times at once, so for a miss queued
-behind three others they add up to 41 cycles, and the induction failed from
-such states, which may not be reachable. Once the ranks were tightened the
-induction step no longer finished within ten minutes.
+With these the properties are 4-inductive.
+
+The tracker's answer bound of 40 cycles is proved by 3-induction on top of
+the same invariants. Under the bound task's environment every entry state
+has a longest stay, so each entry gets a rank, an upper bound on its cycles
+until it is free:
+
+* 15 cycles when queued and 14 in the request register;
+* 13 when its walk starts, because a walk ends within four cycles when the
+  other walk may end first;
+* 9 when done, because a done entry is the answer pick and leaves with the
+  take of the offer ahead of it;
+* 6 when offered and 3 when the fill report is on its way.
+
+A miss held in an entry is free with it. Misses that are not in an entry
+stand in line (pending head, next word, the two RAM words, the registered
+and the compared miss) and take entries in order: the first two as the busy
+entries come free, the next two 16 cycles after the first two were
+allocated. Each place also has its own trip to the pending head. A bank
+offer waits out a closed intake, which clears within two cycles, and one
+grant of the other bank when that bank has the turn, and then follows the
+line. The invariant is that every busy miss's age plus its remaining cycles
+stays under the bound, and the remaining cycles fall by at least one every
+cycle. The ranks also need the walk ages of two walking entries to differ,
+at most one queued and one done entry, and no answer age without
+broadcasts. They are written for two entries, two banks and two pending
+slots, and the harness stops with an error at other sizes in the bound
+task. The bound task runs Bitwuzla, which closes the induction step in
+about two minutes where Yices had not finished after five.
 
 The whole-block search runs out of time at step 8, before a miss can have
 passed the L1, the scheduler, the bank, the tracker, three reads and the way

@@ -159,9 +159,11 @@ Environment of each harness
   was sent to walk. The answer's bank reports the fill three cycles after
   the scheduler takes it, and the report may be dropped, which sends the
   entry to walk again. Broadcasts with any operands may come in any cycle,
-  so done answers age, may be covered and may be walked again. The bound task adds a walk time of at most
-  2 cycles (one walk ends per cycle), a take within 2 cycles, no dropped
-  report and no broadcast.
+  so done answers age, may be covered and may be walked again. The bound
+  task adds that a walk ends in every cycle in which some walk has run for
+  2 cycles (one walk ends per cycle, so it may be the other walk), that the
+  scheduler takes an answer after at most 2 cycles on offer, and that no
+  report is dropped and no broadcast comes.
 * ``hs_shootdown`` (2 cores, 2 banks, so 7 agents): every agent acknowledges
   every broadcast once, at least a cycle after it. A core holds its fence
   until done and drops valid in the next cycle. The far end holds its own

@@ -13,7 +13,7 @@ module hs_miss_tracker_formal
     parameter  int unsigned TAKE_WAIT     = 2,
     parameter  int unsigned BOUND         = 40,
     parameter  bit          SAFETY_CHECKS = 1'b1,  // answer, walk and FIFO properties
-    parameter  bit          PLACE_CHECKS  = 1'b0,  // invariants that make the safety properties inductive
+    parameter  bit          PLACE_CHECKS  = 1'b0,  // invariants that make the properties inductive
     localparam int unsigned BANK_W        = $clog2(NUM_BANKS),
     localparam int unsigned PAGE_W        = BANK_W + 1,  // two pages per bank
     localparam int unsigned PORT_SEL_W    = $clog2(NUM_PORTS),

@@ -3,7 +3,7 @@
 # It passes only when SymbiYosys ends in PASS. A failed property, an
 # undecided induction, an error and the time limit all fail it.
 FORMAL_PROOFS := \
-  tlb-prove \
+  tlb-stale tlb-answer tlb-grant tlb-bound \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
   sched-slots sched-credits sched-bound sched-cover \
@@ -35,11 +35,11 @@ $(BUILD)/formal/%.result: FORCE
 	seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1)
 	if grep -q 'successful proof by k-induction' $$log; then
 	  kind="full proof, k-induction"
-	elif grep -q 'engine_0 (abc pdr) returned PASS' $$log; then
+	elif grep -q 'engine_0 (abc [^)]*pdr) returned PASS' $$log; then
 	  kind="full proof, pdr"
 	elif grep -q 'reached cover statement' $$log; then
 	  kind="cover points reached: $$(grep -c 'summary: *reached cover statement' $$log)"
-	elif grep -q 'engine_0 (abc bmc3) returned' $$log; then
+	elif grep -q 'engine_0 (abc [^)]*bmc3) returned' $$log; then
 	  kind="bounded, steps 0 to $$(sed -n 's/.*engine_0: \([0-9]*\) + :.*/\1/p' $$log | tail -n 1)"
 	else
 	  kind="bounded, steps 0 to $$(sed -n 's/.*Checking assertions in step \([0-9]*\).*/\1/p' $$log | tail -n 1)"

@@ -1,19 +1,37 @@
 [tasks]
-prove
+stale
+answer
+grant
+bound
 cover
 
 [options]
-prove: mode bmc
-prove: depth 60
+stale: mode bmc
+stale: depth 80
+answer: mode prove
+grant: mode bmc
+grant: depth 40
+bound: mode bmc
+bound: depth 80
 cover: mode cover
-cover: depth 40
+cover: depth 60
 
 [engines]
-smtbmc yices
+stale: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
+answer: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; pdr
+grant: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
+bound: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
+cover: smtbmc yices
 
 [script]
-read_slang fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+stale: read_slang -D TLB_STALE fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+answer: read_slang -D TLB_ANSWER fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+grant: read_slang -D TLB_GRANT fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+bound: read_slang -D TLB_BOUND fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+cover: read_slang fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
 prep -top hs_tlb_formal
+memory_map
+setundef -zero -init
 
 [files]
 formal/fakeram7_128x64.sv

@@ -7,11 +7,15 @@ module hs_tlb
   parameter int unsigned NUM_WALKERS     = hs_pkg::NUM_WALKERS,
   parameter int unsigned L1D_ENTRIES     = hs_pkg::L1D_ENTRIES,
   parameter int unsigned L1I_ENTRIES     = hs_pkg::L1I_ENTRIES,
+  parameter int unsigned L1_MSHRS        = hs_pkg::L1_MSHRS,
   parameter int unsigned L2_SETS         = hs_pkg::L2_SETS,
   parameter int unsigned L2_WAYS         = hs_pkg::L2_WAYS,
   parameter int unsigned L2_SUPERPAGES   = hs_pkg::L2_SUPERPAGES,
+  parameter int unsigned BANK_MISS_DEPTH = hs_pkg::BANK_MISS_DEPTH,
   parameter int unsigned TRACKER_ENTRIES = hs_pkg::TRACKER_ENTRIES,
   parameter int unsigned PENDING_DEPTH   = hs_pkg::PENDING_DEPTH,
+  parameter int unsigned PWC_ENTRIES     = 64,
+  parameter int unsigned GTLB_ENTRIES    = 128,
   localparam int unsigned NUM_PORTS      = 2 * NUM_CORES
 ) (
   input  logic                    i_clk,
@@ -128,7 +132,8 @@ module hs_tlb
   // L1 TLBS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_l1
     hs_l1_tlb #(
-      .ENTRIES((port % 2 == 1) ? L1I_ENTRIES : L1D_ENTRIES)
+      .ENTRIES((port % 2 == 1) ? L1I_ENTRIES : L1D_ENTRIES),
+      .MSHRS  (L1_MSHRS)
     ) u_l1_tlb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -175,7 +180,8 @@ module hs_tlb
       .BANK_INDEX(bank),
       .SETS      (L2_SETS),
       .WAYS      (L2_WAYS),
-      .SUPERPAGES(L2_SUPERPAGES)
+      .SUPERPAGES(L2_SUPERPAGES),
+      .MISS_DEPTH(BANK_MISS_DEPTH)
     ) u_l2_bank (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -237,7 +243,9 @@ module hs_tlb
 
   // WALKER POOL
   hs_walker_pool #(
-    .NUM_WALKERS(NUM_WALKERS)
+    .NUM_WALKERS (NUM_WALKERS),
+    .PWC_ENTRIES (PWC_ENTRIES),
+    .GTLB_ENTRIES(GTLB_ENTRIES)
   ) u_walker_pool (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),

@@ -101,9 +101,9 @@ likely to hit: exclusive use of a bank slot, nothing lost or duplicated,
 ordering of the cross-cluster handshake and progress within a bound. Each
 unit is proved alone in a harness of its own (``formal/hs_<unit>_formal.sv``)
 at the formal size of the interface specification, two cores, two banks and
-two walkers. The whole block is also checked at that size in
-``formal/hs_tlb_formal.sv``, but only as a bounded search, and it does not
-get deep enough to decide anything (see the results). ``make formal`` runs
+two walkers. The whole block is checked at that size in
+``formal/hs_tlb_formal.sv``, one task per invariant, as bounded searches
+from reset (see the results for the depth each one reaches). ``make formal`` runs
 every task listed in ``formal/formal.mk`` and records one result per task in
 ``build/formal/``. A task passes only when SymbiYosys reports PASS. A failed
 property, an undecided induction, an error and the time limit of
@@ -173,30 +173,91 @@ Environment of each harness
 * ``hs_axi_rd`` (2 IDs): the slave ends each read with RLAST on its last
   beat and may send beats for IDs with nothing outstanding. The walker pool
   holds a request until ready, names its own IDs and aligns its addresses.
-* ``hs_tlb`` (2 cores so 4 ports, 2 banks, 2 walkers): the other parameters
-  are reduced to keep the model small, and the specification's rules still
-  hold at that size. L1s have 4 entries, banks 4 sets, and the tracker 4
-  entries and 12 pending slots, which with 4 ports of 4 MSHRs still cover
-  every MSHR. The walk caches keep their full size, and the 128-entry
-  G-stage TLB reads a formal model of its RAM macro
-  (``formal/fakeram7_128x64.sv``). Reset is only at the start. Lookups use
-  one Sv39 context (ASID 0, S mode, loads on data ports and fetches on
-  instruction ports) on two pages, one per bank, with two-bit tags that a
-  core reuses only after the answer. Memory is one symbolic page table: a
-  root and a second-level table at fixed frames, a leaf for page 0 that is
-  watched and may change once from one free frame to another, a fixed leaf
-  with a free frame for page 1, and zero everywhere else. Every leaf is
-  valid with R, W, X, A and D set. The memory serves one read at a time,
-  with each beat in the cycle after the last, so every read ends within
-  nine cycles of its address. Core 0 raises one SFENCE.VMA without
-  operands, only after the change, and holds it until done. The far end is
-  disabled.
+* ``hs_tlb`` (2 cores so 4 ports, 2 banks, 2 walkers): the sizes that the
+  invariants do not depend on are cut to the smallest the RTL accepts, and
+  the specification's rules still hold at that size. L1s have 2 entries
+  and 1 MSHR, banks 2 sets of 2 ways, 2 superpage entries and a 2-deep miss
+  queue, and the tracker 2 entries and 2 pending slots, which cover the 4
+  MSHRs. The walk cache and the G-stage TLB have 2 entries each. Reset is
+  only at the start. Lookups use one Sv39 context (ASID 0, S mode, loads
+  on data ports and fetches on instruction ports) on two pages, one per
+  bank. A lookup is held until taken and carries the lowest tag of its
+  port with no answer outstanding. The block only hands tags back, so the
+  choice of free tag does not matter, and 1-bit tags give each port two
+  lookups in flight. Memory is one page table: a root and a second-level
+  table at fixed frames, a leaf for page 0 that is watched and may change
+  once from frame 1 to frame 2, a fixed leaf with frame 3 for page 1, and
+  zero everywhere else. Every leaf is valid with R, W, X, A and D set.
+  The memory takes an address whenever no read is open and sends one beat
+  per cycle after it, so every read ends within nine cycles of its
+  address. Core 0 raises one SFENCE.VMA without operands, only after the
+  change, and holds it until done. The far end is disabled.
+
+The leaf frames are fixed values rather than free ones. The block never
+computes with a leaf frame of a 4 KiB page: it is stored and passed on,
+and only a superpage has frame bits that are checked or cleared. Any three
+distinct frames therefore give the same traces up to renaming, and 1, 2
+and 3 stand for all of them. No leaf frame is zero, so an answer built from
+a register that was never written shows up as a wrong frame.
+
+Each task reads the harness with its own property enabled (``-D
+TLB_STALE``, ``TLB_ANSWER``, ``TLB_GRANT`` or ``TLB_BOUND``) and ties
+off what it does not need. The stale and answer tasks send lookups on the
+two data ports only (``FETCH_PORTS=0``), which keeps both cores. The
+bound task raises no fence and never changes the page table
+(``FENCES=0``), because a walk overtaken by a fence is walked again and
+the bound then grows by a whole walk. After ``prep`` the script maps the
+memories to registers and gives every register that reset does not set an
+initial value of zero (``setundef -zero -init``). Reset in the first cycle
+sets every control register, so this only fixes what data registers hold
+before their first write. ABC then removes the registers that stay
+constant or equal to another one (``&scl``, ``scorr``) before the search.
+
+The harness after ``prep`` and ``opt`` has these flip-flops, counted
+bit by bit with all four properties enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Walk caches 64 and 128, L1 4 entries and 4 MSHRs
+     - Reduced sizes
+   * - Walker pool with walk caches
+     - 49,075
+     - 3,317
+   * - L2 banks (2)
+     - 17,459
+     - 3,855
+   * - L1 TLBs (4)
+     - 11,906
+     - 7,826
+   * - Miss tracker
+     - 4,514
+     - 2,687
+   * - Scheduler
+     - 3,593
+     - 3,550
+   * - Response network, AXI read master, shootdown engine, harness
+     - 1,137
+     - 929
+   * - Total
+     - 87,684
+     - 22,164
+
+Most of what remains is payload (contexts, roots and page numbers) that
+the harness holds constant. With the zero initial values ABC removes it,
+and the models that the searches run on have about 1,500 registers and
+10,000 AND gates.
 
 The whole-block model leaves out: resets after the first cycle, faults and
 superpages (every leaf is a valid 4 KiB page), stores, AMOs and U-mode
 lookups, the G stage and every context but one, ASID and address fences,
-fences from core 1 and the far end, read errors, reads answered out of
-order or in parallel, prefetch hints and tags above 3.
+fences from core 1 and the far end, read errors, reads answered late, out
+of order or in parallel, prefetch hints, a second MSHR per L1, more than
+two lookups in flight per port, and any read of a data register before its
+first write (such registers start at zero). The stale and answer tasks
+leave out lookups on the instruction ports, and the bound task leaves out
+fences.
 
 Results
 ~~~~~~~

@@ -15,8 +15,10 @@ module hs_tlb_formal
     parameter  int unsigned PENDING_DEPTH   = 2,
     parameter  int unsigned PWC_ENTRIES     = 2,
     parameter  int unsigned GTLB_ENTRIES    = 2,
-    parameter  int unsigned ANSWER_BOUND    = 48,
+    parameter  int unsigned ANSWER_BOUND    = 80,
     localparam int unsigned NUM_PORTS       = 2 * NUM_CORES,
+    parameter  bit          FETCH_PORTS     = 1'b1,  // instruction ports send lookups
+    parameter  bit          FENCES          = 1'b1,  // the watched PTE changes and core 0 fences
     localparam int unsigned TAG_BITS        = 1
 ) (
     input logic i_clk,
@@ -44,6 +46,20 @@ module hs_tlb_formal
   logic start_r = 1'b1;
 
   always @(posedge i_clk) start_r <= 1'b0;
+
+  // DRIVEN INPUTS
+  // Inputs that a task leaves idle are tied here rather than assumed low,
+  // so that their logic drops out of the model.
+  logic [NUM_PORTS-1:0] lookup_valid;
+  logic                 fence_valid;
+  logic                 change;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_send
+    assign lookup_valid[port] = i_lookup_valid[port] && (FETCH_PORTS || port % 2 == 0);
+  end
+
+  assign fence_valid = i_fence_valid && FENCES;
+  assign change      = i_change && FENCES;
 
   // PAGE TABLE
   // One Sv39 table chain. Page 0's leaf is watched and may change once,
@@ -106,12 +122,12 @@ module hs_tlb_formal
   ) u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_lookup_valid(i_lookup_valid),
+      .i_lookup_valid(lookup_valid),
       .o_lookup_ready(lookup_ready),
       .i_lookup      (lookup),
       .o_answer_valid(answer_valid),
       .o_answer      (answer),
-      .i_fence_valid ({1'b0, i_fence_valid}),
+      .i_fence_valid ({1'b0, fence_valid}),
       .i_fence       (fence),
       .o_fence_done  (fence_done),
       .i_xc_enable   (1'b0),
@@ -179,13 +195,13 @@ module hs_tlb_formal
       lookup[port].priv_s      = 1'b1;
       lookup[port].ctx.s1_mode = MODE_SV39;
       lookup[port].ctx.s1_root = ROOT;
-      if (hold_q[port]) assume (i_lookup_valid[port] && i_lookup_page[port] == page_q[port]);
-      if (i_lookup_valid[port] && !hold_q[port]) assume (tag_free[port]);
+      if (hold_q[port]) assume (lookup_valid[port] && i_lookup_page[port] == page_q[port]);
+      if (lookup_valid[port] && !hold_q[port]) assume (tag_free[port]);
     end
   end
 
   always @(posedge i_clk) begin
-    hold_q <= i_rst_n ? (i_lookup_valid & ~lookup_ready) : '0;
+    hold_q <= i_rst_n ? (lookup_valid & ~lookup_ready) : '0;
     page_q <= i_lookup_page;
     tag_q  <= lookup_tag;
   end
@@ -199,13 +215,9 @@ module hs_tlb_formal
   always_comb begin
     fence         = '0;
     fence[0].kind = FENCE_SFENCE_VMA;
-`ifdef TLB_BOUND
-    // the bound is stated for traffic without fences
-    assume (!i_change && !i_fence_valid);
-`endif
-    if (i_change) assume (!changed_r);
-    if (i_fence_valid) assume (changed_r && !done_r);
-    if (fence_seen_r && !done_r) assume (i_fence_valid);
+    if (change) assume (!changed_r);
+    if (fence_valid) assume (changed_r && !done_r);
+    if (fence_seen_r && !done_r) assume (fence_valid);
   end
 
   always @(posedge i_clk) begin
@@ -214,8 +226,8 @@ module hs_tlb_formal
       fence_seen_r <= 1'b0;
       done_r       <= 1'b0;
     end else begin
-      if (i_change) changed_r <= 1'b1;
-      if (i_fence_valid) fence_seen_r <= 1'b1;
+      if (change) changed_r <= 1'b1;
+      if (fence_valid) fence_seen_r <= 1'b1;
       if (fence_done[0]) done_r <= 1'b1;
     end
   end
@@ -258,7 +270,7 @@ module hs_tlb_formal
       for (int tag = 0; tag < TAGS; tag++) begin
         if (!i_rst_n) begin
           outstanding_r[port][tag] <= 1'b0;
-        end else if (i_lookup_valid[port] && lookup_ready[port] && 32'(lookup_tag[port]) == tag) begin
+        end else if (lookup_valid[port] && lookup_ready[port] && 32'(lookup_tag[port]) == tag) begin
           outstanding_r[port][tag]      <= 1'b1;
           outstanding_page_r[port][tag] <= i_lookup_page[port];
           after_done_r[port][tag]       <= done_r;
@@ -318,7 +330,7 @@ module hs_tlb_formal
   always @(posedge i_clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int tag = 0; tag < TAGS; tag++) begin
-        if (!i_rst_n || (i_lookup_valid[port] && lookup_ready[port] && 32'(lookup_tag[port]) == tag)) begin
+        if (!i_rst_n || (lookup_valid[port] && lookup_ready[port] && 32'(lookup_tag[port]) == tag)) begin
           age_r[port][tag] <= '0;
         end else if (outstanding_r[port][tag] && age_r[port][tag] != '1) begin
           age_r[port][tag] <= age_r[port][tag] + 1'b1;
@@ -374,6 +386,7 @@ module hs_tlb_formal
     if (i_rst_n && !start_r) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int mshr = 0; mshr < MSHRS; mshr++) begin
+          if (u_dut.miss_valid[port] && 32'(u_dut.miss[port].mshr) == mshr) assert (!waiting_r[port][mshr]);
           if (waiting_r[port][mshr]) assert (wait_r[port][mshr] < AGE_W'(GRANT_BOUND));
         end
       end

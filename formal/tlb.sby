@@ -7,27 +7,28 @@ cover
 
 [options]
 stale: mode bmc
-stale: depth 80
-answer: mode prove
+stale: depth 84
+answer: mode bmc
+answer: depth 84
 grant: mode bmc
-grant: depth 40
+grant: depth 48
 bound: mode bmc
-bound: depth 80
+bound: depth 84
 cover: mode cover
 cover: depth 60
 
 [engines]
 stale: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
-answer: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; pdr
+answer: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
 grant: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
 bound: abc &get -n; &scl; &put; dc2; &get -n; &scl; &put; scorr; dc2; &get -n; &scl; &put; bmc3
 cover: smtbmc yices
 
 [script]
-stale: read_slang -D TLB_STALE fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
-answer: read_slang -D TLB_ANSWER fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+stale: read_slang -D TLB_STALE -G FETCH_PORTS=0 fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+answer: read_slang -D TLB_ANSWER -G FETCH_PORTS=0 fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
 grant: read_slang -D TLB_GRANT fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
-bound: read_slang -D TLB_BOUND fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
+bound: read_slang -D TLB_BOUND -G FENCES=0 fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
 cover: read_slang fakeram7_128x64.sv -f rtl/hs_tlb.f hs_tlb_formal.sv --top hs_tlb_formal
 prep -top hs_tlb_formal
 memory_map

@@ -213,8 +213,11 @@ sets every control register, so this only fixes what data registers hold
 before their first write. ABC then removes the registers that stay
 constant or equal to another one (``&scl``, ``scorr``) before the search.
 
-The harness after ``prep`` and ``opt`` has these flip-flops, counted
-bit by bit with all four properties enabled:
+The harness has these flip-flops after ``prep``, ``memory_map`` and
+``opt -fast``, counted bit by bit with all four properties enabled. The
+first column is the harness as it stood before the cuts (L1s of 4 entries
+and 4 MSHRs, banks of 4 sets, 4 ways and 32 superpage entries, tracker of
+4 entries and 12 pending slots, full walk caches, 2-bit tags).
 
 .. list-table::
    :header-rows: 1
@@ -224,30 +227,30 @@ bit by bit with all four properties enabled:
      - Reduced sizes
    * - Walker pool with walk caches
      - 49,075
-     - 3,317
+     - 4,379
    * - L2 banks (2)
      - 17,459
-     - 3,855
+     - 3,921
    * - L1 TLBs (4)
      - 11,906
-     - 7,826
+     - 6,382
    * - Miss tracker
      - 4,514
-     - 2,687
+     - 2,126
    * - Scheduler
      - 3,593
-     - 3,550
+     - 3,576
    * - Response network, AXI read master, shootdown engine, harness
      - 1,137
-     - 929
+     - 853
    * - Total
      - 87,684
-     - 22,164
+     - 21,237
 
 Most of what remains is payload (contexts, roots and page numbers) that
 the harness holds constant. With the zero initial values ABC removes it,
-and the models that the searches run on have about 1,500 registers and
-10,000 AND gates.
+and the models that the searches run on have 1,067 (stale) to 1,233
+(grant) registers and 6,079 to 8,548 AND gates.
 
 The whole-block model leaves out: resets after the first cycle, faults and
 superpages (every leaf is a valid 4 KiB page), stores, AMOs and U-mode
@@ -351,17 +354,36 @@ Results
      - pdr (``axi_rd-prove``)
      - unbounded
      - pass
-   * - Every accepted lookup gets exactly one answer, equal to the
-       translation the page table gives (old or new frame for the watched
-       page); a lookup for the watched page accepted after the fence's done
-       gets the new frame; every miss reaches its bank within 16 cycles;
-       every lookup is answered within 48 cycles
+   * - A lookup for the watched page accepted after the fence's done never
+       gets the old frame
      - ``hs_tlb``
      - 2 cores, 2 banks, 2 walkers
-     - bounded search from reset (``tlb-prove``)
-     - 60 attempted
-     - not decided: no result within the time limit, steps 0 to 7
-       checked
+     - bounded search from reset, ``abc bmc3`` (``tlb-stale``)
+     - 84 asked
+     - not decided: steps 0 to 50 checked within the time limit
+   * - Every answer names a lookup of its port that is still without one, so
+       each lookup gets at most one answer, and it is the page table's
+       translation (old or new frame for the watched page)
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-answer``)
+     - 84 asked
+     - not decided: steps 0 to ANSWER_REACHED checked within the time limit
+   * - Every miss reaches its bank within 16 cycles
+       (``PORT_QUEUE_DEPTH * NUM_PORTS``), and an L1 never sends a miss for
+       an MSHR whose miss is still waiting
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
+     - 28
+     - GRANT_RESULT
+   * - Every accepted lookup is answered within 80 cycles when memory takes
+       each address at once and raises no fence
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-bound``)
+     - 84
+     - pass, bounded only
 
 The scheduler's grant bound does not hold at this size. The counterexample
 sends a prefetch miss in the first cycle after reset, and it is still
@@ -385,22 +407,44 @@ behind three others they add up to 41 cycles, and the induction failed from
 such states, which may not be reachable. Once the ranks were tightened the
 induction step no longer finished within ten minutes.
 
-The whole-block search runs out of time at step 8, before a miss can have
-passed the L1, the scheduler, the bank, the tracker, three reads and the way
-back. The whole-block
-properties therefore rest on the simulator's assertions in
-``dv/top/tb_top_props.sv`` and on the unit proofs.
+The whole-block searches are bounded, and none of them is a full proof.
+PDR was tried on the stale and answer properties of the reduced model and
+was stopped after two minutes at frame 13 with no output proved. K-induction
+would need invariants over every unit's registers, which the unit harnesses
+state only for the tracker. The depths follow the bounds. The bound task
+reaches step 83, where a lookup taken in the first three cycles has lived
+its 80 cycles. The same bound at 64 cycles fails at step 68, so the answer
+time of a lookup without fences lies between 65 and 80 cycles. The grant
+task reaches step 27, where a miss sent in the first eleven cycles has
+waited its 16 cycles.
 
-``make formal`` took 11 minutes with two jobs, measured on a shared
-eight-core machine and not on a two-core one. ``tlb-prove`` runs to the
-time limit on one job while the other tasks take the other, the longest
-being ``shootdown-bound``, ``sched-bound`` and ``miss_tracker-prove``.
+The stale and answer tasks ask for 84 steps, the bound of the answer
+time, and do not get there within the time limit. The stale task checks steps 0 to 50. That may hold no late answer at all:
+the ``late`` task of ``formal/tlb.sby``, which asserts that no lookup
+accepted after the fence's done is answered, found no such answer up to
+step 45 before it was stopped, and such a lookup still needs a full walk
+after the fence. They
+remain known failures, and the invariants that they state rest on the
+simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
+proofs.
+
+``make formal`` as a whole was last timed with the single whole-block task
+of the earlier harness, at 11 minutes with two jobs on a shared eight-core
+machine, and it has not been timed again. The four whole-block tasks were
+run alone on that machine under load: ``tlb-bound`` took 285 s,
+``tlb-grant`` GRANT_SECONDS, and ``tlb-stale`` and ``tlb-answer`` each run
+to the 600 s limit.
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one
-of them is reached. The whole-block harness has cover points for an answer
-and a completed fence, which are not part of ``make formal`` because they
-are not reached within the time limit either.
+of them is reached. The whole-block harness keeps cover points for an
+answer, a completed fence and a late answer in its ``cover`` task, which is
+not part of ``make formal`` because it runs on the model without the
+reductions and does not reach them within the time limit. That the
+whole-block environment lets traffic through is shown by the failing
+bound of 64 cycles instead: its trace takes lookups on all four ports,
+answers lookups of three ports at steps 67 and 68 after their walks,
+while the lookup that breaks the bound is still waiting at step 68.
 
 Coverage
 --------

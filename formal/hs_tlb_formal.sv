@@ -394,6 +394,19 @@ module hs_tlb_formal
   end
 `endif
 
+  // LATE ANSWER SEARCH
+  // The opposite of what the stale task needs to see, so a failure here is
+  // the first trace that answers a lookup accepted after the fence's done.
+`ifdef TLB_LATE
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        assert (!(answer_valid[port] && answer_known[port] && !answer_page[port] && answer_late[port]));
+      end
+    end
+  end
+`endif
+
   // COVER
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin

@@ -248,9 +248,9 @@ likely to hit: exclusive use of a bank slot, nothing lost or duplicated,
 ordering of the cross-cluster handshake and progress within a bound. Each
 unit is proved alone in a harness of its own (``formal/hs_<unit>_formal.sv``)
 at the formal size of the interface specification, two cores, two banks and
-two walkers. The whole block is also checked at that size in
-``formal/hs_tlb_formal.sv``, but only as a bounded search, and it does not
-get deep enough to decide anything (see the results). ``make formal`` runs
+two walkers. The whole block is checked at that size in
+``formal/hs_tlb_formal.sv``, one task per invariant, as bounded searches
+from reset (see the results for the depth each one reaches). ``make formal`` runs
 every task listed in ``formal/formal.mk`` and records one result per task in
 ``build/formal/``. A task passes only when SymbiYosys reports PASS. A failed
 property, an undecided induction, an error and the time limit of
@@ -322,30 +322,94 @@ Environment of each harness
 * ``hs_axi_rd`` (2 IDs): the slave ends each read with RLAST on its last
   beat and may send beats for IDs with nothing outstanding. The walker pool
   holds a request until ready, names its own IDs and aligns its addresses.
-* ``hs_tlb`` (2 cores so 4 ports, 2 banks, 2 walkers): the other parameters
-  are reduced to keep the model small, and the specification's rules still
-  hold at that size. L1s have 4 entries, banks 4 sets, and the tracker 4
-  entries and 12 pending slots, which with 4 ports of 4 MSHRs still cover
-  every MSHR. The walk caches keep their full size, and the 128-entry
-  G-stage TLB reads a formal model of its RAM macro
-  (``formal/fakeram7_128x64.sv``). Reset is only at the start. Lookups use
-  one Sv39 context (ASID 0, S mode, loads on data ports and fetches on
-  instruction ports) on two pages, one per bank, with two-bit tags that a
-  core reuses only after the answer. Memory is one symbolic page table: a
-  root and a second-level table at fixed frames, a leaf for page 0 that is
-  watched and may change once from one free frame to another, a fixed leaf
-  with a free frame for page 1, and zero everywhere else. Every leaf is
-  valid with R, W, X, A and D set. The memory serves one read at a time,
-  with each beat in the cycle after the last, so every read ends within
-  nine cycles of its address. Core 0 raises one SFENCE.VMA without
-  operands, only after the change, and holds it until done. The far end is
-  disabled.
+* ``hs_tlb`` (2 cores so 4 ports, 2 banks, 2 walkers): the sizes that the
+  invariants do not depend on are cut to the smallest the RTL accepts, and
+  the specification's rules still hold at that size. L1s have 2 entries
+  and 1 MSHR, banks 2 sets of 2 ways, 2 superpage entries and a 2-deep miss
+  queue, and the tracker 2 entries and 2 pending slots, which cover the 4
+  MSHRs. The walk cache and the G-stage TLB have 2 entries each. Reset is
+  only at the start. Lookups use one Sv39 context (ASID 0, S mode, loads
+  on data ports and fetches on instruction ports) on two pages, one per
+  bank. A lookup is held until taken and carries the lowest tag of its
+  port with no answer outstanding. The block only hands tags back, so the
+  choice of free tag does not matter, and 1-bit tags give each port two
+  lookups in flight. Memory is one page table: a root and a second-level
+  table at fixed frames, a leaf for page 0 that is watched and may change
+  once from frame 1 to frame 2, a fixed leaf with frame 3 for page 1, and
+  zero everywhere else. Every leaf is valid with R, W, X, A and D set.
+  The memory takes an address whenever no read is open and sends one beat
+  per cycle after it, so every read ends within nine cycles of its
+  address. Core 0 raises one SFENCE.VMA without operands, only after the
+  change, and holds it until done. The far end is disabled.
+
+The leaf frames are fixed values rather than free ones. The block never
+computes with a leaf frame of a 4 KiB page: it is stored and passed on,
+and only a superpage has frame bits that are checked or cleared. Any three
+distinct frames therefore give the same traces up to renaming, and 1, 2
+and 3 stand for all of them. No leaf frame is zero, so an answer built from
+a register that was never written shows up as a wrong frame.
+
+Each task reads the harness with its own property enabled (``-D
+TLB_STALE``, ``TLB_ANSWER``, ``TLB_GRANT`` or ``TLB_BOUND``) and ties
+off what it does not need. The stale and answer tasks send lookups on the
+two data ports only (``FETCH_PORTS=0``), which keeps both cores. The
+bound task raises no fence and never changes the page table
+(``FENCES=0``), because a walk overtaken by a fence is walked again and
+the bound then grows by a whole walk. After ``prep`` the script maps the
+memories to registers and gives every register that reset does not set an
+initial value of zero (``setundef -zero -init``). Reset in the first cycle
+sets every control register, so this only fixes what data registers hold
+before their first write. ABC then removes the registers that stay
+constant or equal to another one (``&scl``, ``scorr``) before the search.
+
+The harness has these flip-flops after ``prep``, ``memory_map`` and
+``opt -fast``, counted bit by bit with all four properties enabled. The
+first column is the harness as it stood before the cuts (L1s of 4 entries
+and 4 MSHRs, banks of 4 sets, 4 ways and 32 superpage entries, tracker of
+4 entries and 12 pending slots, full walk caches, 2-bit tags).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Walk caches 64 and 128, L1 4 entries and 4 MSHRs
+     - Reduced sizes
+   * - Walker pool with walk caches
+     - 49,075
+     - 4,379
+   * - L2 banks (2)
+     - 17,459
+     - 3,921
+   * - L1 TLBs (4)
+     - 11,906
+     - 6,382
+   * - Miss tracker
+     - 4,514
+     - 2,126
+   * - Scheduler
+     - 3,593
+     - 3,576
+   * - Response network, AXI read master, shootdown engine, harness
+     - 1,137
+     - 853
+   * - Total
+     - 87,684
+     - 21,237
+
+Most of what remains is payload (contexts, roots and page numbers) that
+the harness holds constant. With the zero initial values ABC removes it,
+and the models that the searches run on have 1,067 (stale) to 1,233
+(grant) registers and 6,079 to 8,548 AND gates.
 
 The whole-block model leaves out: resets after the first cycle, faults and
 superpages (every leaf is a valid 4 KiB page), stores, AMOs and U-mode
 lookups, the G stage and every context but one, ASID and address fences,
-fences from core 1 and the far end, read errors, reads answered out of
-order or in parallel, prefetch hints and tags above 3.
+fences from core 1 and the far end, read errors, reads answered late, out
+of order or in parallel, prefetch hints, a second MSHR per L1, more than
+two lookups in flight per port, and any read of a data register before its
+first write (such registers start at zero). The stale and answer tasks
+leave out lookups on the instruction ports, and the bound task leaves out
+fences.
 
 Results
 ~~~~~~~
@@ -439,17 +503,36 @@ Results
      - pdr (``axi_rd-prove``)
      - unbounded
      - pass
-   * - Every accepted lookup gets exactly one answer, equal to the
-       translation the page table gives (old or new frame for the watched
-       page); a lookup for the watched page accepted after the fence's done
-       gets the new frame; every miss reaches its bank within 16 cycles;
-       every lookup is answered within 48 cycles
+   * - A lookup for the watched page accepted after the fence's done never
+       gets the old frame
      - ``hs_tlb``
      - 2 cores, 2 banks, 2 walkers
-     - bounded search from reset (``tlb-prove``)
-     - 60 attempted
-     - not decided: no result within the time limit, steps 0 to 7
-       checked
+     - bounded search from reset, ``abc bmc3`` (``tlb-stale``)
+     - 84 asked
+     - not decided: steps 0 to 50 checked within the time limit
+   * - Every answer names a lookup of its port that is still without one, so
+       each lookup gets at most one answer, and it is the page table's
+       translation (old or new frame for the watched page)
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-answer``)
+     - 84 asked
+     - not decided: steps 0 to ANSWER_REACHED checked within the time limit
+   * - Every miss reaches its bank within 16 cycles
+       (``PORT_QUEUE_DEPTH * NUM_PORTS``), and an L1 never sends a miss for
+       an MSHR whose miss is still waiting
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
+     - 28
+     - GRANT_RESULT
+   * - Every accepted lookup is answered within 80 cycles when memory takes
+       each address at once and raises no fence
+     - ``hs_tlb``
+     - 2 cores, 2 banks, 2 walkers
+     - bounded search from reset, ``abc bmc3`` (``tlb-bound``)
+     - 84
+     - pass, bounded only
 
 The scheduler's grant bound does not hold at this size. The counterexample
 sends a prefetch miss in the first cycle after reset, and it is still
@@ -494,22 +577,44 @@ slots, and the harness stops with an error at other sizes in the bound
 task. The bound task runs Bitwuzla, which closes the induction step in
 about two minutes where Yices had not finished after five.
 
-The whole-block search runs out of time at step 8, before a miss can have
-passed the L1, the scheduler, the bank, the tracker, three reads and the way
-back. The whole-block
-properties therefore rest on the simulator's assertions in
-``dv/top/tb_top_props.sv`` and on the unit proofs.
+The whole-block searches are bounded, and none of them is a full proof.
+PDR was tried on the stale and answer properties of the reduced model and
+was stopped after two minutes at frame 13 with no output proved. K-induction
+would need invariants over every unit's registers, which the unit harnesses
+state only for the tracker. The depths follow the bounds. The bound task
+reaches step 83, where a lookup taken in the first three cycles has lived
+its 80 cycles. The same bound at 64 cycles fails at step 68, so the answer
+time of a lookup without fences lies between 65 and 80 cycles. The grant
+task reaches step 27, where a miss sent in the first eleven cycles has
+waited its 16 cycles.
 
-``make formal`` took 11 minutes with two jobs, measured on a shared
-eight-core machine and not on a two-core one. ``tlb-prove`` runs to the
-time limit on one job while the other tasks take the other, the longest
-being ``shootdown-bound``, ``sched-bound`` and ``miss_tracker-prove``.
+The stale and answer tasks ask for 84 steps, the bound of the answer
+time, and do not get there within the time limit. The stale task checks steps 0 to 50. That may hold no late answer at all:
+the ``late`` task of ``formal/tlb.sby``, which asserts that no lookup
+accepted after the fence's done is answered, found no such answer up to
+step 45 before it was stopped, and such a lookup still needs a full walk
+after the fence. They
+remain known failures, and the invariants that they state rest on the
+simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
+proofs.
+
+``make formal`` as a whole was last timed with the single whole-block task
+of the earlier harness, at 11 minutes with two jobs on a shared eight-core
+machine, and it has not been timed again. The four whole-block tasks were
+run alone on that machine under load: ``tlb-bound`` took 285 s,
+``tlb-grant`` GRANT_SECONDS, and ``tlb-stale`` and ``tlb-answer`` each run
+to the 600 s limit.
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one
-of them is reached. The whole-block harness has cover points for an answer
-and a completed fence, which are not part of ``make formal`` because they
-are not reached within the time limit either.
+of them is reached. The whole-block harness keeps cover points for an
+answer, a completed fence and a late answer in its ``cover`` task, which is
+not part of ``make formal`` because it runs on the model without the
+reductions and does not reach them within the time limit. That the
+whole-block environment lets traffic through is shown by the failing
+bound of 64 cycles instead: its trace takes lookups on all four ports,
+answers lookups of three ports at steps 67 and 68 after their walks,
+while the lookup that breaks the bound is still waiting at step 68.
 
 Coverage
 --------

@@ -502,10 +502,10 @@ These are the specification's figures. The measurements are run by
    * - grant bound
      - every request is at its bank input by its 64th cycle in the
        scheduler, counting its first cycle in the queue as the first
-     - all sixteen ports offering uniform random L2 hits; the scheduler
+     - all sixteen ports offering uniform random L2 hits. The scheduler
        keeps it while every bank opens its slot at least every other cycle
        and the misses are spread over the banks, but not when every port
-       targets one bank
+       targets one bank.
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below
@@ -579,8 +579,8 @@ broadcast that covers it is removed by that broadcast.
        and leaves its waiters out of that cycle's matching. It does not
        place an answer on a bank whose last use was a fill while a request
        that has waited 16 cycles or more is queued for that bank, until it
-       has granted a lookup there. Waiters can join
-       an answer on offer, so ``waiters`` may grow while valid is high and
+       has granted a lookup there. Waiters can join an answer on offer, so
+       ``waiters`` may grow while valid is high and
        ready low, and so may ``age``. Every other field is stable. The
        tracker compares every broadcast with the answers it holds, under the
        coverage rules of the fill report, and applies the result two cycles
@@ -595,8 +595,9 @@ broadcast that covers it is removed by that broadcast.
        combinational signal between units. The scheduler forms it from
        ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
        registered ``o_slot_open`` and its own hold register (write slot or
-       urgent lookup), in four gate levels, and it must reach the tracker within 30 % of the period
-       (500 ps) after the clock edge, wires included.
+       urgent lookup), in four gate levels, and it must reach the tracker
+       within 30 % of the period (500 ps) after the clock edge, wires
+       included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle

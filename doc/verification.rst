@@ -103,11 +103,11 @@ unit is proved alone in a harness of its own (``formal/hs_<unit>_formal.sv``)
 at the formal size of the interface specification, two cores, two banks and
 two walkers. The whole block is checked at that size in
 ``formal/hs_tlb_formal.sv``, one task per invariant, as bounded searches
-from reset (see the results for the depth each one reaches). ``make formal`` runs
-every task listed in ``formal/formal.mk`` and records one result per task in
-``build/formal/``. A task passes only when SymbiYosys reports PASS. A failed
-property, an undecided induction, an error and the time limit of
-``FORMAL_TIMEOUT`` (600 s) each fail it.
+from reset (see the results for the depth each one reaches).
+``make formal`` runs every task listed in ``formal/formal.mk`` and records
+one result per task in ``build/formal/``. A task passes only when
+SymbiYosys reports PASS. A failed property, an undecided induction, an
+error and the time limit of ``FORMAL_TIMEOUT`` (600 s) each fail it.
 
 The harnesses read the RTL through Yosys' slang front end, which defines
 ``SYNTHESIS``, so the concurrent assertions of the RTL are not part of the
@@ -368,7 +368,7 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-answer``)
      - 84 asked
-     - not decided: steps 0 to ANSWER_REACHED checked within the time limit
+     - not decided: steps 0 to 48 checked within the time limit
    * - Every miss reaches its bank within 16 cycles
        (``PORT_QUEUE_DEPTH * NUM_PORTS``), and an L1 never sends a miss for
        an MSHR whose miss is still waiting
@@ -376,7 +376,7 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
      - 28
-     - GRANT_RESULT
+     - pass, bounded only
    * - Every accepted lookup is answered within 80 cycles when memory takes
        each address at once and raises no fence
      - ``hs_tlb``
@@ -408,31 +408,32 @@ such states, which may not be reachable. Once the ranks were tightened the
 induction step no longer finished within ten minutes.
 
 The whole-block searches are bounded, and none of them is a full proof.
-PDR was tried on the stale and answer properties of the reduced model and
-was stopped after two minutes at frame 13 with no output proved. K-induction
-would need invariants over every unit's registers, which the unit harnesses
-state only for the tracker. The depths follow the bounds. The bound task
-reaches step 83, where a lookup taken in the first three cycles has lived
-its 80 cycles. The same bound at 64 cycles fails at step 68, so the answer
-time of a lookup without fences lies between 65 and 80 cycles. The grant
-task reaches step 27, where a miss sent in the first eleven cycles has
-waited its 16 cycles.
+PDR was tried on the stale property of the reduced model, and on the
+answer property of a larger cut, and was stopped after about two minutes
+at frame 12 to 13 with no output of an active port proved. K-induction
+would need invariants over the registers of every unit, which the unit
+harnesses state only for the tracker. The depths follow the bounds. The
+bound task reaches step 83, where a lookup taken in the first three cycles
+has lived its 80 cycles. The same task with a bound of 64 cycles fails at
+step 68, so for lookups taken in the first cycles the answer time without
+fences lies between 65 and 80 cycles. The grant task reaches step 27,
+where a miss sent in the first eleven cycles has waited its 16 cycles.
 
-The stale and answer tasks ask for 84 steps, the bound of the answer
-time, and do not get there within the time limit. The stale task checks steps 0 to 50. That may hold no late answer at all:
-the ``late`` task of ``formal/tlb.sby``, which asserts that no lookup
-accepted after the fence's done is answered, found no such answer up to
-step 45 before it was stopped, and such a lookup still needs a full walk
-after the fence. They
-remain known failures, and the invariants that they state rest on the
-simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
-proofs.
+The stale and answer tasks ask for 84 steps, the bound of the answer time,
+and do not get there within the time limit. The stale task checks steps 0
+to 50, which may hold no late answer at all. The ``late`` task of
+``formal/tlb.sby`` asserts that no lookup accepted after the fence's done
+is answered, and it found no such answer up to step 45 before it was
+stopped, because such a lookup still needs a whole walk after the fence.
+Both tasks remain known failures, and the invariants that they state rest
+on the simulator's assertions in ``dv/top/tb_top_props.sv`` and on the
+unit proofs.
 
 ``make formal`` as a whole was last timed with the single whole-block task
 of the earlier harness, at 11 minutes with two jobs on a shared eight-core
 machine, and it has not been timed again. The four whole-block tasks were
-run alone on that machine under load: ``tlb-bound`` took 285 s,
-``tlb-grant`` GRANT_SECONDS, and ``tlb-stale`` and ``tlb-answer`` each run
+run one or two at a time on that machine under load: ``tlb-bound`` took 285 s,
+``tlb-grant`` 194 s, and ``tlb-stale`` and ``tlb-answer`` each run
 to the 600 s limit.
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a

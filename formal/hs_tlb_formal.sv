@@ -32,7 +32,7 @@ module hs_tlb_formal
 );
 
   localparam int unsigned TAGS = 1 << TAG_BITS;
-  localparam int unsigned GRANT_BOUND = PORT_QUEUE_DEPTH * NUM_PORTS;
+  localparam int unsigned GRANT_BOUND = 64;  // the specification's figure at every size
   localparam int unsigned AGE_W = 8;
   localparam logic [PPN_W-1:0] ROOT = PPN_W'('h100);
   localparam logic [PPN_W-1:0] TABLE_1 = PPN_W'('h101);

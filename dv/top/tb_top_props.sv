@@ -4,7 +4,7 @@ module tb_top_props;
   import tb_model_pkg::*;
 
   localparam int unsigned TAGS = 1 << TAG_W;
-  localparam int unsigned GRANT_BOUND = PORT_QUEUE_DEPTH * NUM_PORTS;
+  localparam int unsigned GRANT_BOUND = 64;  // the specification's figure at every size
   localparam int unsigned AGE_W = 32;
 
   logic clk;

@@ -98,25 +98,26 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 
 - Timing: the whole-block synthesis misses setup in the netlist timing by
-  252.9 ps (an L1's `probe_port_r` to `u_array.valid_r`, the probe select
-  into the entry array), 69.2 ps in the tracker's answer round robin and
-  9.5 ps in the VS-stage walk cache's victim decode, with a total negative
-  slack of 14.0 ns, while the layout estimate meets the clock by 43 ps
-  (`make synth`). The run before, on RTL that differed only in the tracker's
-  round robin, measured -70.6 ps and -2.8 ns with the same L1 at -66.0 ps.
-  The netlist timing takes wires by fan-out before buffering, and
-  whole-block runs move by up to 150 ps in a unit's worst path, so neither
-  figure is stable. Several fixes duplicate registers and rely on the
-  synthesis keeping them (`keep` and `dont_touch` attributes). A kept
-  prefix tree in the tracker's round robin was returned to the registered
-  search, because the tracker's safety induction no longer closed in time
-  with it. Units alone: the scheduler and tracker still miss on input-port
-  paths at the block's port delays.
-  Hold is not timed before layout. Layout (`make pnr`) met setup and hold
-  at both corners in every unit alone and in the small top, on the RTL as
-  it stands but for the tracker's round robin, which has since returned to
-  the version that the run before laid out. Both gate-level tests pass on
-  the landed RTL's small-top netlist.
+  17.7 ps, in the tracker's answer round robin (`offerable_r` to
+  `u_answer_rr.grant_above_r`), with a total negative slack of 17.7 ps, while
+  the layout estimate meets the clock by 38 ps (`make synth`). Every other
+  unit meets it: the scheduler by 25.8 ps, the walker pool by 33.7 ps and the
+  L1s by 68.3 ps. The netlist timing takes wires by fan-out before
+  buffering, and whole-block runs move by up to 150 ps in a unit's worst path
+  between runs of nearly equal RTL, so the figure is not stable. The L1s
+  split their probe into one copy per four entries, which synthesis keeps
+  because each copy also follows its own entries' occupancy. A few earlier
+  fixes still rely on `dont_touch` attributes. A kept prefix tree in the
+  tracker's round robin was returned to the registered search, because the
+  tracker's safety induction no longer closed in time with it. Units alone:
+  the scheduler and tracker still miss on input-port paths at the block's
+  port delays. Hold is not timed before layout.
+- The last layout run (`make pnr`) predates the scheduler's aging cap, the
+  L1's split probe and the walk caches' fill rule and victim choice. On the
+  RTL before them it met setup and hold at both corners in every unit alone
+  and in the small top, but for the tracker's round robin, which has since
+  returned to the version that the run before laid out. The layouts were not
+  run again on the current RTL.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
@@ -128,36 +129,47 @@ Each line names the problem and its reason. Tests listed in
   only layout rule check. No LVS is run.
 - Hold margins at the fast corner are thin: 11.5 ps in the small top and the
   tracker (`make pnr`).
-- `sched:stress` (known failure): the 64-cycle grant bound is exceeded (73 to
-  80 cycles in the closure rounds) under saturating traffic with bank
-  closures, write-slot masks and walk answers, and it cannot hold when every
-  port targets one bank (289 cycles). The specification's priority lets a
-  data or prefetch request overtake an instruction request only after
-  waiting two to four times as long, and one bank grants one request per
-  cycle. The requirement states the bound for uniform random L2 hits, where
-  it holds (34 cycles). At the top level the bound is checked in one test on
-  one seed.
-- `formal:sched-bound` (known failure): the grant bound of
-  `PORT_QUEUE_DEPTH * NUM_PORTS` (16 cycles at four ports and two banks) is
-  false with every bank open. A prefetch miss sent in the first cycle after
-  reset still waits at step 19 while newer demand misses take its bank. The
-  bound needs a rule for prefetches or a larger figure at that size.
-- `formal:tlb-prove` (known failure): the whole-block bounded search at two
-  cores, two banks and two walkers checks only steps 0 to 7 in its 600 s,
-  before any walk answer, so no whole-block property is decided. The three
-  invariants rest on the concurrent assertions of `dv/top/tb_top_props.sv`,
-  which every top-level test runs, and on the unit proofs. The whole-block
-  model leaves out later resets, faults, superpages, the G stage, stores,
-  AMOs, address and ASID fences and parallel reads, and its answer bound of
-  48 cycles has never been exercised.
-- `formal:miss_tracker-bound` passes only as a bounded check from reset
-  (depth 44 against the bound of 40), not by induction.
+- The 64-cycle grant bound holds while every bank opens its slot at least
+  every other cycle, walk answers are rare next to lookups and misses spread
+  over the banks. A request that has waited 16 cycles is served ahead of the
+  class weights, oldest first. With every port on one bank the bound holds
+  only while that bank is open every cycle: 64 requests then reach the bank
+  in their 63rd cycle, and a bank closed every other cycle gives 127. The
+  walk-answer hold for urgent lookups can delay the tracker's answers for as
+  long as urgent requests keep arriving at a bank, and no bound on that delay
+  is proved. The stress test closes banks at random, outside the stated
+  condition, and passes on the seeds run, which is no guarantee.
+- `formal:sched-bound` (known failure): the 64-cycle grant bound at four
+  ports and two banks is not decided. The k-induction finds no violation
+  from reset to step 7, but its induction step fails, because no invariant
+  yet limits how many older requests wait for one bank. The supporting
+  lemma `formal:sched-head` (an urgent request older than every other queued
+  one leaves its queue within 11 cycles) is proved, in close to 500 s on a
+  loaded machine against the 600 s limit.
+- `formal:tlb-stale` and `formal:tlb-answer` (known failures): the
+  whole-block bounded searches at two cores, two banks and two walkers ask
+  for 84 steps and reach only about 50 within the 600 s limit, so neither the
+  stale-answer property nor the single and correct answer property is
+  decided. `formal:tlb-grant` and `formal:tlb-bound` pass as bounded checks
+  only. The whole-block model is reduced (one MSHR per L1, two L1 entries,
+  small banks, tracker and walk caches, one page table with fixed frames,
+  memory that answers within 9 cycles, registers that reset does not set
+  starting at zero) and leaves out later resets, faults, superpages, the G
+  stage, ASID and address fences and parallel reads, as listed in
+  `doc/verification.rst`. The three invariants also run as concurrent
+  assertions in every top-level test (`dv/top/tb_top_props.sv`).
+- The tracker's answer bound (`formal:miss_tracker-bound`) is proved at
+  two entries, two banks and two pending slots only, with no broadcasts and
+  no dropped fill reports. An entry sent to walk again has no proved bound.
 - A walk answer that waits on offer through three broadcasts is still
   dropped and walked again, because the offered answer keeps its epoch.
-  Under broadcasts two or three cycles apart every walk reads all its PTEs
-  from memory (`age_dense_broadcasts`: three reads per walk against 1.1
-  without the fences). The likely cause, walk-cache fills dropped in
-  broadcast cycles, was not checked.
+- Walk-cache and G-stage TLB fills are dropped only for a broadcast that
+  covers them (`age_dense_broadcasts`: 1.08 reads per walk under broadcasts
+  two or three cycles apart). The walk caches choose their victim a cycle
+  ahead, so an allocation just after an entry frees can evict a valid entry
+  while a free one waits. A walk overtaken by a first-stage address fence can
+  still fill walk-cache entries that the fence does not cover. The Murphi
+  model still drops these fills on any epoch change.
 - A home-bank address fence acknowledges after four cycles and a cacheable
   fill placed just before a planned set read delays that read by one slot.
   The bank's fill-age assertion sees the epoch distance modulo 16 only.
@@ -171,8 +183,10 @@ Each line names the problem and its reason. Tests listed in
   cores in order, so resets closer than `c + 2` broadcasts can starve core
   `c`'s held fence.
 - An L1 holding a lookup for a free MSHR accepts no lookup until one frees,
-  so hits stall behind it. V=1 lookups with a G stage are accepted only every
-  other cycle while all four MSHRs are busy, and ready drops for a cycle per
+  so hits stall behind it. A V=1 lookup with a G-stage-denied match holds
+  ready low for a cycle while all four MSHRs are busy, a hit that is covered
+  by a broadcast or needs a refetch keeps the answer register for a cycle,
+  which can delay a fill answer by one cycle, and ready drops for a cycle per
   fill install and per fill answer. Held fills answer before a new fill's
   waiters, so the 10-cycle L2 hit holds only while no held answer waits.
 - The L1 judges an answer by its last two broadcasts and cannot see an

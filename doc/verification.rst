@@ -106,7 +106,8 @@ the test target, one or two runs at a time. Two runs (``scenario_1`` on seed
 page of another ASID, and were run again once the model accepted them. After
 that no scoreboard check failed in any run, and no answer was wrong, lost or
 given twice. Every failing run failed only on the whole-block grant bound,
-the known failure of ``sched:stress``.
+the known failure of ``sched:stress`` at the time, which the scheduler's
+aging cap has since removed (``top:corner_4`` still trips it).
 The corner-case runs used the draw ranges before the last change to
 ``tb_corner_phase`` (one to four races and bursts a phase).
 
@@ -294,8 +295,11 @@ Environment of each harness
 * ``hs_sched`` (4 ports, 2 banks, queue depth 4): every L1 starts with four
   credits and sends a miss only with a credit in hand. Slots may close in
   any cycle. A walk answer is held until taken with a fixed bank, and only
-  its waiters may grow. The grant bound task opens every slot, sends no walk
-  answer and allows any miss traffic the credits allow.
+  its waiters may grow. The grant bound task (``sched-bound``) and the
+  oldest-request task (``sched-head``) close no bank two cycles in a row,
+  offer no walk answer within 8 cycles of the last one placed, and place at
+  most three answers naming the followed request's port. Misses may come as
+  the credits allow.
 * ``hs_resp_net`` (4 ports, 2 banks): at most one bank answer names a port
   in a cycle, which is the scheduler's placement rule.
 * ``hs_miss_tracker`` (2 banks, 2 entries, 2 pending slots, 4 ports with 2
@@ -450,13 +454,20 @@ Results
      - k-induction (``sched-credits``)
      - 7
      - pass
-   * - A request reaches its bank within 16 cycles
-       (``PORT_QUEUE_DEPTH * NUM_PORTS``) of the miss, every slot open
+   * - A request reaches its bank within 64 cycles of the miss, under the
+       bank and walk-answer condition above
      - ``hs_sched``
      - 4 ports, 2 banks
-     - bounded search from reset, ``abc bmc3`` (``sched-bound``)
-     - 20
-     - fail: counterexample at step 19
+     - k-induction (``sched-bound``)
+     - 8
+     - not decided: no violation in steps 0 to 7, induction step fails
+   * - An urgent request older than every other queued request leaves its
+       queue within 11 cycles, under the same condition
+     - ``hs_sched``
+     - 4 ports, 2 banks
+     - k-induction (``sched-head``)
+     - 14
+     - pass
    * - A bank answer reaches exactly its waiters one cycle later, with its
        own MSHR, epoch and result, and nothing in reset
      - ``hs_resp_net``
@@ -534,12 +545,14 @@ Results
      - 84
      - pass, bounded only
 
-The scheduler's grant bound does not hold at this size. The counterexample
-sends a prefetch miss in the first cycle after reset, and it is still
-waiting at step 19 while its bank takes the newer demand misses of the
-other ports, because the specification's class weights let them pass it. The invariants that the induction used to lack cannot help
-a bound that is false, so the task is a bounded search, which finds the
-trace in about two minutes.
+The scheduler's grant bound of 64 cycles is not decided at this size. The
+credits task proves that the harness's age of every queued request equals
+the scheduler's wait counter and that each queue keeps its requests in
+order, and the head task proves that the oldest urgent request leaves
+within 11 cycles. The bound task still fails its induction step, because no
+invariant yet limits how many older requests can wait for one bank ahead of
+the followed one. A bounded search from reset did not get past step 66 in 15
+minutes, so it cannot stand in for the induction.
 
 The tracker's safety properties are now a full proof. The harness states
 where every L1 miss is held (a bank offer, the two intake registers, the

@@ -529,9 +529,9 @@ Results
      - bounded search from reset, ``abc bmc3`` (``tlb-answer``)
      - 84 asked
      - not decided: steps 0 to 48 checked within the time limit
-   * - Every miss reaches its bank within 16 cycles
-       (``PORT_QUEUE_DEPTH * NUM_PORTS``), and an L1 never sends a miss for
-       an MSHR whose miss is still waiting
+   * - Every miss reaches its bank within 16 cycles, a quarter of the
+       specification's 64, and an L1 never sends a miss for an MSHR whose
+       miss is still waiting
      - ``hs_tlb``
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
@@ -617,7 +617,10 @@ of the earlier harness, at 11 minutes with two jobs on a shared eight-core
 machine, and it has not been timed again. The four whole-block tasks were
 run one or two at a time on that machine under load: ``tlb-bound`` took 285 s,
 ``tlb-grant`` 194 s, and ``tlb-stale`` and ``tlb-answer`` each run
-to the 600 s limit.
+to the 600 s limit. The grant task checks 16 cycles rather than the
+specification's 64, because a bounded check counts only with a depth beyond
+its bound, and a search for the 64-cycle bound had reached only step 37
+after 142 s, each step taking longer than the one before.
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one

@@ -1597,7 +1597,6 @@ package tb_env_pkg;
   // A leaf changed and fenced a few cycles after a walk read it
   class tb_race_item;
     rand int unsigned delay;
-    rand int unsigned delay_weight;
     rand int unsigned ports;
     rand int unsigned first_port;
     rand int unsigned page;          // 4 KiB page inside the leaf
@@ -1605,11 +1604,13 @@ package tb_env_pkg;
     rand int unsigned core;
     int unsigned      pages;
 
+    // The caller names the delay's range in turn, because weights drawn
+    // through a variable left the shortest delay empty in Verilator
+    int unsigned      delay_class;
     constraint c_delay {
-      delay_weight < 8;
-      (delay_weight < 2) -> delay == 0;
-      (delay_weight inside {[2:4]}) -> delay inside {[1:4]};
-      (delay_weight > 4) -> delay inside {[5:16]};
+      (delay_class == 0) -> delay == 0;
+      (delay_class == 1) -> delay inside {[1:4]};
+      (delay_class == 2) -> delay inside {[5:16]};
     }
     constraint c_lookups {
       ports inside {[1:4]};

@@ -11,6 +11,7 @@
   leaf_rec_t local_leaf[2][GLOBAL_PAGES];
   int        races_seen;       // races whose walk read the leaf
   int        races_old;        // races answered after the write with the old leaf
+  int        races_drawn;
   int        bursts_together;  // bursts with two or more lookups accepted in one cycle
 
   function automatic leaf_rec_t last_leaf();
@@ -195,6 +196,8 @@
     end
     if (!found) return;
     race.pages = leaf.scope.level == 0 ? 1 : 8;
+    race.delay_class = races_drawn % 3;
+    races_drawn++;
     if (!race.randomize()) begin
       sb.fail("race: randomize failed");
       return;

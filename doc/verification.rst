@@ -107,8 +107,10 @@ page of another ASID, and were run again once the model accepted them. After
 that no scoreboard check failed in any run, and no answer was wrong, lost or
 given twice. Every failing run failed only on the whole-block grant bound,
 the known failure of ``sched:stress``.
-The corner-case runs used the draw ranges before the last change to
-``tb_corner_phase`` (one to four races and bursts a phase).
+The corner-case sweeps ran on an earlier draw, with one to four races and
+bursts a phase and the race delay weighted through a variable. Seed 4004
+first stopped at the watchdog of 400,000 cycles after 18 of its 20 phases,
+and passed once long runs raised the watchdog with the phase count.
 
 .. list-table::
    :header-rows: 1
@@ -126,9 +128,8 @@ The corner-case runs used the draw ranges before the last change to
    * - ``scenario_1``
      - 4001 to 4004
      - 20
-     - 1
-     - 2 (4001, 4002), and 4004 stopped at the watchdog of 400,000 cycles
-       after 18 of its 20 phases, which the long runs now raise
+     - 2
+     - 2 (4001, 4002)
    * - ``random``
      - 2001 to 2020
      - one run

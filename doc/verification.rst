@@ -560,6 +560,13 @@ draw trips the whole-block grant property. The one missed arm is the
 no point: the two packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold
 only continuous assignments and instances.
 
+The corner-case covergroups (``cg_misaligned``, ``cg_split``, ``cg_race``,
+``cg_global`` and ``cg_burst``, 36 bins) were added later. We read them from
+a merge of the coverage build's runs of ``corner_1`` to ``corner_3`` alone,
+which hit every one of them and pass. The whole ``make coverage`` was not
+run again after they were added, so the line, branch and bin totals here
+are those of the earlier run.
+
 The top-level covergroups hit all 149 of their bins. The tests
 ``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the
 random tests leave empty: an AMO answered with an access fault on the final

@@ -106,10 +106,12 @@ the test target, one or two runs at a time. Two runs (``scenario_1`` on seed
 page of another ASID, and were run again once the model accepted them. After
 that no scoreboard check failed in any run, and no answer was wrong, lost or
 given twice. Every failing run failed only on the whole-block grant bound,
-the known failure of ``sched:stress`` at the time, which the scheduler's
-aging cap has since removed (``top:corner_4`` still trips it).
-The corner-case runs used the draw ranges before the last change to
-``tb_corner_phase`` (one to four races and bursts a phase).
+on the RTL before the scheduler's aging cap, which has since removed the
+known failure of ``sched:stress`` (``top:corner_4`` still trips the bound).
+The corner-case sweeps ran on an earlier draw, with one to four races and
+bursts a phase and the race delay weighted through a variable. Seed 4004
+first stopped at the watchdog of 400,000 cycles after 18 of its 20 phases,
+and passed once long runs raised the watchdog with the phase count.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +129,8 @@ The corner-case runs used the draw ranges before the last change to
    * - ``scenario_1``
      - 4001 to 4004
      - 20
-     - 1
-     - 2 (4001, 4002), and 4004 stopped at the watchdog of 400,000 cycles
-       after 18 of its 20 phases, which the long runs now raise
+     - 2
+     - 2 (4001, 4002)
    * - ``random``
      - 2001 to 2020
      - one run
@@ -703,6 +704,13 @@ draw trips the whole-block grant property. The one missed arm is the
 48 or 32 entries takes. ``build/cov/uncovered.txt`` names it. Four files have
 no point: the two packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold
 only continuous assignments and instances.
+
+The corner-case covergroups (``cg_misaligned``, ``cg_split``, ``cg_race``,
+``cg_global`` and ``cg_burst``, 36 bins) were added later. We read them from
+a merge of the coverage build's runs of ``corner_1`` to ``corner_3`` alone,
+which hit every one of them and pass. The whole ``make coverage`` was not
+run again after they were added, so the line, branch and bin totals here
+are those of the earlier run.
 
 The top-level covergroups hit all 149 of their bins. The tests
 ``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the

@@ -14,6 +14,8 @@ module tb_sched;
   localparam int unsigned ANSWER_W = $bits(hs_pkg::walk_ans_t);
   localparam int unsigned MISS_W = $bits(hs_pkg::miss_req_t);
   localparam longint WATCHDOG_CYCLES = 200000;
+  localparam int unsigned SWEEP_FULL_FROM = 30;  // hot bank's miss queue full, from reset
+  localparam int unsigned SWEEP_FULL_TO = 70;
 
   // DUT
   logic                          clk;
@@ -105,6 +107,9 @@ module tb_sched;
   int answer_percent;
   int prefetch_percent;
   int hot_bank;  // -1 for uniform banks
+  int hot_percent;  // share of the misses sent to the hot bank
+  bit sweep;  // banks open every other cycle, as in a sweep after reset
+  longint sweep_start;
   int reset_hold;
   int directed_port;  // one request on this port after reset, or -1
   int directed_bank;
@@ -124,6 +129,10 @@ module tb_sched;
   longint answers_held;  // cycles a walk answer waits for an urgent lookup
   bit fill_after[BANKS];
   longint requests_dropped_by_reset;
+  longint hot_first[$];  // first queue cycle of each hot bank request
+  longint hot_open[$];  // cycles the hot bank's slot was open
+  longint hot_idle;  // open hot bank slots left empty while a request was due
+  longint hot_worst_wait;
 
   task automatic fail(input string what);
     failures++;
@@ -331,8 +340,10 @@ module tb_sched;
     for (int p = 0; p < PORTS; p++) begin
       bit send = reset_burst || pick_percent(miss_percent) || (!rst_n && directed_port == p);
       if (next_rst_n && credits[p] > 0 && send) begin
-        int       bank = (hot_bank >= 0) ? hot_bank : int'($urandom_range(BANKS - 1, 0));
+        int       bank;
         request_t request;
+        if (hot_bank >= 0 && (hot_percent >= 100 || pick_percent(hot_percent))) bank = hot_bank;
+        else bank = int'($urandom_range(BANKS - 1, 0));
         if (!rst_n && directed_port == p) begin
           bank          = directed_bank;
           latency_id    = next_id;
@@ -348,6 +359,7 @@ module tb_sched;
         request.first        = cycle + 2;
         request.payload      = next_miss[p];
         outstanding[next_id] = request;
+        if (sweep && bank == hot_bank) hot_first.push_back(request.first);
         credits[p]--;
         next_id++;
       end
@@ -355,6 +367,18 @@ module tb_sched;
     if (next_rst_n) reset_burst = 1'b0;
 
     for (int b = 0; b < BANKS; b++) next_open[b] = !pick_percent(close_percent);
+
+    // Banks open every other cycle, as in the sweep after reset. The hot
+    // bank's miss queue fills for a while and closes half of its open slots.
+    if (sweep) begin
+      for (int b = 0; b < BANKS; b++) begin
+        next_open[b] = (cycle + 1) % 2 == 0;
+        if (b == hot_bank && cycle + 1 >= sweep_start + SWEEP_FULL_FROM
+            && cycle + 1 < sweep_start + SWEEP_FULL_TO && (cycle + 1) % 4 == 0) begin
+          next_open[b] = 1'b0;
+        end
+      end
+    end
 
     // the tracker holds an answer until it is taken
     if (!next_rst_n) begin
@@ -429,6 +453,7 @@ module tb_sched;
           if (expect_id[b] == latency_id) latency_seen = cycle - outstanding[expect_id[b]].driven;
           if (waited > worst_wait) worst_wait = waited;
           check(waited < BOUND, $sformatf("id %0d waited %0d cycles", expect_id[b], waited));
+          if (sweep && b == hot_bank && waited > hot_worst_wait) hot_worst_wait = waited;
           outstanding.delete(expect_id[b]);
           grants++;
           window_grants++;
@@ -439,6 +464,19 @@ module tb_sched;
       // this cycle's matching
       nominate();
       match(walk_ans_valid, answer_bank, walk_ans.waiters.valid[PORTS-1:0]);
+
+      // HOT BANK SLOTS
+      // A request can be at its bank three cycles after it enters its queue.
+      if (sweep && slot_open[hot_bank]) begin
+        automatic bit due = 1'b0;
+        hot_open.push_back(cycle);
+        for (int p = 0; p < PORTS; p++) begin
+          foreach (queue_q[p][i]) begin
+            if (queue_q[p][i].bank == hot_bank && cycle - queue_q[p][i].first >= 2) due = 1'b1;
+          end
+        end
+        if (due && !match_lookup[hot_bank]) hot_idle++;
+      end
       check(walk_ans_ready == match_place, $sformatf(
             "walk answer ready %0b, expected %0b", walk_ans_ready, match_place));
       for (int b = 0; b < BANKS; b++) begin
@@ -525,6 +563,53 @@ module tb_sched;
         round, miss_percent, close_percent, answer_percent, prefetch_percent, hot_bank, worst_wait);
   endtask
 
+  // Giving each open slot to the oldest request that can take it reaches the
+  // least worst wait of any order, since every request is held to one bound.
+  function automatic longint least_worst_wait();
+    longint firsts[$];
+    longint worst = 0;
+    int     next = 0;
+    firsts = hot_first;
+    firsts.sort();
+    foreach (hot_open[k]) begin
+      if (next < firsts.size() && hot_open[k] - firsts[next] >= 2) begin
+        if (hot_open[k] + 1 - firsts[next] > worst) worst = hot_open[k] + 1 - firsts[next];
+        next++;
+      end
+    end
+    if (next < firsts.size()) return -1;
+    return worst;
+  endfunction
+
+  task automatic run_sweep();
+    longint least;
+    miss_percent   = 0;
+    close_percent  = 0;
+    answer_percent = 0;
+    hot_bank       = 0;
+    hot_percent    = 30;
+    hot_first.delete();
+    hot_open.delete();
+    hot_idle       = 0;
+    hot_worst_wait = 0;
+    reset_for(2, 1'b0);
+    sweep_start  = cycle;
+    sweep        = 1'b1;
+    miss_percent = 100;
+    run(4);
+    miss_percent = 0;
+    run(3 * BOUND);
+    least = least_worst_wait();
+    $display("sched: sweep, %0d requests for bank %0d, %0d open slots, worst wait %0d, least any order reaches %0d, %0d slots idle",
+             hot_first.size(), hot_bank, hot_open.size(), hot_worst_wait, least, hot_idle);
+    check(hot_idle == 0, "hot bank slot left empty while a request was due");
+    check(least > 0 && hot_worst_wait <= least, "hot bank requests not served oldest first");
+    sweep       = 1'b0;
+    hot_bank    = -1;
+    hot_percent = 100;
+    drain();
+  endtask
+
   task automatic drain();
     miss_percent   = 0;
     close_percent  = 0;
@@ -550,6 +635,8 @@ module tb_sched;
     answer_percent = 0;
     prefetch_percent = 0;
     hot_bank = -1;
+    hot_percent = 100;
+    sweep = 1'b0;
     reset_burst = 1'b0;
     reset_hold = 3;
     directed_port = -1;
@@ -621,6 +708,12 @@ module tb_sched;
       drain();
       $display("sched: %0d cycles a walk answer waited for an urgent lookup", answers_held);
       check(answers_held > 0, "no walk answer waited for an urgent lookup");
+    end
+
+    // Misses on every port after a reset, nearly half for one bank, while
+    // the banks sweep. The bank cannot take them within the grant bound.
+    if ($test$plusargs("sweep")) begin
+      run_sweep();
     end
 
     $display("sched: %0d grants, %0d requests dropped by resets", grants,

@@ -31,6 +31,10 @@ bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.
 head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=3
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 prep -top hs_sched_formal
+# The harness invariants are proven by the credits task on every trace of
+# the harness, and this task only adds assumptions, so they are assumed
+# here. The solver then checks one property at each step.
+head: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_oldest_granted %d
 
 [files]
 rtl/hs_pkg.sv

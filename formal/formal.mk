@@ -6,7 +6,7 @@ FORMAL_PROOFS := \
   tlb-stale tlb-answer tlb-grant tlb-bound \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
-  sched-slots sched-credits sched-bound sched-cover \
+  sched-slots sched-credits sched-bound sched-head sched-cover \
   shootdown-prove shootdown-bound shootdown-cover \
   miss_tracker-prove miss_tracker-bound miss_tracker-cover
 FORMAL_TIMEOUT ?= 600

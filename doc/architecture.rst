@@ -160,8 +160,19 @@ At four ports and two banks, with no bank closed in two cycles in a row, no
 walk answer offered within eight cycles of the last one placed, and at most
 three placed answers naming the port, a request that is urgent and older
 than every other queued request leaves its queue within 11 cycles (formal
-task ``sched-head``, k-induction). The 64-cycle bound itself is not decided
-at that size (formal task ``sched-bound``).
+task ``sched-head``, k-induction, with the harness invariants assumed from
+the ``sched-credits`` proof). The 64-cycle bound itself is not decided at
+that size (formal task ``sched-bound``).
+
+After a reset the banks sweep their sets and open only every other cycle,
+and a full L2 miss queue closes more slots. Misses sent together after the
+reset can then exceed what one bank takes within the bound. A bank open
+every other cycle takes about 30 requests in 64 cycles, and each further
+closed slot costs two cycles. In ``top:corner_4``, 29 requests reach bank 0
+within five cycles and six of its slots close, so the last one is at the
+bank in its 69th cycle under any order. The unit case ``sched:sweep``
+repeats this and checks that the scheduler leaves no slot empty and reaches
+the least worst wait.
 
 With every port on one bank the bound cannot hold in general. Sixteen ports
 with four credits each keep 64 requests waiting for that bank, and a bank

@@ -139,6 +139,11 @@ Each line names the problem and its reason. Tests listed in
   long as urgent requests keep arriving at a bank, and no bound on that delay
   is proved. The stress test closes banks at random, outside the stated
   condition, and passes on the seeds run, which is no guarantee.
+- `sched:sweep` and `top:corner_4` (known failures): after a reset the
+  banks sweep their sets and open every other cycle, and when about 30
+  misses reach one bank together its last request is at the bank after 64
+  cycles under any order (78 cycles in `sched:sweep`, 69 in `top:corner_4`).
+  The scheduler leaves no open slot empty there.
 - `formal:sched-bound` (known failure): the 64-cycle grant bound at four
   ports and two banks is not decided. The k-induction finds no violation
   from reset to step 7, but its induction step fails, because no invariant

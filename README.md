@@ -149,8 +149,10 @@ Each line names the problem and its reason. Tests listed in
   from reset to step 7, but its induction step fails, because no invariant
   yet limits how many older requests wait for one bank. The supporting
   lemma `formal:sched-head` (an urgent request older than every other queued
-  one leaves its queue within 11 cycles) is proved, in close to 500 s on a
-  loaded machine against the 600 s limit.
+  one leaves its queue within 11 cycles) is proved, with the harness
+  invariants assumed from the `sched-credits` proof, in 215 s beside one
+  other solver run. On a fully loaded machine it may come near the 600 s
+  limit.
 - `formal:tlb-stale` and `formal:tlb-answer` (known failures): the
   whole-block bounded searches at two cores, two banks and two walkers ask
   for 84 steps and reach only about 50 within the 600 s limit, so neither the

@@ -466,7 +466,8 @@ Results
        queue within 11 cycles, under the same condition
      - ``hs_sched``
      - 4 ports, 2 banks
-     - k-induction (``sched-head``)
+     - k-induction, harness invariants assumed from ``sched-credits``
+       (``sched-head``)
      - 14
      - pass
    * - A bank answer reaches exactly its waiters one cycle later, with its

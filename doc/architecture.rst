@@ -101,6 +101,10 @@ have to be fetched again.
 
 A fill is installed one cycle after it arrives, through the compare port of
 that cycle, and the install removes the matching entries of its own size.
+A fill kept in the arrival cycle of a broadcast is checked against that
+broadcast when it is installed. If the broadcast covers it, the install is
+dropped but still takes its entry, which is left invalid even when it is the
+rotating victim of a full array.
 Stage 2 takes the answer register for every hit and every local answer,
 before it knows whether a broadcast covers the hit or the G stage denies it.
 Such a hit leaves the register empty for that cycle. Fill answers use the

@@ -141,10 +141,13 @@ module hs_l1_array
     end
   end
 
+  // A dropped install still takes its victim, because the tag and result
+  // are written there. With the array full the victim holds a valid entry,
+  // whose valid bit must be cleared with it.
   always_comb begin
     valid_nxt = valid_r & ~(covered_r | replaced);
-    if (i_install_valid && !i_install_drop) begin
-      valid_nxt[victim] = 1'b1;
+    if (i_install_valid) begin
+      valid_nxt[victim] = !i_install_drop;
     end
   end
 
@@ -207,6 +210,11 @@ module hs_l1_array
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_read_first));
   a_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_read_first & ~valid_r) == '0);
+  a_drop_clears_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_install_valid && i_install_drop |=> !valid_r[$past(
+      victim
+  )]);
   for (genvar span = 0; span < PROBES; span++) begin : g_span_check
     a_span_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -862,6 +862,8 @@ module tb_l1_tlb
   int unsigned count_filtered_hit;
   int unsigned count_inv_in_drain;
   int unsigned count_replaced;
+  int unsigned dropped_installs;
+  int unsigned dropped_left_valid;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -872,6 +874,20 @@ module tb_l1_tlb
       count_filtered_hit   += (dut.s1_valid_r && dut.read_hit && dut.read_covered) ? 1 : 0;
       count_inv_in_drain   += (dut.inv_valid_r && dut.drain_busy) ? 1 : 0;
       count_replaced       += (dut.u_array.replaced != '0) ? 1 : 0;
+    end
+  end
+
+  // a dropped install leaves its victim invalid
+  logic                        drop_r;
+  logic [$clog2(ENTRIES)-1:0] drop_victim_r;
+
+  always @(posedge clk) begin
+    drop_r        <= rst_n && dut.install_valid && dut.install_drop;
+    drop_victim_r <= dut.u_array.victim;
+    if (rst_n && dut.install_valid && dut.install_drop) dropped_installs++;
+    if (rst_n && drop_r && dut.u_array.valid_r[drop_victim_r]) begin
+      dropped_left_valid++;
+      check(0, $sformatf("dropped install left entry %0d valid", drop_victim_r));
     end
   end
 
@@ -1243,6 +1259,49 @@ module tb_l1_tlb
       fence_on_fill       = 1;
       fence_on_fill_delay = offset;
       for (int count = 0; count < 6; count++) directed_queue.push_back(request);
+      wait_idle(1000);
+      fill_delay_min = 2;
+      fill_delay_max = 30;
+    end
+  endtask
+
+  // A fill that arrives with a covering broadcast is installed as a drop in
+  // the next cycle. With the array full, that install lands on the rotating
+  // victim, which must come out invalid rather than keep its old valid bit
+  // under the stale tag.
+  task automatic directed_full_drop();
+    lookup_req_t request;
+    lookup_req_t target;
+    int          index;
+    int          target_index;
+    int unsigned drops;
+    for (int round = 0; round < 3; round++) begin
+      wait_idle(3000);
+      if (!find_request(FAULT_NONE, 0, target, target_index)) return;
+      flush_all();
+
+      // fill the array with other pages
+      for (int attempt = 0; attempt < 40 * ENTRIES && !(&dut.u_array.valid_r); attempt++) begin
+        if (!find_request(FAULT_NONE, 0, request, index)) break;
+        if (index == target_index) continue;
+        issue(request, 1);
+        wait_idle(500);
+      end
+      check(&dut.u_array.valid_r, $sformatf("full drop round %0d: the array did not fill", round));
+
+      // miss on the target with a fence in the fill's cycle
+      drops               = dropped_installs;
+      fill_delay_min      = 20;
+      fill_delay_max      = 20;
+      queued_target       = target_index;
+      fence_on_fill       = 1;
+      fence_on_fill_delay = 0;
+      for (int count = 0; count < 3; count++) directed_queue.push_back(target);
+      wait_idle(1000);
+      check(dropped_installs > drops, $sformatf("full drop round %0d: no install was dropped", round));
+
+      // the page again, which must not hit the dropped install
+      issue(target, 2);
       wait_idle(1000);
       fill_delay_min = 2;
       fill_delay_max = 30;
@@ -1638,6 +1697,7 @@ module tb_l1_tlb
     directed_hit_under_miss(1);
     directed_fence_race();
     directed_drain_fence();
+    directed_full_drop();
     directed_pressure();
 
     // random traffic with invalidations and resets

@@ -272,8 +272,10 @@ written yet.
        passes its bound of 2,000 cycles with three reads per walk and a
        longest lookup of 779 cycles, the same as before the change. A count
        in a probe run showed no answer walked again in this test, before or
-       after, so its extra reads do not come from the tracker. That they are
-       walk-cache fills dropped in broadcast cycles was not checked.
+       after, so its extra reads do not come from the tracker. A later count
+       found every walk-cache line fill dropped and 746 of 1,152 walk-cache
+       lookups cancelled in broadcast cycles. Fills are now dropped only for
+       a broadcast that covers them, and the test reads 1.08 PTEs per walk.
    * - R15
      - Under saturating misses with bank closures and walk answers, sixteen
        ports waited 73 to 80 cycles, because a data or prefetch miss passes an
@@ -295,3 +297,27 @@ written yet.
        that the oldest urgent request is served within 11 cycles at four
        ports and two banks. The formal task ``sched-bound`` does not decide
        the 64-cycle bound yet.
+   * - R16
+     - Fences two or three cycles apart that cover no walk-cache entry
+       dropped every walk-cache line fill and cancelled lookups in
+       broadcast cycles, so every walk read all its PTEs (three reads per
+       walk against 1.08).
+     - performance
+     - A walk-cache line or G-stage TLB entry is dropped only for a
+       broadcast that covers it, judged per line and per entry.
+     - Walker pool unit test (dense cases under unrelated broadcasts, and
+       sweeps of a covering broadcast across a line fill and a G-stage
+       fill), ``top:age_dense_broadcasts``.
+   * - R17
+     - An L1 fill kept in the arrival cycle of a covering broadcast is
+       installed as a drop in the next cycle. The drop held back only the
+       new valid bit, so in a full array the rotating victim kept its old
+       valid bit under the dropped translation's tag. Lookups of that page
+       then hit the stale translation after the fence had completed, which
+       breaks the first invariant. Found by ``top:corner_4``.
+     - high
+     - A dropped install leaves its entry invalid, also when it is the
+       rotating victim of a full array (assertion ``a_drop_clears_victim``).
+     - L1 unit test (``directed_full_drop``: a full array and a covering
+       fence in the fill's own cycle, with a check of the victim's valid
+       bit), ``top:corner_4``.

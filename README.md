@@ -196,6 +196,10 @@ Each line names the problem and its reason. Tests listed in
   which can delay a fill answer by one cycle, and ready drops for a cycle per
   fill install and per fill answer. Held fills answer before a new fill's
   waiters, so the 10-cycle L2 hit holds only while no held answer waits.
+- The L1 unit testbench's own scoreboard did not see the stale hits of the
+  dropped-install fault of design review row R17. Only the valid-bit check
+  of its directed case catches it, and on the current draws no top-level
+  test reproduces it.
 - The L1 judges an answer by its last two broadcasts and cannot see an
   answer sixteen or more broadcasts old, because the epoch wraps. It relies
   on the bank stamping answers two cycles before the L1 sees them.

@@ -28,7 +28,8 @@ written in SystemVerilog for 600 MHz on ASAP7.
   pages, tagged by ASID and VMID. A hit is answered two cycles after
   acceptance, with four misses outstanding and hits under them.
 - Request scheduler with port queues, shift-based aging and a three-stage
-  Candidate-Conflict matcher over the four L2 banks.
+  Candidate-Conflict matcher over the four L2 banks. A request that has
+  waited 16 cycles is served ahead of the class weights, oldest first.
 - Four L2 banks of 512 4 KiB entries (4-way, in RAM) and 32 superpage entries
   each, holding combined guest-virtual to host-physical translations.
 - Miss tracker with 32 entries and a 32-deep pending queue, coalescing misses
@@ -97,21 +98,24 @@ The measurement tests fail when a figure misses its target.
 Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 
-- Timing: the whole-block synthesis misses setup in the netlist timing by
-  17.7 ps, in the tracker's answer round robin (`offerable_r` to
-  `u_answer_rr.grant_above_r`), with a total negative slack of 17.7 ps, while
-  the layout estimate meets the clock by 38 ps (`make synth`). Every other
-  unit meets it: the scheduler by 25.8 ps, the walker pool by 33.7 ps and the
-  L1s by 68.3 ps. The netlist timing takes wires by fan-out before
-  buffering, and whole-block runs move by up to 150 ps in a unit's worst path
-  between runs of nearly equal RTL, so the figure is not stable. The L1s
-  split their probe into one copy per four entries, which synthesis keeps
-  because each copy also follows its own entries' occupancy. A few earlier
-  fixes still rely on `dont_touch` attributes. A kept prefix tree in the
-  tracker's round robin was returned to the registered search, because the
-  tracker's safety induction no longer closed in time with it. Units alone:
-  the scheduler and tracker still miss on input-port paths at the block's
-  port delays. Hold is not timed before layout.
+- Timing: the whole-block synthesis misses setup in the netlist timing.
+  Two runs on RTL that differs only in one L1 valid-bit select gave
+  -17.7 ps and -204.7 ps, both in the tracker's answer round robin
+  (`offerable_r` to `u_answer_rr.grant_above_r`), with total negative slacks
+  of 17.7 ps and 9.7 ns. In the second run the scheduler's nomination
+  (-88.7 ps) and a bank's set-read copy (-8.3 ps) miss as well, where the
+  first run measured +25.8 ps and +121.8 ps. The layout estimate meets the
+  clock in both, by 38 ps and 13 ps (`make synth`). The netlist timing
+  takes wires by fan-out before buffering, and whole-block runs move by up
+  to 190 ps in a unit's worst path between runs of nearly equal RTL, so
+  neither figure is stable. The L1s split their probe into one copy per four
+  entries, which synthesis keeps because each copy also follows its own
+  entries' occupancy. A few earlier fixes still rely on `dont_touch`
+  attributes. A kept prefix tree in the tracker's round robin was returned
+  to the registered search, because the tracker's safety induction no
+  longer closed in time with it. Units alone: the scheduler and tracker
+  still miss on input-port paths at the block's port delays. Hold is not
+  timed before layout.
 - The last layout run (`make pnr`) predates the scheduler's aging cap, the
   L1's split probe and the walk caches' fill rule and victim choice. On the
   RTL before them it met setup and hold at both corners in every unit alone

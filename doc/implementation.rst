@@ -51,11 +51,11 @@ described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,160,753
+     - 1,186,131
      - none
      - ``make synth``
    * - Flip-flops
-     - 234,253
+     - 234,638
      - none
      - ``make synth``
    * - Macros
@@ -63,38 +63,40 @@ described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 173,725 um\ :sup:`2`
+     - 176,109 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -252.9 ps
+     - -204.7 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -14.0 ns
+     - -9.7 ns
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +43 ps
+     - +13 ps
      - 0 ps or more
      - ``make synth``
 
 The setup target is met by the layout estimate and missed by the netlist
-timing. Before repair, 6,169 nets exceed the slew limit and 315 the
+timing. Before repair, 5,505 nets exceed the slew limit and 184 the
 capacitance limit, because synthesis leaves the buffering of wide nets to
-layout. Of 239,049 endpoints, 395 are untimed. They are write-data pins of
+layout. Of 239,434 endpoints, 395 are untimed. They are write-data pins of
 the macros that the wrappers tie to zero to pad a word to the macro width.
 
-Runs of the whole block are not stable to better than about 150 ps in a
+Runs of the whole block are not stable to better than about 190 ps in a
 unit's worst path. The synthesis trades spare time for area against its own
 estimate, and a small change of the text draws the cells anew, so a path that
-met in one run missed by 100 ps or more in the next with the same RTL. The
-figures above are those of one run on the RTL as it stands. The run before
-it, whose RTL differed only in the tracker's answer round robin (a kept
-prefix tree, since returned to the registered search because the tracker's
-safety induction no longer closed in time with it), measured -70.6 ps and
--2.83 ns in the netlist timing and +9 ps by the layout estimate, with the
-same L1 RTL at -66.0 ps. Several fixes duplicate a register so
+met in one run missed by 100 ps or more in the next with nearly the same
+RTL. The figures above are those of one run on the RTL as it stands. The run
+before it, on RTL that differed only in one select of the L1's valid bits,
+measured -17.7 ps (the same tracker path) and -17.7 ps in total in the
+netlist timing and +38 ps by the layout estimate, with the scheduler at
++25.8 ps, a bank at +121.8 ps and the L1s at +68.3 ps. In the second run
+synthesis built the tracker's prefix OR of the requests above the last grant
+as a ripple chain of about twenty gates, where the RTL writes it in log
+depth, and then drove a select of 38 loads from it. Several fixes duplicate a register so
 that each copy drives fewer pins, and keep the copies apart with ``keep`` or
 ``dont_touch`` attributes, because synthesis would otherwise merge equal
 registers again.
@@ -114,44 +116,44 @@ index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_l1_tlb``
-     - -252.9
-     - ``g_l1[15].u_l1_tlb.probe_port_r``
-     - ``g_l1[15].u_l1_tlb.u_array.valid_r``
    * - ``hs_miss_tracker``
-     - -69.2
+     - -204.7
      - ``u_miss_tracker.offerable_r``
      - ``u_miss_tracker.u_answer_rr.g_registered.grant_above_r``
-   * - ``hs_walker_pool``
-     - -9.5
-     - ``u_walker_pool.u_pwc.victim_r``
-     - ``u_walker_pool.u_pwc.victim_line_r``
    * - ``hs_sched``
-     - 19.5
-     - ``u_sched.u_rank.o_list_port``
-     - ``u_sched.g_queue[13].u_queue.o_nominee_taken``
+     - -88.7
+     - ``u_sched.g_queue[13].u_queue.valid_r``
+     - ``u_sched.g_queue[13].u_queue.o_nominee_rival``
    * - ``hs_l2_bank``
-     - 150.7
-     - ``g_bank[2].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[2].u_l2_bank.set_splintered_r``
+     - -8.3
+     - ``g_bank[1].u_l2_bank.u_inv_ctrl.read_r``
+     - ``g_bank[1].u_l2_bank.set_v_copy_r``
+   * - ``hs_walker_pool``
+     - 18.4
+     - ``u_walker_pool.status_r``
+     - ``u_walker_pool.check_beat_r``
+   * - ``hs_l1_tlb``
+     - 54.2
+     - ``g_l1[7].u_l1_tlb.u_miss.waiter_access_r``
+     - ``g_l1[7].u_l1_tlb.answer_r``
+   * - output ports
+     - 426.7
+     - ``g_l1[7].u_l1_tlb.u_miss.install_valid_r``
+     - ``o_lookup_ready[7]``
    * - ``hs_shootdown``
-     - 310.8
+     - 441.0
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
-   * - output ports
-     - 324.5
-     - ``g_l1[10].u_l1_tlb.u_miss.state_r``
-     - ``o_lookup_ready[10]``
    * - ``hs_axi_rd``
-     - 368.0
-     - ``i_axi_arready``
-     - ``u_axi_rd.ar_addr_r``
+     - 622.2
+     - ``i_axi_rid``
+     - ``u_axi_rd.busy_r``
    * - ``hs_resp_net``
-     - 748.2
+     - 728.7
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
-The layout estimate meets the clock with 43 ps to spare. No
+The layout estimate meets the clock with 13 ps to spare. No
 signal between units is combinational except the scheduler's walk-answer
 ready (see the interface specification, walk answer row), so the chain from
 the engine's broadcast through the banks' slot signals into the scheduler
@@ -160,10 +162,9 @@ and the tracker that set the earlier layout estimate is gone.
 L1 alone
 ~~~~~~~~
 
-The whole-block figures above were measured before the L1's compare and
-answer paths were reworked, and the whole block has not been synthesized
-since. The L1's worst path there ran from its probe select through every
-entry's compare into the valid bits. We changed the L1 in these ways:
+Before the L1's compare and answer paths were reworked, the L1's worst
+path in the whole block ran from its probe select through every entry's
+compare into the valid bits (-252.9 ps). We changed the L1 in these ways:
 
 - Every four entries read their own copy of the probe through a select
   register of their own, so no select or probe bit drives more than a few
@@ -207,15 +208,16 @@ The layout estimate is not a stable figure for the L1 alone. Synthesis spends
 spare time on area until its own estimate is nearly met, and in our runs on
 nearly equal RTL it ranged from 1 to 104 ps. The instruction L1 (32 entries)
 is not a run of ``make synth-units``.
-The walker pool's row is from the RTL before its walk caches chose their
-next victim from registers alone. On the current RTL the walker pool
+
+Before the walk caches chose their next victim from registers alone, the
+whole block's worst walker-pool path ran through the VS-stage walk cache's
+victim decode (-9.5 ps). On the current RTL the walker pool
 synthesized alone (``make synth-units``) meets setup with 126.2 ps in the
 netlist timing and 22.8 ps by the layout estimate. Its worst inner paths are
 the G-stage TLB's victim choice at +126.5 ps and the VS-stage walk cache's
 line state at +350.8 ps. On the RTL before, the same run gave +75.3 ps for
 the walk cache's victim choice and +103.9 ps for the G-stage TLB's. The
-whole block and the walker pool's layout have not been run on the current
-RTL.
+walker pool's layout has not been run on the current RTL.
 
 Storage
 ~~~~~~~

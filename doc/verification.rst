@@ -211,19 +211,19 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_l2_latency``)
    * - L2 hit throughput, lookups at the bank inputs
      - at least 3.4 per cycle
-     - 3.73
+     - 3.74
      - ``make test`` (``top:measure_l2_throughput``)
    * - longest wait from scheduler queue to bank, throughput load
      - at most 64 cycles
-     - 34 (mean 10.2)
+     - 25 (mean 10.2)
      - ``make test`` (``top:measure_l2_throughput``)
    * - longest acceptance-to-answer time at the ports, throughput load
      - none
-     - 53
+     - 44
      - ``make test`` (``top:measure_l2_throughput``)
    * - reads per nested 4 KiB walk
      - at most 2.5
-     - 2.09
+     - 2.10
      - ``make test`` (``top:measure_walk``)
    * - cycles per completed walk
      - at most 20

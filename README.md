@@ -77,17 +77,17 @@ The tool flow and the tool behind each step are described in
 |---|---|---|---|
 | L2 hit latency, acceptance to answer at the port | at most 10 cycles | 10 | `make test` (top:measure_l2_latency) |
 | L2 hit latency, L1 driving the miss to the fill at the L1 | at most 8 cycles | 7 | `make test` (top:measure_l2_latency) |
-| L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.73 | `make test` (top:measure_l2_throughput) |
-| longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 34 (mean 10.2) | `make test` (top:measure_l2_throughput) |
-| longest acceptance-to-answer time, same load | none | 53 | `make test` (top:measure_l2_throughput) |
-| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.09 | `make test` (top:measure_walk) |
-| cycles per completed walk, walk workload | at most 20 | 16.2 | `make test` (top:measure_walk) |
+| L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.74 | `make test` (top:measure_l2_throughput) |
+| longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 25 (mean 10.2) | `make test` (top:measure_l2_throughput) |
+| longest acceptance-to-answer time, same load | none | 44 | `make test` (top:measure_l2_throughput) |
+| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
+| cycles per completed walk, walk workload | at most 20 | 16.3 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 | at most 400 cycles | 268 (mean 262.8) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 268 (mean 262.5) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -252.9 ps (an L1's probe select into the entry array); -70.6 ps in the run before | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +43 ps | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the landed RTL but for the tracker's round robin; both gate-level tests pass on the landed RTL | `make pnr` |
+| ASID-wide sync, worst of 100 | at most 400 cycles | 268 (mean 262.9) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 267 (mean 262.2) | `make test` (top:measure_sync) |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -204.7 ps and -17.7 ps in two runs on nearly equal RTL, both in the tracker's answer round robin | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +13 ps and +38 ps in the same two runs | `make synth` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the RTL before the scheduler's aging cap and the L1 and walk-cache changes; not run on the current RTL | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.9 % of branches, 149 of 149 covergroup bins | `make coverage` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 

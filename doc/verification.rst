@@ -227,7 +227,7 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_walk``)
    * - cycles per completed walk
      - at most 20
-     - 16.2
+     - 16.3
      - ``make test`` (``top:measure_walk``)
    * - single-address sync, worst of 100
      - at most 40 cycles
@@ -235,11 +235,11 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_sync``)
    * - ASID-wide sync, worst of 100
      - at most 400 cycles
-     - 268 (mean 262.8)
+     - 268 (mean 262.9)
      - ``make test`` (``top:measure_sync``)
    * - HFENCE.GVMA by address (VMID-wide), worst of 100
      - at most 400 cycles
-     - 268 (mean 262.5)
+     - 267 (mean 262.2)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

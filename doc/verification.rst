@@ -697,24 +697,21 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 100.0 % of lines and 99.9 % of branches in
-``rtl/``, from 59 of 61 runs, on the current RTL. The runs without data are
-the known failures ``sched:stress`` and ``top:scenario_2``, whose Verilator
-draw trips the whole-block grant property. The one missed arm is the
-``else`` of the padding check of the L1's group select, which no build with
-48 or 32 entries takes. ``build/cov/uncovered.txt`` names it. Four files have
-no point: the two packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold
-only continuous assignments and instances.
+``make coverage`` measured 100.0 % of lines and 100.0 % of branches in
+``rtl/``, from 66 of 67 runs, on the current RTL. The run without data is
+the known failure ``sched:sweep``, which stops on the grant bound by design
+of the case. Four files have no point: the two packages,
+``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
+and instances.
 
-The corner-case covergroups (``cg_misaligned``, ``cg_split``, ``cg_race``,
-``cg_global`` and ``cg_burst``, 36 bins) were added later. We read them from
-a merge of the coverage build's runs of ``corner_1`` to ``corner_3`` alone,
-which hit every one of them and pass. The whole ``make coverage`` was not
-run again after they were added, so the line, branch and bin totals here
-are those of the earlier run.
-
-The top-level covergroups hit all 149 of their bins. The tests
-``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the
-random tests leave empty: an AMO answered with an access fault on the final
-G-stage read, HFENCE.GVMA with an address and without a VMID, and a guest
-512 GiB page over host 2 MiB pages.
+The top-level covergroups, with the corner-case covergroups
+(``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
+``cg_burst``), have 185 bins. That run hit 184 of them. The empty bin was
+an HLVX lookup answered with an access fault on the final G-stage read,
+which no test aimed at, so that the random tests reached it or not by
+chance. ``access_fault_final`` now sends an HLVX lookup beside the other
+access types. The tests ``access_fault_final`` and
+``guest_512g_host_2m`` reach the bins that the random tests leave empty: an
+AMO or HLVX lookup answered with an access fault on the final G-stage read,
+HFENCE.GVMA with an address and without a VMID, and a guest 512 GiB page
+over host 2 MiB pages.

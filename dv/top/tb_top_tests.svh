@@ -1690,7 +1690,7 @@
     axi.jitter = 0;
     reset_block(5);
 
-    // Every access type, as U and as S with SUM
+    // Every access type and HLVX, as U and as S with SUM
     for (int round = 0; round < 2; round++)
       for (int i = 0; i < 4; i++) begin
         bit [63:0] page;
@@ -1702,6 +1702,10 @@
           request.access = access_e'(access);
           single(2 * ((i + access) % NUM_CORES), request, latency);
         end
+        request.access = ACCESS_LOAD;
+        request.hlvx = 1'b1;
+        single(2 * ((i + 3) % NUM_CORES), request, latency);
+        request.hlvx = 1'b0;
         request.access = ACCESS_FETCH;
         request.sum = 1'b0;
         request.priv_s = 1'b0;

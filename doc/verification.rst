@@ -614,12 +614,12 @@ Both tasks remain known failures, and the invariants that they state rest
 on the simulator's assertions in ``dv/top/tb_top_props.sv`` and on the
 unit proofs.
 
-``make formal`` as a whole was last timed with the single whole-block task
-of the earlier harness, at 11 minutes with two jobs on a shared eight-core
-machine, and it has not been timed again. The four whole-block tasks were
-run one or two at a time on that machine under load: ``tlb-bound`` took 285 s,
-``tlb-grant`` 194 s, and ``tlb-stale`` and ``tlb-answer`` each run
-to the 600 s limit. The grant task checks 16 cycles rather than the
+In the last ``make ci`` run, with every check on eight jobs of a shared
+eight-core machine, the longest formal tasks took these times: ``tlb-bound``
+284 s, ``sched-head`` 259 s, ``tlb-grant`` 232 s, ``shootdown-bound`` 210 s,
+``miss_tracker-prove`` 144 s and ``miss_tracker-bound`` 126 s, while
+``tlb-stale`` and ``tlb-answer`` ran to the 600 s limit (steps 51 and 48).
+``make formal`` alone was not timed. The grant task checks 16 cycles rather than the
 specification's 64, because a bounded check counts only with a depth beyond
 its bound, and a search for the 64-cycle bound had reached only step 37
 after 142 s, each step taking longer than the one before.

@@ -59,7 +59,7 @@ make test        # unit and top-level tests on fixed seeds, with the measurement
 make elab        # synthesis lint: latches, loops, undriven and multiply driven nets
 make mutants     # the mutant table (deliberate test bugs) against its tests
 make formal      # SymbiYosys proofs of the scheduler, response network,
-                 # tracker, shootdown engine and AXI read master
+                 # tracker, shootdown engine, AXI read master and small block
 make coverage    # Verilator line and branch coverage of every testbench
 make model       # Murphi models of the invalidation protocol and the bank pipeline
 make synth       # full-size synthesis and timing (outside CI)

@@ -706,11 +706,11 @@ and instances.
 
 The top-level covergroups, with the corner-case covergroups
 (``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
-``cg_burst``), have 185 bins. That run hit 184 of them. The empty bin was
-an HLVX lookup answered with an access fault on the final G-stage read,
-which no test aimed at, so that the random tests reached it or not by
-chance. ``access_fault_final`` now sends an HLVX lookup beside the other
-access types. The tests ``access_fault_final`` and
+``cg_burst``), have 185 bins, and the run hit all of them. One of them, an
+HLVX lookup answered with an access fault on the final G-stage read, was
+empty in the run before, because no test aimed at it and the random tests
+reached it or not by chance. ``access_fault_final`` now sends an HLVX
+lookup beside the other access types. The tests ``access_fault_final`` and
 ``guest_512g_host_2m`` reach the bins that the random tests leave empty: an
 AMO or HLVX lookup answered with an access fault on the final G-stage read,
 HFENCE.GVMA with an address and without a VMID, and a guest 512 GiB page

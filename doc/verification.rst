@@ -332,7 +332,8 @@ Environment of each harness
   the specification's rules still hold at that size. L1s have 2 entries
   and 1 MSHR, banks 2 sets of 2 ways, 2 superpage entries and a 2-deep miss
   queue, and the tracker 2 entries and 2 pending slots, which cover the 4
-  MSHRs. The walk cache and the G-stage TLB have 2 entries each. Reset is
+  MSHRs. The walk cache and the G-stage TLB have 4 entries each, the least
+  their pseudo-LRU takes. Reset is
   only at the start. Lookups use one Sv39 context (ASID 0, S mode, loads
   on data ports and fetches on instruction ports) on two pages, one per
   bank. A lookup is held until taken and carries the lowest tag of its
@@ -371,7 +372,9 @@ The harness has these flip-flops after ``prep``, ``memory_map`` and
 ``opt -fast``, counted bit by bit with all four properties enabled. The
 first column is the harness as it stood before the cuts (L1s of 4 entries
 and 4 MSHRs, banks of 4 sets, 4 ways and 32 superpage entries, tracker of
-4 entries and 12 pending slots, full walk caches, 2-bit tags).
+4 entries and 12 pending slots, full walk caches, 2-bit tags). The second
+column was counted with walk caches of 2 entries, before they were set to
+4, and was not counted again.
 
 .. list-table::
    :header-rows: 1
@@ -619,6 +622,9 @@ eight-core machine, the longest formal tasks took these times: ``tlb-bound``
 284 s, ``sched-head`` 259 s, ``tlb-grant`` 232 s, ``shootdown-bound`` 210 s,
 ``miss_tracker-prove`` 144 s and ``miss_tracker-bound`` 126 s, while
 ``tlb-stale`` and ``tlb-answer`` ran to the 600 s limit (steps 51 and 48).
+Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
+``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
+while ``tlb-stale`` and ``tlb-answer`` were not run again.
 ``make formal`` alone was not timed. The grant task checks 16 cycles rather than the
 specification's 64, because a bounded check counts only with a depth beyond
 its bound, and a search for the 64-cycle bound had reached only step 37

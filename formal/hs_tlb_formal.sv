@@ -13,8 +13,8 @@ module hs_tlb_formal
     parameter  int unsigned BANK_MISS_DEPTH = 2,
     parameter  int unsigned TRACKER_ENTRIES = 2,
     parameter  int unsigned PENDING_DEPTH   = 2,
-    parameter  int unsigned PWC_ENTRIES     = 2,
-    parameter  int unsigned GTLB_ENTRIES    = 2,
+    parameter  int unsigned PWC_ENTRIES     = 4,  // the pseudo-LRU takes four or more
+    parameter  int unsigned GTLB_ENTRIES    = 4,
     parameter  int unsigned ANSWER_BOUND    = 80,
     localparam int unsigned NUM_PORTS       = 2 * NUM_CORES,
     parameter  bit          FETCH_PORTS     = 1'b1,  // instruction ports send lookups

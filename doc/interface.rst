@@ -477,6 +477,15 @@ Where requests meet
 * A fill against an invalidation: a walk overtaken by an overlapping
   invalidation fills nothing and is walked again, so its answer is the
   mapping in memory after the invalidation.
+* A walk against broadcasts that do not cover it: a miss is walked again
+  only after a broadcast that covers its page, ASID or VMID under the
+  coverage rules of the fill report. Broadcasts that cover nothing of it,
+  in any number and at any rate, never make it walk twice, and its answer
+  waits at the scheduler for at most two usable slots of its home bank.
+* Several misses on one page and context, in one cycle or while the page's
+  walk is in flight: exactly one walk starts for them, and every waiter gets
+  its answer. A later miss that arrives after that walk's answer has left
+  the tracker may start a new walk.
 * Fences from several cores and from the far end at once: each completes, in
   an order that is free. None is lost or merged with another core's.
 
@@ -576,28 +585,33 @@ broadcast that covers it is removed by that broadcast.
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)
      - Valid and ready. The scheduler takes it when it places it on a bank
-       and leaves its waiters out of that cycle's matching. It does not
-       place an answer on a bank whose last use was a fill while a request
-       that has waited 16 cycles or more is queued for that bank, until it
-       has granted a lookup there. Waiters can join an answer on offer, so
-       ``waiters`` may grow while valid is high and
-       ready low, and so may ``age``. Every other field is stable. The
-       tracker compares every broadcast with the answers it holds, under the
-       coverage rules of the fill report, and applies the result two cycles
-       after the broadcast arrives. A broadcast that misses an answer not yet
-       offered sets its ``epoch`` to the broadcast's epoch and is not counted
-       in its ``age``. ``age`` counts, saturating, the broadcasts since
-       ``epoch`` that the tracker has not yet applied and every broadcast
-       while the answer is on offer. A broadcast that covers a held answer
-       sets its ``age`` to seven. An answer is never first offered with an
-       ``age`` of ``ANSWER_AGE_LIMIT`` or more, nor after a broadcast that
-       covers it has been applied. ``i_walk_ans_ready`` is the one
-       combinational signal between units. The scheduler forms it from
-       ``o_walk_ans_valid``, the two low bits of ``tag.vpn``, the home bank's
-       registered ``o_slot_open`` and its own hold register (write slot or
-       urgent lookup), in four gate levels, and it must reach the tracker
-       within 30 % of the period (500 ps) after the clock edge, wires
-       included.
+       and leaves its waiters out of that cycle's matching. A usable slot of
+       a bank is a cycle that follows one in which the bank drove
+       ``o_slot_open`` high, other than the cycle after a fill without fault
+       to that bank. The scheduler places an answer in the first usable slot
+       of its home bank, with one exception. When the bank's last use was a
+       fill and a request that has waited 16 cycles or more is queued for the
+       bank, one usable slot is kept for a lookup. The hold ends after that
+       slot whether or not a lookup took it, so an answer on offer is placed
+       at the latest in the second usable slot of its home bank that it sees.
+       Waiters can join an answer on offer, so ``waiters`` may grow while
+       valid is high and ready low. The tracker compares every broadcast with
+       the answers it holds, on offer or not, under the coverage rules of the
+       fill report, and applies the result two cycles after the broadcast
+       arrives. A broadcast that misses an answer sets its ``epoch`` to the
+       broadcast's epoch and is not counted in its ``age``, so ``epoch`` may
+       advance while the answer is on offer. ``age`` counts, saturating, the
+       broadcasts since ``epoch`` that the tracker has not yet applied. A
+       broadcast that covers a held answer sets its ``age`` to seven, so the
+       bank drops the fill and the tracker walks the miss again. An answer is
+       never first offered with an ``age`` of ``ANSWER_AGE_LIMIT`` or more,
+       nor after a broadcast that covers it has been applied. Every other
+       field is stable. ``i_walk_ans_ready`` is the one combinational signal
+       between units. The scheduler forms it from ``o_walk_ans_valid``, the
+       two low bits of ``tag.vpn``, the home bank's registered
+       ``o_slot_open`` and its own hold register (write slot or urgent
+       lookup), in four gate levels, and it must reach the tracker within
+       30 % of the period (500 ps) after the clock edge, wires included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle

@@ -563,6 +563,136 @@ module tb_l1_tlb
     return request;
   endfunction
 
+  // L1 CONTENT MODEL
+  // Every translation that the L1 may hold, from the fills it must keep. A
+  // broadcast that covers an entry removes it at the acknowledge, so from the
+  // acknowledge cycle on no answer may come from it. The coverage rules are the
+  // least the specification asks for, so the model holds at least what the L1 does.
+  typedef struct {
+    int               version;
+    logic [VPN_W-1:0] vpn;          // base at the entry's size
+    level_e           level;
+    level_e           guest_level;
+    entry_tag_t       tag;          // context of the miss, VPN zero
+    logic             is_global;
+    logic             fault;
+    bit               covered;      // by a broadcast not yet acknowledged
+  } held_t;
+
+  held_t              held[int][$];  // by region, -1 for unmapped pages
+  inv_t               heard[$];      // the L1's broadcast history, newest last
+  logic [EPOCH_W-1:0] held_epoch;
+  miss_req_t          fill_miss;     // the miss that the driven fill answers
+  int                 fill_region;
+  int                 fill_version;
+  int unsigned        held_fills;
+  int unsigned        held_drops;
+  int unsigned        held_removed;
+  int unsigned        held_hits;
+
+  function automatic bit held_covered(fence_t fence, held_t entry);
+    if (fence.kind == FENCE_SFENCE_VMA) begin
+      if (entry.tag.v) return 0;
+    end else begin
+      if (!entry.tag.v) return 0;
+      if (fence.kind == FENCE_HFENCE_GVMA) return !fence.has_vmid || fence.vmid == entry.tag.vmid;
+      // a VVMA may remove Bare VS-stage entries but does not cover them
+      if (!fence.has_vmid || fence.vmid != entry.tag.vmid || entry.tag.vs_bare) return 0;
+    end
+    if (fence.has_asid && (entry.is_global || fence.asid != entry.tag.asid)) return 0;
+    // a fault is covered by every fence of its context, an address fence by the guest leaf
+    if (fence.has_addr && !entry.fault &&
+        ((vpn_of(fence.addr) ^ entry.vpn) & size_mask(entry.guest_level)) != '0) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Kept when the fill's epoch is the L1's, or the history holds every
+  // broadcast since and none covers the fill.
+  function automatic bit held_keeps(held_t entry, logic [EPOCH_W-1:0] fill_epoch);
+    int unsigned behind;
+    behind = int'(EPOCH_W'(held_epoch - fill_epoch));
+    if (behind == 0) return 1;
+    if (behind > L1_HISTORY || behind > heard.size()) return 0;
+    for (int back = 1; back <= int'(behind); back++) begin
+      if (held_covered(heard[heard.size()-back].fence, entry)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void held_fill(l1_fill_t arrived);
+    held_t entry;
+    int    region;
+    region            = fill_region;
+    entry.version     = fill_version;
+    entry.fault       = arrived.result.fault != FAULT_NONE;
+    entry.level       = entry.fault ? LEVEL_4K : arrived.result.xlate.level;
+    entry.guest_level = entry.fault ? LEVEL_4K : arrived.result.xlate.guest_level;
+    entry.is_global   = !entry.fault && arrived.result.xlate.is_global;
+    entry.vpn         = fill_miss.vpn & size_mask(entry.level);
+    entry.tag         = ctx_tag(fill_miss.ctx, '0);
+    entry.covered     = 0;
+    if (!held_keeps(entry, arrived.epoch)) begin
+      held_drops++;
+      return;
+    end
+    held_fills++;
+    if (held.exists(region)) begin
+      for (int index = 0; index < held[region].size(); index++) begin
+        if (!held[region][index].covered && held[region][index].version == entry.version &&
+            held[region][index].vpn == entry.vpn && held[region][index].level == entry.level &&
+            held[region][index].tag == entry.tag) begin
+          return;
+        end
+      end
+    end
+    held[region].push_back(entry);
+  endfunction
+
+  function automatic void held_broadcast(inv_t broadcast);
+    foreach (held[region]) begin
+      for (int index = 0; index < held[region].size(); index++) begin
+        if (held_covered(broadcast.fence, held[region][index])) held[region][index].covered = 1;
+      end
+    end
+    heard.push_back(broadcast);
+    if (heard.size() > L1_HISTORY) void'(heard.pop_front());
+    held_epoch = broadcast.epoch;
+  endfunction
+
+  function automatic void held_acknowledge();
+    foreach (held[region]) begin
+      for (int index = held[region].size() - 1; index >= 0; index--) begin
+        if (held[region][index].covered) begin
+          held[region].delete(index);
+          held_removed++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void held_reset();
+    held.delete();
+    heard.delete();
+    held_epoch = '0;
+  endfunction
+
+  // Whether some entry that the L1 may hold gives this answer.
+  function automatic bit held_gives(lookup_req_t request, int region, lookup_rsp_t got);
+    logic [VPN_W-1:0] vpn;
+    entry_tag_t       tag;
+    vpn = vpn_of(request.vaddr);
+    tag = ctx_tag(ctx_normalize(request.ctx), '0);
+    if (!held.exists(region)) return 0;
+    for (int index = 0; index < held[region].size(); index++) begin
+      if (((held[region][index].vpn ^ vpn) & size_mask(held[region][index].level)) != '0) continue;
+      if (region < 0 && held[region][index].tag != tag) continue;
+      if (model_answer(request, region, held[region][index].version) == got) return 1;
+    end
+    return 0;
+  endfunction
+
   // SCOREBOARD
   typedef struct {
     bit           busy;
@@ -622,6 +752,12 @@ module tb_l1_tlb
       return;
     end
 
+    // hits and fill answers alike come from an entry that the L1 may hold
+    if (cycle == entry.accepted + 2) held_hits++;
+    check(held_gives(entry.request, entry.region, got),
+          $sformatf("tag %0d %s %p accepted in cycle %0d: no translation that the L1 may hold gives it (region %0d)",
+                    got.tag, (cycle == entry.accepted + 2) ? "hit" : "answer", got, entry.accepted, entry.region));
+
     if (entry.region < 0) begin
       expected = model_answer(entry.request, -1, 0);
       check(answer_matches(got, expected),
@@ -659,6 +795,8 @@ module tb_l1_tlb
     walk_result_t result;       // for a snapshot, taken when the miss arrived
     logic         from_walk;
     logic [EPOCH_W-1:0] epoch;
+    int           region;       // translation of a snapshot, -1 for an unmapped page
+    int           version;
   } miss_entry_t;
 
   miss_entry_t        misses[MSHRS];
@@ -719,6 +857,8 @@ module tb_l1_tlb
     entry.epoch     = epoch;
     index           = find_region(request.ctx, request.vpn);
     entry.result    = walk_answer(request.ctx, request.vpn, index, current_version(index), entry.from_walk);
+    entry.region    = index;
+    entry.version   = current_version(index);
     misses[request.mshr] = entry;
   endfunction
 
@@ -797,6 +937,7 @@ module tb_l1_tlb
     end
     inv_pending = 0;
     inv_region  = -1;
+    held_reset();
   endfunction
 
   // MONITOR
@@ -821,7 +962,11 @@ module tb_l1_tlb
         inv_pending = 0;
         inv_region  = -1;
         invs_done++;
+        held_acknowledge();
       end
+      // a fill in a broadcast cycle is judged before the broadcast and then covered by it
+      if (fill_valid) held_fill(fill);
+      if (inv_valid) held_broadcast(inv);
       if (answer_valid) begin
         check(last_answer_cycle != cycle, "two answers in one cycle");
         last_answer_cycle = cycle;
@@ -924,14 +1069,19 @@ module tb_l1_tlb
       fill_valid     = 1'b1;
       fill.mshr      = MSHR_W'(due_index);
       fill.from_walk = entry.from_walk;
+      fill_miss = entry.request;
       if (entry.snapshot) begin
-        fill.result = entry.result;
-        fill.epoch  = entry.epoch;
+        fill.result  = entry.result;
+        fill.epoch   = entry.epoch;
+        fill_region  = entry.region;
+        fill_version = entry.version;
       end else begin
-        index       = find_region(entry.request.ctx, entry.request.vpn);
-        fill.result = walk_answer(entry.request.ctx, entry.request.vpn, index, current_version(index),
-                                  entry.from_walk);
-        fill.epoch  = epoch;
+        index        = find_region(entry.request.ctx, entry.request.vpn);
+        fill.result  = walk_answer(entry.request.ctx, entry.request.vpn, index, current_version(index),
+                                   entry.from_walk);
+        fill.epoch   = epoch;
+        fill_region  = index;
+        fill_version = current_version(index);
       end
       // A forced epoch is older than the one the translation was read in,
       // and stays within the sixteen that the L1 can tell apart, so that a
@@ -1268,14 +1418,20 @@ module tb_l1_tlb
   // A fill that arrives with a covering broadcast is installed as a drop in
   // the next cycle. With the array full, that install lands on the rotating
   // victim, which must come out invalid rather than keep its old valid bit
-  // under the stale tag.
+  // under the stale tag. One lookup waits on the miss, so that no held answer
+  // sends the miss again, whose install would replace the stale entry before
+  // the page is looked up after the acknowledge.
+  int unsigned full_drop_exposed;
+
   task automatic directed_full_drop();
     lookup_req_t request;
     lookup_req_t target;
     int          index;
     int          target_index;
     int unsigned drops;
-    for (int round = 0; round < 3; round++) begin
+    int unsigned misses;
+    full_drop_exposed = 0;
+    for (int round = 0; round < 4; round++) begin
       wait_idle(3000);
       if (!find_request(FAULT_NONE, 0, target, target_index)) return;
       flush_all();
@@ -1291,21 +1447,25 @@ module tb_l1_tlb
 
       // miss on the target with a fence in the fill's cycle
       drops               = dropped_installs;
+      misses              = misses_seen;
       fill_delay_min      = 20;
       fill_delay_max      = 20;
       queued_target       = target_index;
       fence_on_fill       = 1;
       fence_on_fill_delay = 0;
-      for (int count = 0; count < 3; count++) directed_queue.push_back(target);
+      directed_queue.push_back(target);
       wait_idle(1000);
       check(dropped_installs > drops, $sformatf("full drop round %0d: no install was dropped", round));
+      if (misses_seen == misses + 1) full_drop_exposed++;
 
-      // the page again, which must not hit the dropped install
+      // the page again, which the scoreboard fails if it hits the dropped install
       issue(target, 2);
       wait_idle(1000);
       fill_delay_min = 2;
       fill_delay_max = 30;
     end
+    check(full_drop_exposed != 0, "full drop: every round sent the miss again before the page was looked up");
+    $display("tb_l1_tlb: full drop: %0d of 4 rounds looked the page up with no miss sent again", full_drop_exposed);
   endtask
 
   // With every MSHR busy on slow misses, hits to a cached page are still
@@ -1666,6 +1826,9 @@ module tb_l1_tlb
     in_reset          = 1;
     after_reset       = 0;
     history_cases     = 0;
+    fill_region       = -1;
+    fill_version      = 0;
+    held_reset();
     lookup_valid      = 1'b0;
     lookup            = '0;
     miss_credit       = 1'b0;
@@ -1734,6 +1897,8 @@ module tb_l1_tlb
              count_hit, count_park, count_cached_refetch, count_fill_refetch, count_filtered_hit,
              count_inv_in_drain, count_replaced);
     $display("tb_l1_tlb: %0d epoch history cases", history_cases);
+    $display("tb_l1_tlb: content model: %0d fills kept, %0d dropped, %0d entries removed by broadcasts, %0d hits checked",
+             held_fills, held_drops, held_removed, held_hits);
     $display("l1_tlb: %0d passed, %0d failed", passed, failed);
     $finish;
   end

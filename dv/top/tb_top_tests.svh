@@ -2075,6 +2075,7 @@
       "walk_fence_loop": test_walk_fence_loop();
       "fill_broadcast_cycle": test_fill_broadcast_cycle();
       "hit_broadcast_cycle": test_hit_broadcast_cycle();
+      "l1_dropped_install": test_l1_dropped_install();
       "scenario_1", "scenario_2", "scenario_3", "scenario_4": test_random_scenario(0);
       "corner_1", "corner_2", "corner_3", "corner_4": test_random_scenario(1);
       "access_fault_final": test_access_fault_final();

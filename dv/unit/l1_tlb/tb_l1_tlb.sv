@@ -590,14 +590,15 @@ module tb_l1_tlb
   int unsigned        held_removed;
   int unsigned        held_hits;
 
-  function automatic bit held_covered(fence_t fence, held_t entry);
+  // A VVMA covers no Bare VS-stage entry, so it cannot make the L1 drop such a
+  // fill, but the interface specification has it remove them as well.
+  function automatic bit held_covered(fence_t fence, held_t entry, bit removing);
     if (fence.kind == FENCE_SFENCE_VMA) begin
       if (entry.tag.v) return 0;
     end else begin
       if (!entry.tag.v) return 0;
       if (fence.kind == FENCE_HFENCE_GVMA) return !fence.has_vmid || fence.vmid == entry.tag.vmid;
-      // a VVMA may remove Bare VS-stage entries but does not cover them
-      if (!fence.has_vmid || fence.vmid != entry.tag.vmid || entry.tag.vs_bare) return 0;
+      if (!fence.has_vmid || fence.vmid != entry.tag.vmid || (entry.tag.vs_bare && !removing)) return 0;
     end
     if (fence.has_asid && (entry.is_global || fence.asid != entry.tag.asid)) return 0;
     // a fault is covered by every fence of its context, an address fence by the guest leaf
@@ -616,7 +617,7 @@ module tb_l1_tlb
     if (behind == 0) return 1;
     if (behind > L1_HISTORY || behind > heard.size()) return 0;
     for (int back = 1; back <= int'(behind); back++) begin
-      if (held_covered(heard[heard.size()-back].fence, entry)) return 0;
+      if (held_covered(heard[heard.size()-back].fence, entry, 0)) return 0;
     end
     return 1;
   endfunction
@@ -653,7 +654,7 @@ module tb_l1_tlb
   function automatic void held_broadcast(inv_t broadcast);
     foreach (held[region]) begin
       for (int index = 0; index < held[region].size(); index++) begin
-        if (held_covered(broadcast.fence, held[region][index])) held[region][index].covered = 1;
+        if (held_covered(broadcast.fence, held[region][index], 1)) held[region][index].covered = 1;
       end
     end
     heard.push_back(broadcast);

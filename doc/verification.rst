@@ -721,3 +721,104 @@ lookup beside the other access types. The tests ``access_fault_final`` and
 AMO or HLVX lookup answered with an access fault on the final G-stage read,
 HFENCE.GVMA with an address and without a VMID, and a guest 512 GiB page
 over host 2 MiB pages.
+
+L1 TLB
+------
+
+The L1 unit testbench (``tb_l1_tlb``) plays the scheduler, the banks and the
+shootdown engine around one ``hs_l1_tlb`` with 48 entries. Its translations
+come from a table of regions, and a broadcast that changes a region adds a
+version of it. The scoreboard checks every answer in two ways:
+
+* against the versions of its region that are live when it is answered. A
+  version that a covering broadcast replaced stops being live in the cycle of
+  that broadcast's acknowledge.
+* against a model of what the L1 may hold. Every answer that the L1 does not
+  settle alone must be the answer of an entry of the model that matches the
+  lookup's page and context.
+
+A fill enters the model when the L1 must keep it, that is, when its epoch is
+the L1's or when the last ``L1_HISTORY`` broadcasts are all those since its
+epoch and none of them covers it. A fill that arrives in a broadcast cycle is
+judged before that broadcast and is then covered by it like any entry. A
+broadcast marks the entries it covers, and they leave the model in the cycle
+of its acknowledge. We use the least coverage that the interface
+specification asks for, so the model holds at least what the L1 holds. The
+one addition is that HFENCE.VVMA removes the entries of its VMID made with a
+Bare VS stage, which it does not cover. The model fails a hit on an entry
+that a completed broadcast removed, even when the page still gives the same
+answer, and a hit on anything never filled. It reads none of the L1's state.
+
+The directed case ``directed_full_drop`` fills the array, lets one lookup
+miss on a page whose fill arrives with a broadcast that covers it, and looks
+the page up again after the acknowledge. Only one lookup waits on the miss.
+With more, the broadcast removes their held answers, the L1 sends the miss
+again, and that install replaces a stale entry before the page is looked up.
+
+The top-level test ``l1_dropped_install`` builds the same case through the
+whole block. Port 0's L1 is filled with 48 pages that it has not seen, and
+one lookup misses on a new page. Once the walk has read the new page's leaf,
+the leaf is remapped and core 3 fences the page by address. The fence is
+first valid 2 to 25 cycles after the leaf read, one offset a round. The test
+watches the fill net at the L1 (``u_resp_net.o_fill_valid``) and the L1's
+``i_inv_valid``, and it fails unless some round has the fill and the
+broadcast at the L1 in one cycle with no miss sent again. Each round then
+looks up the new page and every page of the array, the victim's included,
+and the scoreboard checks the answers against the reference model. On the
+current RTL one round reaches the alignment, with the fence 10 cycles after
+the leaf read (``make test-one TEST=top:l1_dropped_install``).
+
+.. list-table:: Current RTL
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Content model
+   * - ``l1_tlb:1``
+     - 254,648 checks passed, none failed
+     - 17,570 fills kept, 679 dropped, 13,983 hits checked
+   * - ``l1_tlb:2``
+     - 269,262 checks passed, none failed
+     - 18,215 fills kept, 652 dropped, 15,756 hits checked
+   * - ``top:l1_dropped_install``
+     - 3,593 checks passed, none failed
+     - alignment in 1 of 24 rounds
+
+Dropped install as a deliberate test bug
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To see whether these checks catch the fault of design review row R17, we
+reverted its fix in ``rtl/hs_l1_array.sv`` on a copy of the tree, as a
+deliberate test bug that was never committed, and ran the three runs there.
+Every run failed.
+
+.. list-table:: Fix reverted
+   :header-rows: 1
+
+   * - Run
+     - Checks failed
+     - How it was caught
+   * - ``l1_tlb:1``
+     - 21
+     - In each of the four rounds of ``directed_full_drop`` the two lookups
+       after the acknowledge hit the dropped translation and failed both the
+       model ("no translation that the L1 may hold gives it") and the
+       version check. The first, at cycle 3130, was accepted in cycle 3128.
+       The valid-bit check failed five times, first at cycle 3126, once of
+       them in the random traffic with no lookup of the page to follow.
+   * - ``l1_tlb:2``
+     - 22
+     - As on seed 1, first at cycle 4869. Two more hits on the last round's
+       stale entry (cycles 10762 and 11622) were page faults that the new
+       version gives as well, so only the model failed them.
+   * - ``top:l1_dropped_install``
+     - 1, and the assertions ``a_no_stale`` and ``a_answer_legal``
+     - The round with the fence 10 cycles after the leaf read met the
+       broadcast in cycle 8404. The new page's lookup, accepted in cycle
+       8411 after the fence had completed, hit the L1 two cycles later and
+       returned the old frame (``ppn`` 0x60001b8 where the model gives
+       0x7000008).
+
+The unit runs used the parameter of the data ports only, and the top-level
+test fills a data port, so the 32-entry instruction array was not run with
+the fix reverted.

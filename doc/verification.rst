@@ -808,7 +808,8 @@ Every run failed.
        them in the random traffic with no lookup of the page to follow.
    * - ``l1_tlb:2``
      - 22
-     - As on seed 1, first at cycle 4869. Two more hits on the last round's
+     - As on seed 1, with the first failing hit at cycle 4869 and the
+       valid-bit check failing four times. Two more hits on the last round's
        stale entry (cycles 10762 and 11622) were page faults that the new
        version gives as well, so only the model failed them.
    * - ``top:l1_dropped_install``

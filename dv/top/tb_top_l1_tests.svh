@@ -1,11 +1,4 @@
   // L1 DROPPED INSTALL
-  // Port 0's L1 is filled with fresh pages, and then one lookup misses on a
-  // new page. Once the walk has read that page's leaf, the leaf is remapped
-  // and core 3 fences the page, so that the fill and the fence's broadcast may
-  // reach the L1 in one cycle. The fence is swept over the cycles after the
-  // leaf read. A round with that alignment installs the fill as a drop on the
-  // rotating victim of a full array, and the lookups after the fence must get
-  // the new mapping.
   localparam int L1_DROP_PORT = 0;
   localparam int L1_DROP_CORE = 3;
   localparam int L1_DROP_PAGES = L1D_ENTRIES;
@@ -43,6 +36,8 @@
     return L1_DROP_BASE + (64'(round * (L1_DROP_PAGES + 1) + page) << 12);
   endfunction
 
+  // A fill that meets the broadcast of a fence of its page at a full L1, with
+  // the fence swept over the cycles after the walk's leaf read
   task automatic test_l1_dropped_install();
     ctx_t ctx;
     bit [55:0] target_leaf[L1_DROP_OFFSETS];

@@ -1667,4 +1667,224 @@ package tb_env_pkg;
     }
   endclass
 
+  // WALK MONITOR
+  // Follows the misses the tracker takes from the banks, the walks it starts
+  // at the walker pool and the answers that leave it, by page and context.
+  // Misses on one page that meet while its walk is in flight must share that
+  // walk, and a walk needs a miss taken since the page's last answer left.
+  // A broadcast that may cover the page, or a dropped fill, lets it walk again.
+  typedef struct {
+    bit              in_flight;      // a walk started and its answer has not left
+    bit              miss_waiting;   // a miss taken since the last answer left
+    bit              excused;        // a broadcast that may cover the page, or a dropped fill
+    bit              answer_left;    // the last walk's answer left the tracker
+    longint unsigned walk_cycle;
+    longint unsigned miss_cycle;
+    int unsigned     cores;          // cores whose misses the current walk serves
+    bit              watch;          // count the next walk of the page apart
+    longint unsigned watch_cycle;
+    int              walks;
+    int              misses;
+    ctx_t            ctx;
+    bit [VPN_W-1:0]  vpn;
+  } walk_page_t;
+
+  function automatic longint unsigned walk_key(ctx_t ctx, bit [VPN_W-1:0] vpn);
+    return page_key(ctx, {26'd0, vpn, 12'd0});
+  endfunction
+
+  // A broadcast may cover a walk of this page under any leaf size, with G
+  // set or not, and every HFENCE.GVMA of its VMID overtakes it
+  function automatic bit walk_may_cover(fence_t fence, ctx_t ctx, bit [VPN_W-1:0] vpn);
+    scope_t scope;
+    if (fence.kind == FENCE_HFENCE_GVMA) return ctx.v && (!fence.has_vmid || fence.vmid == ctx.vmid);
+    if (ctx.v && fence.kind == FENCE_HFENCE_VVMA && ctx.s1_mode == MODE_BARE)
+      return !fence.has_vmid || fence.vmid == ctx.vmid;
+    scope.space = ctx.v ? SPACE_VS : SPACE_S1;
+    scope.base = {fence.addr[63:50], vpn, 12'd0};
+    scope.asid = ctx.asid;
+    scope.vmid = ctx.vmid;
+    for (int level = 0; level < 4; level++)
+      for (int leaf = 0; leaf < 2; leaf++)
+        for (int global_page = 0; global_page < 2; global_page++) begin
+          scope.level = level;
+          scope.leaf = 1'(leaf);
+          scope.global_page = 1'(global_page);
+          if (fence_covers(fence, scope)) return 1;
+        end
+    return 0;
+  endfunction
+
+  class tb_walk_monitor;
+    tb_scoreboard    sb;
+    bit              enforce;  // rule breaks fail the test, else they are only counted
+    walk_page_t      pages[longint unsigned];
+    longint unsigned entry_key[TRACKER_ENTRIES];
+    bit              entry_used[TRACKER_ENTRIES];
+    int              misses;
+    int              walks;
+    int              answers;
+    int              joins;          // misses that met a walk in flight or a miss waiting for one
+    int              overlaps;       // second walk of a page while one is in flight
+    int              orphans;        // walk with no miss since the page's last answer
+    int              excused_walks;
+    int              dropped_fills;
+    int              broadcasts;
+    int              shared_walks;   // walks that served misses of two or more cores
+    int              watched_walks;
+    int              watched_shared;
+
+    function new(tb_scoreboard sb);
+      this.sb = sb;
+    endfunction
+
+    function void abandon();
+      pages.delete();
+      foreach (entry_used[i]) entry_used[i] = 0;
+    endfunction
+
+    function void rule(string message);
+      if (enforce) sb.fail(message);
+      else $display("walk monitor (not enforced): %s", message);
+    endfunction
+
+    function void touch_page(longint unsigned key, ctx_t ctx, bit [VPN_W-1:0] vpn);
+      if (!pages.exists(key)) begin
+        walk_page_t page;
+        page.in_flight = 0;
+        page.miss_waiting = 0;
+        page.excused = 0;
+        page.answer_left = 0;
+        page.walk_cycle = 0;
+        page.miss_cycle = 0;
+        page.cores = 0;
+        page.watch = 0;
+        page.watch_cycle = 0;
+        page.walks = 0;
+        page.misses = 0;
+        page.ctx = ctx;
+        page.vpn = vpn;
+        pages[key] = page;
+      end
+    endfunction
+
+    // A miss taken by the tracker from a bank
+    function void miss(int port, ctx_t ctx, bit [VPN_W-1:0] vpn, longint unsigned cycle);
+      longint unsigned key;
+      key = walk_key(ctx, vpn);
+      touch_page(key, ctx, vpn);
+      misses++;
+      pages[key].misses++;
+      if (pages[key].in_flight || pages[key].miss_waiting) begin
+        joins++;
+      end else begin
+        pages[key].cores = 0;
+        if (pages[key].watch && cycle > pages[key].watch_cycle + 64) pages[key].watch = 0;
+      end
+      pages[key].cores |= 1 << (port / 2);
+      if (!pages[key].in_flight) pages[key].miss_waiting = 1;
+      pages[key].miss_cycle = cycle;
+    endfunction
+
+    function void walk(int entry, ctx_t ctx, bit [VPN_W-1:0] vpn, longint unsigned cycle);
+      longint unsigned key;
+      key = walk_key(ctx, vpn);
+      touch_page(key, ctx, vpn);
+      walks++;
+      pages[key].walks++;
+      if (pages[key].in_flight) begin
+        if (pages[key].excused) begin
+          excused_walks++;
+        end else begin
+          overlaps++;
+          rule($sformatf("cycle %0d: second walk of page %h (entry %0d) while its walk from cycle %0d is in flight",
+                         cycle, vpn, entry, pages[key].walk_cycle));
+        end
+      end else if (!pages[key].miss_waiting) begin
+        if (pages[key].excused) begin
+          excused_walks++;
+        end else begin
+          orphans++;
+          rule($sformatf("cycle %0d: walk of page %h (entry %0d) with no miss taken since its answer left",
+                         cycle, vpn, entry));
+        end
+      end
+      pages[key].in_flight = 1;
+      pages[key].miss_waiting = 0;
+      pages[key].excused = 0;
+      pages[key].answer_left = 0;
+      pages[key].walk_cycle = cycle;
+      entry_key[entry] = key;
+      entry_used[entry] = 1;
+    endfunction
+
+    // A miss taken in the last cycles before the answer left may have missed
+    // the tracker's compare, so it may still start a walk of its own
+    function void answer(int entry, longint unsigned cycle);
+      longint unsigned key;
+      answers++;
+      if (!entry_used[entry] || !pages.exists(entry_key[entry])) return;
+      key = entry_key[entry];
+      if ($countones(pages[key].cores) >= 2) shared_walks++;
+      if (pages[key].in_flight && pages[key].watch) begin
+        watched_walks++;
+        if ($countones(pages[key].cores) >= 2) watched_shared++;
+        pages[key].watch = 0;
+      end
+      pages[key].cores = 0;
+      pages[key].in_flight = 0;
+      pages[key].answer_left = 1;
+      if (pages[key].misses != 0 && pages[key].miss_cycle + 3 >= cycle) pages[key].miss_waiting = 1;
+    endfunction
+
+    function void fill_report(int entry, bit dropped);
+      if (!dropped) return;
+      dropped_fills++;
+      if (entry_used[entry] && pages.exists(entry_key[entry])) pages[entry_key[entry]].excused = 1;
+    endfunction
+
+    function void broadcast(fence_t fence);
+      broadcasts++;
+      foreach (pages[key])
+        if ((pages[key].in_flight || pages[key].miss_waiting) &&
+            walk_may_cover(fence, pages[key].ctx, pages[key].vpn))
+          pages[key].excused = 1;
+    endfunction
+
+    // The next walk of the page, if its first miss comes within 64 cycles
+    function void watch(ctx_t ctx, bit [63:0] vaddr, longint unsigned cycle);
+      longint unsigned key;
+      key = walk_key(ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
+      touch_page(key, ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
+      pages[key].watch = 1;
+      pages[key].watch_cycle = cycle;
+    endfunction
+
+    function void unwatch(ctx_t ctx, bit [63:0] vaddr);
+      longint unsigned key;
+      key = walk_key(ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
+      if (pages.exists(key)) pages[key].watch = 0;
+    endfunction
+
+    function int walks_of(ctx_t ctx, bit [63:0] vaddr);
+      longint unsigned key;
+      key = walk_key(ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
+      return pages.exists(key) ? pages[key].walks : 0;
+    endfunction
+
+    function int misses_of(ctx_t ctx, bit [63:0] vaddr);
+      longint unsigned key;
+      key = walk_key(ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
+      return pages.exists(key) ? pages[key].misses : 0;
+    endfunction
+
+    function string summary();
+      return $sformatf({"%0d misses taken, %0d walks, %0d answers, %0d misses joined a walk, ",
+                        "%0d walks served two or more cores, %0d overlapping walks, %0d walks without a miss, ",
+                        "%0d excused, %0d dropped fills, %0d broadcasts"},
+                       misses, walks, answers, joins, shared_walks, overlaps, orphans, excused_walks,
+                       dropped_fills, broadcasts);
+    endfunction
+  endclass
+
 endpackage

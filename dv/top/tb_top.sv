@@ -396,5 +396,6 @@ module tb_top;
 `endif
 
 `include "tb_top_tests.svh"
+`include "tb_top_progress_tests.svh"
 
 endmodule

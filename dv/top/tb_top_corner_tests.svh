@@ -13,6 +13,7 @@
   int        races_old;        // races answered after the write with the old leaf
   int        races_drawn;
   int        bursts_together;  // bursts with two or more lookups accepted in one cycle
+  int        bursts_two_cores; // of them, bursts of two or more cores, whose walk is followed
 
   function automatic leaf_rec_t last_leaf();
     return world.leaves[world.leaves.size() - 1];
@@ -354,6 +355,7 @@
       agents[ports[i]].burst_items.push_back(item.request(target.ctx, target.vaddr));
     end
     foreach (ports[i]) agents[ports[i]].hold = 0;
+    walk_monitor().watch(target.ctx, target.vaddr, cycle);
 
     waited = 0;
     ready = 0;
@@ -379,6 +381,9 @@
       sb.coverage.sample_burst(together, two_cores);
       bursts_together++;
     end
+    // Only a burst of two cores in one cycle has its walk followed
+    if (together >= 2 && two_cores) bursts_two_cores++;
+    else walk_monitor().unwatch(target.ctx, target.vaddr);
   endtask
 
   task automatic corner_steps(tb_corner_phase corner, tb_race_item race, tb_pte_mutation mutation,

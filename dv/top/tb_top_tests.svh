@@ -344,7 +344,14 @@
   endtask
 
   // Two cores missing on one page in one cycle
+  int pairs_shared;  // pairs whose two misses both reached the tracker
+
   task automatic pair(int port_a, lookup_req_t a, int port_b, lookup_req_t b);
+    int walks_before;
+    int misses_before;
+    int walk_count;
+    walks_before = walk_monitor().walks_of(a.ctx, a.vaddr);
+    misses_before = walk_monitor().misses_of(a.ctx, a.vaddr);
     @(negedge clk);
     send(port_a, a);
     send(port_b, b);
@@ -352,6 +359,13 @@
     sb.check(last_accept[port_a] == last_accept[port_b],
              $sformatf("pair on ports %0d and %0d accepted in cycles %0d and %0d", port_a, port_b,
                        last_accept[port_a], last_accept[port_b]));
+
+    // The page is cold, so exactly one walk answers both
+    walk_count = walk_monitor().walks_of(a.ctx, a.vaddr) - walks_before;
+    sb.check(walk_count == 1,
+             $sformatf("pair on ports %0d and %0d, page %h: %0d walks started, one expected", port_a, port_b,
+                       a.vaddr, walk_count));
+    if (walk_monitor().misses_of(a.ctx, a.vaddr) - misses_before >= 2) pairs_shared++;
   endtask
 
   task automatic test_coalesce();
@@ -366,6 +380,7 @@
     vm = world.new_vm(MODE_SV48, 14'h031);
     host = world.new_ctx(0, MODE_SV39, 16'h0041, null);
     guest = world.new_ctx(1, MODE_SV48, 16'h0042, vm);
+    enforce_walks();
     reset_block(5);
     for (int round = 0; round < 4; round++) begin
       for (int order = 0; order < 2; order++) begin
@@ -400,6 +415,11 @@
         end
       end
     end
+    // Both misses of most pairs must reach the tracker, or coalescing goes unchecked
+    sb.check(pairs_shared >= 16,
+             $sformatf("coalesce: %0d of 32 pairs brought both misses to the tracker, at least 16 needed",
+                       pairs_shared));
+    check_walks("coalesce", 16);
   endtask
 
   // One virtual page under many contexts, so entries differ only in their tags
@@ -474,6 +494,8 @@
   endtask
 
   // Many ports and lookups on a few cold pages at once
+  localparam int COALESCE_STORM_JOINS = 128;  // one joined miss for each page of each round
+
   task automatic test_coalesce_storm();
     tb_vm vm;
     ctx_t host;
@@ -492,6 +514,7 @@
     void'(world.map_g(vm, 56'h4000_0000, 2, make_pte(44'h00_0070_0000, PTE_LEAF_ALL & ~PTE_D)));
     axi.latency = 50;
     axi.jitter = 10;
+    enforce_walks();
     reset_block(5);
     for (int round = 0; round < 16; round++) begin
       ctx_t ctx;
@@ -519,6 +542,7 @@
         end
       drain(20000);
     end
+    check_walks("coalesce_storm", COALESCE_STORM_JOINS);
   endtask
 
   // G-stage permissions on the implicit reads of VS-stage page tables
@@ -1599,6 +1623,7 @@
       global_item = new();
       burst_ports = new();
       build_corner_world();
+      enforce_walks();
     end
     xc_enable = scenario.xc_enable;
     $display("scenario: %0d contexts, leaves %0d/%0d/%0d/%0d %% by size, memory %0d+%0d cycles, AR ready %0d %%, R valid %0d %%, cross-cluster %0d, %0d phases",
@@ -1663,6 +1688,11 @@
                races_seen, races_old, bursts_together);
       sb.check(races_seen != 0, "scenario corners: no race saw its walk read the leaf");
       sb.check(bursts_together != 0, "scenario corners: no burst was accepted in one cycle");
+      $display("scenario corners: %0d bursts of two cores in one cycle followed, %0d of them walked, %0d by one walk for both cores",
+               bursts_two_cores, walk_monitor().watched_walks, walk_monitor().watched_shared);
+      sb.check(walk_monitor().watched_shared != 0,
+               "scenario corners: no burst of two cores in one cycle was seen sharing one walk");
+      check_walks(test_name, 1);
     end
   endtask
 

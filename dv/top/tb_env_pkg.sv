@@ -1690,7 +1690,7 @@ package tb_env_pkg;
   } walk_page_t;
 
   function automatic longint unsigned walk_key(ctx_t ctx, bit [VPN_W-1:0] vpn);
-    return page_key(ctx, {26'd0, vpn, 12'd0});
+    return page_key(ctx, {14'd0, vpn, 12'd0});
   endfunction
 
   // A broadcast may cover a walk of this page under any leaf size, with G

@@ -104,6 +104,63 @@ module tb_top_props;
     end
   end
 
+  // WALK ANSWERS AT THE SCHEDULER
+  // A usable slot follows a cycle with the home bank's slot open and no fill
+  // without fault to it. Taking an answer in cycle N places it in the slot of
+  // cycle N+1, so a cycle offers a usable slot when that slot is usable.
+  localparam int unsigned WALK_ANSWER_CYCLES = 8;  // on offer at most, while the home bank opens every other cycle
+
+  logic                    answer_usable;
+  logic [AGE_W-1:0]        answer_cycles;   // cycles on offer, this one included
+  logic [1:0]              answer_passed;   // usable slots let pass before this cycle
+  logic                    answer_closed_twice;
+  logic                    offer_r;         // an answer was on offer and not taken at the last edge
+  walk_ans_t               offer_r_ans;
+  logic [AGE_W-1:0]        offer_cycles_r;
+  logic [1:0]              offer_passed_r;
+  logic                    offer_closed_r;  // home bank's slot was closed in the last cycle of the offer
+  logic                    offer_closed_twice_r;
+  int                      offers_taken;
+  int                      offers_after_passed_slot;
+  int                      offers_timed;     // taken with the home bank open at least every other cycle
+  int                      offer_cycles_max;
+  int                      answer_rule_failures;
+
+  always_comb begin
+    int unsigned bank;
+    bank = int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS;
+    answer_usable = tb_top.dut.slot_open[bank] &&
+                    !(tb_top.dut.bank_fill_valid[bank] && tb_top.dut.bank_fill.result.fault == FAULT_NONE);
+    answer_cycles = offer_r ? offer_cycles_r + 1'b1 : AGE_W'(1);
+    answer_passed = offer_r ? offer_passed_r : 2'd0;
+    answer_closed_twice = offer_r && (offer_closed_twice_r || (offer_closed_r && !tb_top.dut.slot_open[bank]));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_r <= 1'b0;
+    end else if (tb_top.dut.walk_ans_valid && tb_top.dut.walk_ans_ready) begin
+      offer_r <= 1'b0;
+      if (tb_top.walk_answer_checks) begin
+        offers_taken++;
+        if (answer_passed != 0) offers_after_passed_slot++;
+        if (!answer_closed_twice) offers_timed++;
+        if (int'(answer_cycles) > offer_cycles_max) offer_cycles_max = int'(answer_cycles);
+      end
+    end else if (tb_top.dut.walk_ans_valid) begin
+      int unsigned bank;
+      bank = int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS;
+      offer_r <= 1'b1;
+      offer_r_ans <= tb_top.dut.walk_ans;
+      offer_cycles_r <= answer_cycles;
+      offer_passed_r <= answer_passed == 2'd3 ? 2'd3 : answer_passed + 2'(answer_usable);
+      offer_closed_r <= !tb_top.dut.slot_open[bank];
+      offer_closed_twice_r <= answer_closed_twice;
+    end else begin
+      offer_r <= 1'b0;
+    end
+  end
+
   // PROPERTIES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     // no translation older than a completed sync is returned
@@ -133,6 +190,41 @@ module tb_top_props;
       assert property (@(posedge clk) disable iff (!rst_n)
         waiting_r[port][mshr] |-> wait_r[port][mshr] < AGE_W'(GRANT_BOUND));
     end
+  end
+
+  // walk answers: held until taken, placed by the second usable slot, and in
+  // time while the home bank opens at least every other cycle. The last two
+  // fire once per answer, in the cycle the bound is passed.
+  a_walk_answer_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !tb_top.walk_answer_checks)
+    offer_r |-> tb_top.dut.walk_ans_valid && tb_top.dut.walk_ans.entry == offer_r_ans.entry &&
+                tb_top.dut.walk_ans.tag == offer_r_ans.tag)
+  else begin
+    answer_rule_failures++;
+    tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h withdrawn or changed while on offer",
+                             cycle, offer_r_ans.entry, offer_r_ans.tag.vpn));
+  end
+
+  a_walk_answer_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !tb_top.walk_answer_checks)
+    tb_top.dut.walk_ans_valid && !tb_top.dut.walk_ans_ready && answer_usable |-> answer_passed != 2'd1)
+  else begin
+    answer_rule_failures++;
+    tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h (bank %0d, age %0d) lets its second usable slot pass, %0d cycles on offer",
+                             cycle, tb_top.dut.walk_ans.entry, tb_top.dut.walk_ans.tag.vpn,
+                             int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS, tb_top.dut.walk_ans.age,
+                             answer_cycles));
+  end
+
+  a_walk_answer_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n || !tb_top.walk_answer_checks)
+    tb_top.dut.walk_ans_valid && !tb_top.dut.walk_ans_ready && !answer_closed_twice |->
+      answer_cycles != AGE_W'(WALK_ANSWER_CYCLES))
+  else begin
+    answer_rule_failures++;
+    tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h (bank %0d) not taken in its first %0d cycles on offer",
+                             cycle, tb_top.dut.walk_ans.entry, tb_top.dut.walk_ans.tag.vpn,
+                             int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS, WALK_ANSWER_CYCLES));
   end
 
 endmodule

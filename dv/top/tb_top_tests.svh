@@ -2086,6 +2086,10 @@
       "context_alias": test_context_alias();
       "l2_capacity": test_l2_capacity();
       "coalesce_storm": test_coalesce_storm();
+      "progress_storm": test_progress_storm();
+      "progress_storm_dense": test_progress_storm_dense();
+      "progress_storm_bank": test_progress_storm_bank();
+      "progress_storm_loaded": test_progress_storm_loaded();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

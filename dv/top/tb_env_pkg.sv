@@ -1671,18 +1671,22 @@ package tb_env_pkg;
   // Follows the misses the tracker takes from the banks, the walks it starts
   // at the walker pool and the answers that leave it, by page and context.
   // Misses on one page that meet while its walk is in flight must share that
-  // walk, and a walk needs a miss taken since the page's last answer left.
+  // walk, and a walk needs a miss taken since the page's last walk started.
   // A broadcast that may cover the page, or a dropped fill, lets it walk again.
+  localparam int WATCH_CYCLES = 200;  // from a burst to its misses at the tracker
+
   typedef struct {
     bit              in_flight;      // a walk started and its answer has not left
-    bit              miss_waiting;   // a miss taken since the last answer left
+    bit              waiting;        // a miss taken since the last walk started, none in flight
+    int              held;           // misses that may wait in the pending queue of a full tracker
+    int              burst_held;     // of them, misses of a burst that is watched
     bit              excused;        // a broadcast that may cover the page, or a dropped fill
-    bit              answer_left;    // the last walk's answer left the tracker
     longint unsigned walk_cycle;
     longint unsigned miss_cycle;
     int unsigned     cores;          // cores whose misses the current walk serves
     bit              watch;          // count the next walk of the page apart
     longint unsigned watch_cycle;
+    int unsigned     watch_cores;
     int              walks;
     int              misses;
     ctx_t            ctx;
@@ -1721,12 +1725,15 @@ package tb_env_pkg;
     walk_page_t      pages[longint unsigned];
     longint unsigned entry_key[TRACKER_ENTRIES];
     bit              entry_used[TRACKER_ENTRIES];
+    int              busy;     // pages with a walk in flight or a miss waiting, at least the entries in use
     int              misses;
     int              walks;
     int              answers;
     int              joins;          // misses that met a walk in flight or a miss waiting for one
+    int              held_walks;     // walks of misses that waited through an earlier walk of their page
     int              overlaps;       // second walk of a page while one is in flight
-    int              orphans;        // walk with no miss since the page's last answer
+    int              orphans;        // walk with no miss since the page's last walk
+    int              split_bursts;   // bursts of two cores in one cycle walked more than once
     int              excused_walks;
     int              dropped_fills;
     int              broadcasts;
@@ -1741,6 +1748,7 @@ package tb_env_pkg;
     function void abandon();
       pages.delete();
       foreach (entry_used[i]) entry_used[i] = 0;
+      busy = 0;
     endfunction
 
     function void rule(string message);
@@ -1752,14 +1760,16 @@ package tb_env_pkg;
       if (!pages.exists(key)) begin
         walk_page_t page;
         page.in_flight = 0;
-        page.miss_waiting = 0;
+        page.waiting = 0;
+        page.held = 0;
+        page.burst_held = 0;
         page.excused = 0;
-        page.answer_left = 0;
         page.walk_cycle = 0;
         page.miss_cycle = 0;
         page.cores = 0;
         page.watch = 0;
         page.watch_cycle = 0;
+        page.watch_cores = 0;
         page.walks = 0;
         page.misses = 0;
         page.ctx = ctx;
@@ -1768,28 +1778,48 @@ package tb_env_pkg;
       end
     endfunction
 
-    // A miss taken by the tracker from a bank
+    function bit page_busy(longint unsigned key);
+      return pages[key].in_flight || pages[key].waiting;
+    endfunction
+
+    // A miss taken by the tracker from a bank. A second miss of a page whose
+    // walk has not started may wait in the pending queue when the tracker
+    // could be full, and then it may be walked on its own.
     function void miss(int port, ctx_t ctx, bit [VPN_W-1:0] vpn, longint unsigned cycle);
       longint unsigned key;
+      bit was_busy;
+      bit burst;
       key = walk_key(ctx, vpn);
       touch_page(key, ctx, vpn);
+      was_busy = page_busy(key);
       misses++;
       pages[key].misses++;
-      if (pages[key].in_flight || pages[key].miss_waiting) begin
+      burst = pages[key].watch && cycle <= pages[key].watch_cycle + WATCH_CYCLES &&
+              pages[key].watch_cores[port/2];
+      if (pages[key].in_flight) begin
         joins++;
+      end else if (pages[key].waiting) begin
+        joins++;
+        if (busy >= TRACKER_ENTRIES) begin
+          pages[key].held++;
+          if (burst) pages[key].burst_held++;
+        end
       end else begin
+        if (pages[key].watch && cycle > pages[key].watch_cycle + WATCH_CYCLES) pages[key].watch = 0;
         pages[key].cores = 0;
-        if (pages[key].watch && cycle > pages[key].watch_cycle + 64) pages[key].watch = 0;
+        pages[key].waiting = 1;
       end
       pages[key].cores |= 1 << (port / 2);
-      if (!pages[key].in_flight) pages[key].miss_waiting = 1;
       pages[key].miss_cycle = cycle;
+      busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
     function void walk(int entry, ctx_t ctx, bit [VPN_W-1:0] vpn, longint unsigned cycle);
       longint unsigned key;
+      bit was_busy;
       key = walk_key(ctx, vpn);
       touch_page(key, ctx, vpn);
+      was_busy = page_busy(key);
       walks++;
       pages[key].walks++;
       if (pages[key].in_flight) begin
@@ -1800,31 +1830,42 @@ package tb_env_pkg;
           rule($sformatf("cycle %0d: second walk of page %h (entry %0d) while its walk from cycle %0d is in flight",
                          cycle, vpn, entry, pages[key].walk_cycle));
         end
-      end else if (!pages[key].miss_waiting) begin
-        if (pages[key].excused) begin
+      end else if (!pages[key].waiting) begin
+        if (pages[key].held != 0) begin
+          pages[key].held--;
+          held_walks++;
+          if (pages[key].burst_held != 0) begin
+            pages[key].burst_held--;
+            split_bursts++;
+            rule($sformatf("cycle %0d: page %h walked again (entry %0d) for a miss of a burst of two cores in one cycle",
+                           cycle, vpn, entry));
+          end
+        end else if (pages[key].excused) begin
           excused_walks++;
         end else begin
           orphans++;
-          rule($sformatf("cycle %0d: walk of page %h (entry %0d) with no miss taken since its answer left",
+          rule($sformatf("cycle %0d: walk of page %h (entry %0d) with no miss taken since its last walk",
                          cycle, vpn, entry));
         end
       end
       pages[key].in_flight = 1;
-      pages[key].miss_waiting = 0;
+      pages[key].waiting = 0;
       pages[key].excused = 0;
-      pages[key].answer_left = 0;
       pages[key].walk_cycle = cycle;
       entry_key[entry] = key;
       entry_used[entry] = 1;
+      busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
     // A miss taken in the last cycles before the answer left may have missed
     // the tracker's compare, so it may still start a walk of its own
     function void answer(int entry, longint unsigned cycle);
       longint unsigned key;
+      bit was_busy;
       answers++;
       if (!entry_used[entry] || !pages.exists(entry_key[entry])) return;
       key = entry_key[entry];
+      was_busy = page_busy(key);
       if ($countones(pages[key].cores) >= 2) shared_walks++;
       if (pages[key].in_flight && pages[key].watch) begin
         watched_walks++;
@@ -1833,8 +1874,9 @@ package tb_env_pkg;
       end
       pages[key].cores = 0;
       pages[key].in_flight = 0;
-      pages[key].answer_left = 1;
-      if (pages[key].misses != 0 && pages[key].miss_cycle + 3 >= cycle) pages[key].miss_waiting = 1;
+      if (pages[key].miss_cycle > pages[key].walk_cycle && pages[key].miss_cycle + 3 >= cycle)
+        pages[key].waiting = 1;
+      busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
     function void fill_report(int entry, bit dropped);
@@ -1846,18 +1888,19 @@ package tb_env_pkg;
     function void broadcast(fence_t fence);
       broadcasts++;
       foreach (pages[key])
-        if ((pages[key].in_flight || pages[key].miss_waiting) &&
+        if ((pages[key].in_flight || pages[key].waiting || pages[key].held != 0) &&
             walk_may_cover(fence, pages[key].ctx, pages[key].vpn))
           pages[key].excused = 1;
     endfunction
 
-    // The next walk of the page, if its first miss comes within 64 cycles
-    function void watch(ctx_t ctx, bit [63:0] vaddr, longint unsigned cycle);
+    // The next walk of the page, if its first miss comes soon, and the cores of the burst
+    function void watch(ctx_t ctx, bit [63:0] vaddr, int unsigned cores, longint unsigned cycle);
       longint unsigned key;
       key = walk_key(ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
       touch_page(key, ctx, vaddr[PAGE_OFFSET_W +: VPN_W]);
       pages[key].watch = 1;
       pages[key].watch_cycle = cycle;
+      pages[key].watch_cores = cores;
     endfunction
 
     function void unwatch(ctx_t ctx, bit [63:0] vaddr);
@@ -1880,10 +1923,11 @@ package tb_env_pkg;
 
     function string summary();
       return $sformatf({"%0d misses taken, %0d walks, %0d answers, %0d misses joined a walk, ",
-                        "%0d walks served two or more cores, %0d overlapping walks, %0d walks without a miss, ",
+                        "%0d walks served two or more cores, %0d walks of misses held through an earlier walk, ",
+                        "%0d overlapping walks, %0d walks without a miss, %0d bursts walked apart, ",
                         "%0d excused, %0d dropped fills, %0d broadcasts"},
-                       misses, walks, answers, joins, shared_walks, overlaps, orphans, excused_walks,
-                       dropped_fills, broadcasts);
+                       misses, walks, answers, joins, shared_walks, held_walks, overlaps, orphans,
+                       split_bursts, excused_walks, dropped_fills, broadcasts);
     endfunction
   endclass
 

@@ -355,7 +355,12 @@
       agents[ports[i]].burst_items.push_back(item.request(target.ctx, target.vaddr));
     end
     foreach (ports[i]) agents[ports[i]].hold = 0;
-    walk_monitor().watch(target.ctx, target.vaddr, cycle);
+    begin
+      int unsigned cores;
+      cores = 0;
+      foreach (ports[i]) cores |= 1 << (ports[i] / 2);
+      walk_monitor().watch(target.ctx, target.vaddr, cores, cycle);
+    end
 
     waited = 0;
     ready = 0;

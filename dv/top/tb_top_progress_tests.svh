@@ -198,7 +198,7 @@
     int never_walked;
     int offers;
     int other_walks;
-    // The fence mix and the stride may be changed from the command line
+    // The fence mix, the strides and the load may be changed from the command line
     void'($value$plusargs("progress_wide=%d", wide_percent));
     void'($value$plusargs("progress_stride=%d", stride));
     void'($value$plusargs("progress_load=%d", load));

@@ -347,3 +347,9 @@
   task automatic test_progress_storm_loaded();
     progress_run("progress_storm_loaded", 3000, 300, 0, 1, 2, 1000);
   endtask
+
+  // As loaded, with half the fences ASID-wide, so the banks sweep their sets
+  // and requests turn urgent while answers are on offer
+  task automatic test_progress_storm_sweeps();
+    progress_run("progress_storm_sweeps", 3000, 300, 50, 1, 2, 60);
+  endtask

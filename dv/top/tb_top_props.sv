@@ -202,7 +202,7 @@ module tb_top_props;
   else begin
     answer_rule_failures++;
     tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h withdrawn or changed while on offer",
-                             cycle, offer_r_ans.entry, offer_r_ans.tag.vpn));
+                             $sampled(cycle), $sampled(offer_r_ans.entry), $sampled(offer_r_ans.tag.vpn)));
   end
 
   a_walk_answer_slot :
@@ -211,9 +211,9 @@ module tb_top_props;
   else begin
     answer_rule_failures++;
     tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h (bank %0d, age %0d) lets its second usable slot pass, %0d cycles on offer",
-                             cycle, tb_top.dut.walk_ans.entry, tb_top.dut.walk_ans.tag.vpn,
-                             int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS, tb_top.dut.walk_ans.age,
-                             answer_cycles));
+                             $sampled(cycle), $sampled(tb_top.dut.walk_ans.entry), $sampled(tb_top.dut.walk_ans.tag.vpn),
+                             int'($sampled(tb_top.dut.walk_ans.tag.vpn)) % NUM_BANKS, $sampled(tb_top.dut.walk_ans.age),
+                             $sampled(answer_cycles)));
   end
 
   a_walk_answer_cycles :
@@ -223,8 +223,8 @@ module tb_top_props;
   else begin
     answer_rule_failures++;
     tb_top.sb.fail($sformatf("cycle %0d: walk answer of entry %0d page %h (bank %0d) not taken in its first %0d cycles on offer",
-                             cycle, tb_top.dut.walk_ans.entry, tb_top.dut.walk_ans.tag.vpn,
-                             int'(tb_top.dut.walk_ans.tag.vpn) % NUM_BANKS, WALK_ANSWER_CYCLES));
+                             $sampled(cycle), $sampled(tb_top.dut.walk_ans.entry), $sampled(tb_top.dut.walk_ans.tag.vpn),
+                             int'($sampled(tb_top.dut.walk_ans.tag.vpn)) % NUM_BANKS, WALK_ANSWER_CYCLES));
   end
 
 endmodule

@@ -2090,6 +2090,7 @@
       "progress_storm_dense": test_progress_storm_dense();
       "progress_storm_bank": test_progress_storm_bank();
       "progress_storm_loaded": test_progress_storm_loaded();
+      "progress_storm_sweeps": test_progress_storm_sweeps();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

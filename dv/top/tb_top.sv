@@ -397,5 +397,6 @@ module tb_top;
 
 `include "tb_top_tests.svh"
 `include "tb_top_l1_tests.svh"
+`include "tb_top_progress_tests.svh"
 
 endmodule

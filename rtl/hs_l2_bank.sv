@@ -84,6 +84,7 @@ module hs_l2_bank
   logic                       clear_v0;
   logic                       clear_v1;
   logic                       clear_splintered;
+  logic         [   SETS-1:0] set_held;
   logic                       inv_read_plan;
   logic                       inv_read;
   logic         [  SET_W-1:0] inv_read_set;
@@ -211,6 +212,7 @@ module hs_l2_bank
     .o_clear_v0         (clear_v0),
     .o_clear_v1         (clear_v1),
     .o_clear_splintered (clear_splintered),
+    .i_set_held         (set_held),
     .i_write_next       (fill_write_next),
     .o_read_plan        (inv_read_plan),
     .o_read             (inv_read),
@@ -574,6 +576,13 @@ module hs_l2_bank
     for (int set = 0; set < SETS; set++) begin
       v_copy_r[set]     <= v_copy_nxt[set];
       splintered_r[set] <= splintered_nxt[set];
+    end
+  end
+
+  // HELD SETS
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      set_held[set] = valid_nxt[set] != '0;
     end
   end
 

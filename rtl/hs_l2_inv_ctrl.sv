@@ -33,6 +33,7 @@ module hs_l2_inv_ctrl
   output logic   o_clear_splintered,
 
   // SET READS
+  input  logic [ SETS-1:0] i_set_held,    // sets with a valid way in the next cycle
   input  logic             i_write_next,  // a fill write owns the next slot
   output logic             o_read_plan,   // a set read takes the slot after next
   output logic             o_read,        // a set read owns this slot
@@ -71,7 +72,7 @@ module hs_l2_inv_ctrl
     CLEANUP_CLEAR_V0 = 3'd0,  // every V=0 entry, through the V copies
     CLEANUP_CLEAR_V1 = 3'd1,  // every V=1 entry, through the V copies
     CLEANUP_ADDRESS  = 3'd2,  // one set read, splintered entries for V=1
-    CLEANUP_SWEEP    = 3'd3,  // every set, one read every other cycle
+    CLEANUP_SWEEP    = 3'd3,  // every held set, one read every other cycle
     CLEANUP_REMOTE   = 3'd4   // address of another bank, superpages and splintered entries
   } cleanup_e;
 
@@ -90,6 +91,14 @@ module hs_l2_inv_ctrl
   logic read_nxt;
   logic [SET_W-1:0] read_set_r;
   logic [SET_W-1:0] read_set_nxt;
+  logic [SETS-1:0] sweep_sets_r;  // held sets not yet read or planned
+  logic [SETS-1:0] sweep_sets_nxt;
+  logic [SETS-1:0] search_sets;
+  logic [SETS-1:0] search_first;
+  logic [SET_W-1:0] search_set;
+  logic search_any;
+  logic sweep_step;
+  logic sweep_idle;
   logic compare_r;
   logic compare_nxt;
   logic compare_last_r;
@@ -145,8 +154,44 @@ module hs_l2_inv_ctrl
     end
   end
 
+  // SWEEP SEARCH
+  // A sweep reads only the sets that hold a valid way at its broadcast, in
+  // ascending order. The lowest one is searched in the broadcast cycle and
+  // at every read, and the result is registered as the next set to read.
+  // Fills during the sweep add no set, because the bank writes no fill that
+  // the fence covers while its cleanup runs.
+  assign search_sets = start ? i_set_held : sweep_sets_r;
+
+  hs_first_one #(
+    .WIDTH(SETS)
+  ) u_sweep_first (
+    .i_bits (search_sets),
+    .o_first(search_first),
+    .o_any  (search_any)
+  );
+
+  hs_first_index #(
+    .WIDTH(SETS)
+  ) u_sweep_index (
+    .i_bits (search_sets),
+    .o_index(search_set),
+    .o_any  ()
+  );
+
+  assign sweep_step = read_r && (cleanup_r == CLEANUP_SWEEP);
+
+  always_comb begin
+    sweep_sets_nxt = sweep_sets_r;
+    if (sweep_step) begin
+      sweep_sets_nxt = sweep_sets_r & ~search_first;
+    end
+    if (start) begin
+      sweep_sets_nxt = (cleanup_start == CLEANUP_SWEEP) ? (i_set_held & ~search_first) : '0;
+    end
+  end
+
   assign start_read = start && ((cleanup_start == CLEANUP_ADDRESS)
-      || (cleanup_start == CLEANUP_SWEEP));
+      || ((cleanup_start == CLEANUP_SWEEP) && search_any));
 
   // SET READ SEQUENCE
   // A read is planned two cycles ahead, because the bank offers its slots
@@ -154,7 +199,7 @@ module hs_l2_inv_ctrl
   // lookups and fills keep every other slot. A fill taken in the slot before
   // a planned read writes in that slot, and the read moves to the next one.
   assign read_nxt = read_plan_r && !i_write_next;
-  assign read_last = (cleanup_r == CLEANUP_ADDRESS) || (read_set_r == SET_W'(SETS - 1));
+  assign read_last = (cleanup_r == CLEANUP_ADDRESS) || !search_any;
   assign read_plan_nxt = start_read || (read_r && !read_last) || (read_plan_r && i_write_next);
 
   always_comb begin
@@ -163,17 +208,22 @@ module hs_l2_inv_ctrl
     compare_set_nxt  = read_set_r;
     compare_last_nxt = read_last;
     if (read_r) begin
-      compare_nxt  = 1'b1;
-      read_set_nxt = read_set_r + 1'b1;
+      compare_nxt = 1'b1;
+    end
+    if (sweep_step) begin
+      read_set_nxt = search_set;
     end
     if (start_read) begin
-      read_set_nxt = (cleanup_start == CLEANUP_ADDRESS) ? address_set : '0;
+      read_set_nxt = (cleanup_start == CLEANUP_ADDRESS) ? address_set : search_set;
     end
   end
 
   // CLEANUP STATE
+  // A sweep that found no held set ends in its first cycle, like a clear.
+  assign sweep_idle = active_r && (cleanup_r == CLEANUP_SWEEP) && !read_plan_r && !read_r
+      && !compare_r;
   assign finish = (active_r && ((cleanup_r == CLEANUP_CLEAR_V0) || (cleanup_r == CLEANUP_CLEAR_V1)
-      || (cleanup_r == CLEANUP_REMOTE))) || (compare_r && compare_last_r);
+      || (cleanup_r == CLEANUP_REMOTE))) || sweep_idle || (compare_r && compare_last_r);
 
   always_comb begin
     epoch_nxt   = epoch_r;
@@ -197,6 +247,7 @@ module hs_l2_inv_ctrl
       read_plan_r    <= 1'b0;
       read_r         <= 1'b0;
       read_set_r     <= '0;
+      sweep_sets_r   <= '0;
       compare_r      <= 1'b0;
       compare_last_r <= 1'b0;
       compare_set_r  <= '0;
@@ -208,6 +259,7 @@ module hs_l2_inv_ctrl
       read_plan_r    <= read_plan_nxt;
       read_r         <= read_nxt;
       read_set_r     <= read_set_nxt;
+      sweep_sets_r   <= sweep_sets_nxt;
       compare_r      <= compare_nxt;
       compare_last_r <= compare_last_nxt;
       compare_set_r  <= compare_set_nxt;
@@ -393,6 +445,37 @@ module hs_l2_inv_ctrl
   a_read_not_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |=> !read_r)
   else $error("hs_l2_inv_ctrl: set reads in two cycles running");
+
+  a_sweep_ascending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep_step && !read_last |=> (read_set_r > $past(read_set_r)))
+  else $error("hs_l2_inv_ctrl: sweep reads out of order");
+
+  a_sweep_done_at_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |-> (sweep_sets_r == '0))
+  else $error("hs_l2_inv_ctrl: acknowledge with held sets left to sweep");
+
+  // Every set held at the broadcast of a sweep is read before the acknowledge.
+  logic [SETS-1:0] unread_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unread_r <= '0;
+    end else if (start) begin
+      unread_r <= (cleanup_start == CLEANUP_SWEEP) ? i_set_held : '0;
+    end else if (read_r) begin
+      unread_r[read_set_r] <= 1'b0;
+    end
+  end
+
+  a_sweep_reads_every_held_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |-> (unread_r == '0))
+  else $error("hs_l2_inv_ctrl: acknowledge before every held set was read");
+
+  a_sweep_reads_only_held_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_r && (cleanup_r == CLEANUP_SWEEP) |-> unread_r[read_set_r])
+  else $error("hs_l2_inv_ctrl: sweep read of a set not held at the broadcast, or read twice");
 
   a_fence_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,12 +7,15 @@ module tb_l2_bank;
   logic small_done;
   logic full_done;
   logic net_done;
+  logic sweep_done;
   int   small_passed;
   int   small_failed;
   int   full_passed;
   int   full_failed;
   int   net_passed;
   int   net_failed;
+  int   sweep_passed;
+  int   sweep_failed;
   int   cycles;
 
   initial begin
@@ -59,10 +62,21 @@ module tb_l2_bank;
     .o_failed(net_failed)
   );
 
+  tb_l2_bank_sweep #(
+    .NAME("sweep"),
+    .SETS(hs_pkg::L2_SETS)
+  ) u_sweep (
+    .i_clk   (clk),
+    .o_done  (sweep_done),
+    .o_passed(sweep_passed),
+    .o_failed(sweep_failed)
+  );
+
   // END AND WATCHDOG
   initial begin
     cycles = 0;
-    while (!((small_done === 1'b1) && (full_done === 1'b1) && (net_done === 1'b1))) begin
+    while (!((small_done === 1'b1) && (full_done === 1'b1) && (net_done === 1'b1)
+        && (sweep_done === 1'b1))) begin
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG_CYCLES) begin
@@ -71,8 +85,9 @@ module tb_l2_bank;
     end
     repeat (2) @(posedge clk);
     $display("l2_bank: %0d passed, %0d failed",
-             small_passed + full_passed + net_passed, small_failed + full_failed + net_failed);
-    if (small_failed + full_failed + net_failed != 0) begin
+             small_passed + full_passed + net_passed + sweep_passed,
+             small_failed + full_failed + net_failed + sweep_failed);
+    if (small_failed + full_failed + net_failed + sweep_failed != 0) begin
       $error("tb_l2_bank: checks failed");
     end
     $finish;

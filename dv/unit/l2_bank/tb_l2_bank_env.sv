@@ -130,6 +130,10 @@ module tb_l2_bank_env
   bit                 room_previous2;
   bit                 first_slot_pending;
   int                 fence_reads;
+  int                 sweep_sets      [$];    // sets the model holds at a sweep's broadcast
+  int                 read_sets       [$];    // sets read since the broadcast
+  int                 empty_sweeps;
+  int                 exact_sweeps;
   int                 home_fences;
   int                 remote_fences;
   int                 age_kept        [MAX_AGE+1];  // by the age field
@@ -583,8 +587,9 @@ module tb_l2_bank_env
     return fence.addr[PAGE_OFFSET_W+:BANK_W] == BANK_W'(HOME_BANK);
   endfunction
 
-  // Set reads of a cleanup: every set for a sweep, the fenced set at its
-  // home bank only, none for a clear through the flop copies.
+  // Set reads of a cleanup: every set that holds an entry at the broadcast
+  // for a sweep, the fenced set at its home bank only, none for a clear
+  // through the flop copies.
   function automatic int fence_set_reads(fence_t fence);
     if (fence_bound(fence) == 2) begin
       return 0;
@@ -592,7 +597,21 @@ module tb_l2_bank_env
     if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
       return 1;
     end
-    return SETS;
+    return sweep_sets.size();
+  endfunction
+
+  function automatic void take_sweep_sets();
+    sweep_sets.delete();
+    for (int set = 0; set < SETS; set++) begin
+      bit held;
+      held = 1'b0;
+      for (int way = 0; way < WAYS; way++) begin
+        held |= model_ways[set][way].valid;
+      end
+      if (held) begin
+        sweep_sets.push_back(set);
+      end
+    end
   endfunction
 
   function automatic int fence_bound(fence_t fence);
@@ -606,11 +625,15 @@ module tb_l2_bank_env
     if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
       return 4;
     end
-    return 2 * SETS + 2;
+    return 2 * sweep_sets.size() + 2;
   endfunction
 
   function automatic bit fence_sweeps(fence_t fence);
-    return fence_bound(fence) > 4;
+    bit fast;
+    fast = ((fence.kind == FENCE_SFENCE_VMA) && !fence.has_addr && !fence.has_asid)
+        || ((fence.kind == FENCE_HFENCE_GVMA) && !fence.has_vmid)
+        || ((fence.kind == FENCE_HFENCE_VVMA) && !fence.has_addr && !fence.has_asid && !fence.has_vmid);
+    return !fast && !(fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA));
   endfunction
 
   // OUTPUT CHECKS
@@ -651,6 +674,17 @@ module tb_l2_bank_env
         check(fence_reads == fence_set_reads(fence_now),
               $sformatf("%0d set reads for a fence that needs %0d", fence_reads,
                         fence_set_reads(fence_now)));
+        if (fence_sweeps(fence_now)) begin
+          check(read_sets == sweep_sets,
+                $sformatf("sweep read sets %p, expected the held sets %p", read_sets, sweep_sets));
+          empty_sweeps += int'(sweep_sets.size() == 0);
+          if (fence_fills == 0) begin
+            check(cycle - fence_cycle == fence_bound(fence_now),
+                  $sformatf("sweep of %0d sets acknowledged %0d cycles after the broadcast",
+                            sweep_sets.size(), cycle - fence_cycle));
+            exact_sweeps++;
+          end
+        end
         if (fence_now.has_addr && (fence_now.kind != FENCE_HFENCE_GVMA)) begin
           if (fence_home(fence_now)) begin
             home_fences++;
@@ -714,6 +748,8 @@ module tb_l2_bank_env
     fill_two_previous = 1'b0;
     first_slot_pending = 1'b0;
     fence_reads = 0;
+    empty_sweeps = 0;
+    exact_sweeps = 0;
     home_fences = 0;
     remote_fences = 0;
     for (int age = 0; age <= MAX_AGE; age++) begin
@@ -796,6 +832,7 @@ module tb_l2_bank_env
       check_outputs();
       if (u_dut.inv_read) begin
         fence_reads++;
+        read_sets.push_back(int'(u_dut.inv_read_set));
       end
 
       // INPUTS
@@ -900,6 +937,8 @@ module tb_l2_bank_env
         fence_cycle = cycle;
         fence_now   = new_fence;
         fence_fills = int'(take_fill);
+        read_sets.delete();
+        take_sweep_sets();
         model_epoch = inv.epoch;
         model_history.push_back(new_fence);
         if (model_history.size() > 16) begin
@@ -949,6 +988,7 @@ module tb_l2_bank_env
     check(age_dropped[ANSWER_AGE_LIMIT] > 0 && age_kept[ANSWER_AGE_LIMIT] == 0,
           "no fill at the age limit dropped, or one kept");
     check(home_fences > 0 && remote_fences > 0, "address fences not seen at home and elsewhere");
+    check(empty_sweeps > 0 && exact_sweeps > 0, "no sweep of an empty bank, or none without a fill");
     check(broadcast_fills[0] > 0 && broadcast_fills[1] > 0,
           "no fill both kept and dropped against a broadcast in its check cycle");
     check(old_faults_kept > 0 && old_superpages_kept > 0, "no older fault or superpage fill kept");
@@ -960,6 +1000,8 @@ module tb_l2_bank_env
              broadcast_fills[0], broadcast_fills[1]);
     $display("%s: by age field kept %p, dropped %p; %0d address fences at home, %0d elsewhere",
              NAME, age_kept, age_dropped, home_fences, remote_fences);
+    $display("%s: %0d sweeps of an empty bank, %0d acknowledged without a fill during them",
+             NAME, empty_sweeps, exact_sweeps);
     o_passed = passed;
     o_failed = failed;
     o_done   = 1'b1;

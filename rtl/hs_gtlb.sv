@@ -165,11 +165,6 @@ module hs_gtlb
   logic [ENTRIES-1:0] valid_kept;  // next valid entries without a fill
   logic [ENTRIES-1:0] valid_taken;  // and with one
   logic [ENTRIES-1:0] free_kept;  // free entries without a fill
-  logic [ENTRIES-1:0] free_taken;  // and with one
-  logic [INDEX_W-1:0] free_index_kept;
-  logic [INDEX_W-1:0] free_index_taken;
-  logic               free_any_kept;
-  logic               free_any_taken;
   logic [INDEX_W-1:0] lru_kept;
   logic [INDEX_W-1:0] lru_taken;
   logic [ENTRIES-1:0] lru_line_kept;
@@ -181,40 +176,27 @@ module hs_gtlb
 
   assign fill_here = victim_line_r & {ENTRIES{i_fill}};
 
-  // The next victim is found for both outcomes of the fill, which then only
-  // selects one.
   always_comb begin
     valid_kept  = valid_r & ~inv_clear;
     valid_taken = (valid_kept & ~victim_line_r) | (victim_line_r & {ENTRIES{!fill_covered}});
     free_kept   = ~valid_r;
-    free_taken  = ~(valid_r | victim_line_r);
   end
 
-  hs_first_index #(
-      .WIDTH(ENTRIES)
-  ) u_free_kept (
-      .i_bits (free_kept),
-      .o_index(free_index_kept),
-      .o_any  (free_any_kept)
+  // The next victim is found for both outcomes of the fill, which then only
+  // selects one.
+  hs_victim_choice #(
+      .ENTRIES(ENTRIES)
+  ) u_victim (
+      .i_free          (free_kept),
+      .i_victim_line   (victim_line_r),
+      .i_take          (i_fill),
+      .i_lru_kept      (lru_kept),
+      .i_lru_taken     (lru_taken),
+      .i_lru_line_kept (lru_line_kept),
+      .i_lru_line_taken(lru_line_taken),
+      .o_victim        (victim_nxt),
+      .o_victim_line   (victim_line_nxt)
   );
-
-  hs_first_index #(
-      .WIDTH(ENTRIES)
-  ) u_free_taken (
-      .i_bits (free_taken),
-      .o_index(free_index_taken),
-      .o_any  (free_any_taken)
-  );
-
-  always_comb begin
-    if (i_fill) begin
-      victim_nxt      = free_any_taken ? free_index_taken : lru_taken;
-      victim_line_nxt = free_any_taken ? (ENTRIES'(1) << free_index_taken) : lru_line_taken;
-    end else begin
-      victim_nxt      = free_any_kept ? free_index_kept : lru_kept;
-      victim_line_nxt = free_any_kept ? (ENTRIES'(1) << free_index_kept) : lru_line_kept;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

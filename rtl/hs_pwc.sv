@@ -61,11 +61,6 @@ module hs_pwc
   logic     [ENTRIES-1:0]            valid_nxt;
   logic     [ENTRIES-1:0]            filling_nxt;
   logic     [ENTRIES-1:0]            free_kept;  // free lines without an allocation
-  logic     [ENTRIES-1:0]            free_taken;  // and with one
-  logic     [INDEX_W-1:0]            free_index_kept;
-  logic     [INDEX_W-1:0]            free_index_taken;
-  logic                              free_any_kept;
-  logic                              free_any_taken;
   logic     [INDEX_W-1:0]            lru_kept;
   logic     [INDEX_W-1:0]            lru_taken;
   logic     [ENTRIES-1:0]            lru_line_kept;
@@ -95,36 +90,21 @@ module hs_pwc
   // ends its fill, is released or is invalidated counts as free one cycle
   // later. An allocation in that cycle can therefore take a valid line while
   // a free one waits.
-  always_comb begin
-    free_kept  = ~(valid_r | filling_r);
-    free_taken = free_kept & ~victim_line_r;
-  end
+  assign free_kept = ~(valid_r | filling_r);
 
-  hs_first_index #(
-      .WIDTH(ENTRIES)
-  ) u_free_kept (
-      .i_bits (free_kept),
-      .o_index(free_index_kept),
-      .o_any  (free_any_kept)
+  hs_victim_choice #(
+      .ENTRIES(ENTRIES)
+  ) u_victim (
+      .i_free          (free_kept),
+      .i_victim_line   (victim_line_r),
+      .i_take          (alloc_take),
+      .i_lru_kept      (lru_kept),
+      .i_lru_taken     (lru_taken),
+      .i_lru_line_kept (lru_line_kept),
+      .i_lru_line_taken(lru_line_taken),
+      .o_victim        (victim_nxt),
+      .o_victim_line   (victim_line_nxt)
   );
-
-  hs_first_index #(
-      .WIDTH(ENTRIES)
-  ) u_free_taken (
-      .i_bits (free_taken),
-      .o_index(free_index_taken),
-      .o_any  (free_any_taken)
-  );
-
-  always_comb begin
-    if (alloc_take) begin
-      victim_nxt      = free_any_taken ? free_index_taken : lru_taken;
-      victim_line_nxt = free_any_taken ? (ENTRIES'(1) << free_index_taken) : lru_line_taken;
-    end else begin
-      victim_nxt      = free_any_kept ? free_index_kept : lru_kept;
-      victim_line_nxt = free_any_kept ? (ENTRIES'(1) << free_index_kept) : lru_line_kept;
-    end
-  end
 
   // LOOKUP
   // A line is allocated when its read is issued, about a memory latency

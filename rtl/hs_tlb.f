@@ -33,6 +33,7 @@ rtl/hs_walk_arbiter.sv
 rtl/hs_walk_pte_check.sv
 rtl/hs_walk_snoop.sv
 rtl/hs_walk_step.sv
+rtl/hs_victim_choice.sv
 rtl/hs_pwc_plru.sv
 rtl/hs_pwc.sv
 rtl/hs_gtlb.sv

@@ -8,6 +8,7 @@ rtl/hs_walk_step.sv
 rtl/hs_walk_snoop.sv
 rtl/hs_ram_1p.sv
 rtl/hs_ram_2p.sv
+rtl/hs_victim_choice.sv
 rtl/hs_pwc_plru.sv
 rtl/hs_pwc.sv
 rtl/hs_gtlb.sv

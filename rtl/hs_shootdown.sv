@@ -62,7 +62,11 @@ module hs_shootdown
   logic [NUM_SOURCES-1:0] serve_nxt;
   logic [NUM_SOURCES-1:0] want;
   logic [NUM_SOURCES-1:0] grant;
-  logic grant_found;
+  logic [NUM_SOURCES-1:0] turn_mask;  // sources from the turn upwards
+  logic [NUM_SOURCES-1:0] want_upper;
+  logic [NUM_SOURCES-1:0] grant_upper;
+  logic [NUM_SOURCES-1:0] grant_lower;
+  logic grant_upper_any;
   logic [SOURCE_W-1:0] turn_r;  // first source in round-robin order
   logic [SOURCE_W-1:0] turn_nxt;
   logic finish;
@@ -131,21 +135,30 @@ module hs_shootdown
   // reset, and restarting at core 0 lets resets closer than one round of
   // broadcasts starve the far end.
   always_comb begin
-    grant_found = 1'b0;
-    grant = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (!grant_found && want[source] && (SOURCE_W'(source) >= turn_r)) begin
-        grant[source] = 1'b1;
-        grant_found   = 1'b1;
-      end
-    end
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (!grant_found && want[source]) begin
-        grant[source] = 1'b1;
-        grant_found   = 1'b1;
-      end
+      turn_mask[source] = SOURCE_W'(source) >= turn_r;
     end
   end
+
+  assign want_upper = want & turn_mask;
+
+  hs_first_one #(
+      .WIDTH(NUM_SOURCES)
+  ) u_grant_upper (
+      .i_bits (want_upper),
+      .o_first(grant_upper),
+      .o_any  (grant_upper_any)
+  );
+
+  hs_first_one #(
+      .WIDTH(NUM_SOURCES)
+  ) u_grant_lower (
+      .i_bits (want),
+      .o_first(grant_lower),
+      .o_any  ()
+  );
+
+  assign grant = grant_upper_any ? grant_upper : grant_lower;
 
   assign issue = (owed_left == '0) && (|want);
 

@@ -646,6 +646,29 @@ broadcast that covers it is removed by that broadcast.
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
        drops every answer that the tracker found covered while on offer, and
        no fill older than the history reaches the epoch check.
+   * - invalidation cleanup, engine to bank
+     - ``i_inv_valid``, ``i_inv`` (``inv_t``), ``o_inv_ack``
+     - For a broadcast in cycle B, entries that the fence covers count as
+       empty for hits and replacement from cycle B+1. A fence that clears
+       through the flop copies (SFENCE.VMA without address and ASID,
+       HFENCE.GVMA without VMID, HFENCE.VVMA without address, ASID and VMID)
+       and an address fence at a bank other than its home are acknowledged
+       in cycle B+2. An SFENCE.VMA or HFENCE.VVMA address fence reads its
+       set at the home bank in cycle B+2 and is acknowledged in cycle B+4.
+       A fill without fault taken in the slot just before a planned set read
+       writes there, and that read, every later one and the acknowledge move
+       one cycle later.
+   * - bank sweep
+     - as above
+     - Every other fence is swept. The sweep reads the n sets that hold a
+       valid 4 KiB entry at the end of cycle B, in ascending order, one in
+       every other cycle from cycle B+2, and the bank acknowledges in cycle
+       B+2n+2 plus one cycle for each fill that moved a read. A bank that
+       holds nothing therefore acknowledges in cycle B+2 and closes no slot.
+       The bank closes its slot for each read, so lookups and fills keep
+       every other slot. A set filled during the sweep is read only if it
+       was held at the end of cycle B, because the bank writes no fill that
+       the fence covers until it acknowledges.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

@@ -170,12 +170,11 @@ module hs_l2_inv_ctrl
     .o_any  (search_any)
   );
 
-  hs_first_index #(
+  hs_onehot_index #(
     .WIDTH(SETS)
   ) u_sweep_index (
-    .i_bits (search_sets),
-    .o_index(search_set),
-    .o_any  ()
+    .i_one_hot(search_first),
+    .o_index  (search_set)
   );
 
   assign sweep_step = read_r && (cleanup_r == CLEANUP_SWEEP);

@@ -67,6 +67,7 @@ module hs_shootdown
   logic [NUM_SOURCES-1:0] grant_upper;
   logic [NUM_SOURCES-1:0] grant_lower;
   logic grant_upper_any;
+  logic want_any;
   logic [SOURCE_W-1:0] turn_r;  // first source in round-robin order
   logic [SOURCE_W-1:0] turn_nxt;
   logic finish;
@@ -155,12 +156,12 @@ module hs_shootdown
   ) u_grant_lower (
       .i_bits (want),
       .o_first(grant_lower),
-      .o_any  ()
+      .o_any  (want_any)
   );
 
   assign grant = grant_upper_any ? grant_upper : grant_lower;
 
-  assign issue = (owed_left == '0) && (|want);
+  assign issue = (owed_left == '0) && want_any;
 
   always_comb begin
     inv_fence_nxt = inv_fence_r;

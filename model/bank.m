@@ -20,7 +20,8 @@ type
   Age: 0..AGE_LIMIT;
 
   -- FENCE_ADDR_V1 is an address fence at page 1, FENCE_ADDR_V0 one at page 2,
-  -- FENCE_ALL_V1 clears through the V copy, FENCE_SWEEP reads every set
+  -- FENCE_ALL_V1 clears through the V copy, FENCE_SWEEP reads every set that
+  -- holds a valid way at the broadcast
   FenceKind: enum { FENCE_ADDR_V1, FENCE_ADDR_V0, FENCE_ALL_V1, FENCE_SWEEP };
 
   Way: record
@@ -78,6 +79,7 @@ var
   history_count: HistoryCount;
   cleaning: boolean;
   clean_kind: FenceKind;
+  sweep_sets: array[SetId] of boolean;  -- sets a sweep reads, taken at its broadcast
   step: Step;  -- cycles since the broadcast
   compare: Compare;
   answer: Answer;          -- bank answer register
@@ -109,6 +111,33 @@ begin
   endswitch;
 end;
 
+-- swept sets below a set, which gives its turn
+function sweep_rank(set: SetId): 0..NUM_SETS;
+var
+  rank: 0..NUM_SETS;
+begin
+  rank := 0;
+  for other: SetId do
+    if other < set & sweep_sets[other] then
+      rank := rank + 1;
+    end;
+  end;
+  return rank;
+end;
+
+function sweep_count(): 0..NUM_SETS;
+var
+  count: 0..NUM_SETS;
+begin
+  count := 0;
+  for set: SetId do
+    if sweep_sets[set] then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
 -- set read in this step of the cleanup
 function clean_read(k: FenceKind; s: Step; set: SetId): boolean;
 begin
@@ -116,7 +145,7 @@ begin
   case FENCE_ADDR_V1: return s = 2 & set = set_of(1);
   case FENCE_ADDR_V0: return s = 2 & set = set_of(2);
   case FENCE_ALL_V1:  return false;
-  case FENCE_SWEEP:   return s = 2 + 2 * set;
+  case FENCE_SWEEP:   return sweep_sets[set] & s = 2 + 2 * sweep_rank(set);
   endswitch;
 end;
 
@@ -132,7 +161,7 @@ begin
   case FENCE_ADDR_V1: return 4;
   case FENCE_ADDR_V0: return 4;
   case FENCE_ALL_V1:  return 1;
-  case FENCE_SWEEP:   return 2 + 2 * NUM_SETS;
+  case FENCE_SWEEP:   return 2 + 2 * sweep_count();
   endswitch;
 end;
 
@@ -201,6 +230,9 @@ begin
   history_count := 0;
   cleaning := false;
   undefine clean_kind;
+  for s: SetId do
+    sweep_sets[s] := false;
+  end;
   step := 0;
   clear_compare();
   undefine answer;
@@ -285,6 +317,10 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
     incoming := broadcast;
     if incoming then
       new_epoch := next_epoch(engine_epoch);
+      -- sets held as the step begins
+      for s: SetId do
+        sweep_sets[s] := raised_kind = FENCE_SWEEP & exists w: WayId do table[s][w].valid end;
+      end;
     else
       new_epoch := epoch;
     end;
@@ -473,6 +509,9 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
         -- acknowledge: the engine retires the fence
         cleaning := false;
         undefine clean_kind;
+        for s: SetId do
+          sweep_sets[s] := false;
+        end;
         step := 0;
         engine_busy := false;
         for p: PageId do

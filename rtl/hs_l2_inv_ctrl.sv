@@ -93,7 +93,8 @@ module hs_l2_inv_ctrl
   logic [SET_W-1:0] read_set_nxt;
   logic [SETS-1:0] sweep_sets_r;  // held sets not yet read or planned
   logic [SETS-1:0] sweep_sets_nxt;
-  logic [SETS-1:0] search_sets;
+  logic sweep_begin_r;  // first cycle of a sweep
+  logic sweep_begin_nxt;
   logic [SETS-1:0] search_first;
   logic [SET_W-1:0] search_set;
   logic search_any;
@@ -156,16 +157,15 @@ module hs_l2_inv_ctrl
 
   // SWEEP SEARCH
   // A sweep reads only the sets that hold a valid way at its broadcast, in
-  // ascending order. The lowest one is searched in the broadcast cycle and
-  // at every read, and the result is registered as the next set to read.
-  // Fills during the sweep add no set, because the bank writes no fill that
-  // the fence covers while its cleanup runs.
-  assign search_sets = start ? i_set_held : sweep_sets_r;
-
+  // ascending order. The held sets are registered in the broadcast cycle,
+  // and the lowest one left is searched from that register in the next
+  // cycle and at every read, so the search starts at a flop. Fills during
+  // the sweep add no set, because the bank writes no fill that the fence
+  // covers while its cleanup runs.
   hs_first_one #(
     .WIDTH(SETS)
   ) u_sweep_first (
-    .i_bits (search_sets),
+    .i_bits (sweep_sets_r),
     .o_first(search_first),
     .o_any  (search_any)
   );
@@ -177,7 +177,8 @@ module hs_l2_inv_ctrl
     .o_index  (search_set)
   );
 
-  assign sweep_step = read_r && (cleanup_r == CLEANUP_SWEEP);
+  assign sweep_begin_nxt = start && (cleanup_start == CLEANUP_SWEEP);
+  assign sweep_step = sweep_begin_r || (read_r && (cleanup_r == CLEANUP_SWEEP));
 
   always_comb begin
     sweep_sets_nxt = sweep_sets_r;
@@ -185,12 +186,11 @@ module hs_l2_inv_ctrl
       sweep_sets_nxt = sweep_sets_r & ~search_first;
     end
     if (start) begin
-      sweep_sets_nxt = (cleanup_start == CLEANUP_SWEEP) ? (i_set_held & ~search_first) : '0;
+      sweep_sets_nxt = (cleanup_start == CLEANUP_SWEEP) ? i_set_held : '0;
     end
   end
 
-  assign start_read = start && ((cleanup_start == CLEANUP_ADDRESS)
-      || ((cleanup_start == CLEANUP_SWEEP) && search_any));
+  assign start_read = start && (cleanup_start == CLEANUP_ADDRESS);
 
   // SET READ SEQUENCE
   // A read is planned two cycles ahead, because the bank offers its slots
@@ -199,7 +199,8 @@ module hs_l2_inv_ctrl
   // a planned read writes in that slot, and the read moves to the next one.
   assign read_nxt = read_plan_r && !i_write_next;
   assign read_last = (cleanup_r == CLEANUP_ADDRESS) || !search_any;
-  assign read_plan_nxt = start_read || (read_r && !read_last) || (read_plan_r && i_write_next);
+  assign read_plan_nxt = start_read || (sweep_begin_r && search_any) || (read_r && !read_last)
+      || (read_plan_r && i_write_next);
 
   always_comb begin
     read_set_nxt     = read_set_r;
@@ -213,14 +214,13 @@ module hs_l2_inv_ctrl
       read_set_nxt = search_set;
     end
     if (start_read) begin
-      read_set_nxt = (cleanup_start == CLEANUP_ADDRESS) ? address_set : search_set;
+      read_set_nxt = address_set;
     end
   end
 
   // CLEANUP STATE
   // A sweep that found no held set ends in its first cycle, like a clear.
-  assign sweep_idle = active_r && (cleanup_r == CLEANUP_SWEEP) && !read_plan_r && !read_r
-      && !compare_r;
+  assign sweep_idle = sweep_begin_r && !search_any;
   assign finish = (active_r && ((cleanup_r == CLEANUP_CLEAR_V0) || (cleanup_r == CLEANUP_CLEAR_V1)
       || (cleanup_r == CLEANUP_REMOTE))) || sweep_idle || (compare_r && compare_last_r);
 
@@ -247,6 +247,7 @@ module hs_l2_inv_ctrl
       read_r         <= 1'b0;
       read_set_r     <= '0;
       sweep_sets_r   <= '0;
+      sweep_begin_r  <= 1'b0;
       compare_r      <= 1'b0;
       compare_last_r <= 1'b0;
       compare_set_r  <= '0;
@@ -259,6 +260,7 @@ module hs_l2_inv_ctrl
       read_r         <= read_nxt;
       read_set_r     <= read_set_nxt;
       sweep_sets_r   <= sweep_sets_nxt;
+      sweep_begin_r  <= sweep_begin_nxt;
       compare_r      <= compare_nxt;
       compare_last_r <= compare_last_nxt;
       compare_set_r  <= compare_set_nxt;
@@ -447,7 +449,7 @@ module hs_l2_inv_ctrl
 
   a_sweep_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sweep_step && !read_last |=> (read_set_r > $past(read_set_r)))
+    read_r && (cleanup_r == CLEANUP_SWEEP) && !read_last |=> (read_set_r > $past(read_set_r)))
   else $error("hs_l2_inv_ctrl: sweep reads out of order");
 
   a_sweep_done_at_ack :

@@ -625,7 +625,8 @@ module tb_l2_bank_env
     if (fence.has_addr && (fence.kind != FENCE_HFENCE_GVMA)) begin
       return 4;
     end
-    return 2 * sweep_sets.size() + 2;
+    // A sweep plans its first read in the cycle after the broadcast.
+    return (sweep_sets.size() == 0) ? 2 : 2 * sweep_sets.size() + 3;
   endfunction
 
   function automatic bit fence_sweeps(fence_t fence);
@@ -796,7 +797,7 @@ module tb_l2_bank_env
       end
 
       // RESET
-      if (reset_left == 0 && $urandom_range(2999) == 0) begin
+      if (reset_left == 0 && $urandom_range(1999) == 0) begin
         reset_left = $urandom_range(3, 1);
         resets++;
       end

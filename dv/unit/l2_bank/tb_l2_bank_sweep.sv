@@ -254,8 +254,9 @@ module tb_l2_bank_sweep
              NAME, ack_cycle - broadcast_cycle, read_sets.size());
 
     // A FEW HELD SETS
-    // Only the held sets are read, in ascending order, one every other
-    // cycle, and the acknowledge follows two cycles after the last read.
+    // Only the held sets are read, in ascending order, one every other cycle
+    // from the third cycle after the broadcast, and the acknowledge follows
+    // two cycles after the last read.
     reset();
     put_fill(SWEPT, vpn_in(SETS - 1, 1), PPN_W'('h101));
     put_fill(KEPT, vpn_in(5, 2), PPN_W'('h102));
@@ -266,7 +267,7 @@ module tb_l2_bank_sweep
     expected = '{2, 5, SETS - 1};
     check(read_sets == expected, $sformatf("sets read%s, expected%s", sets_text(read_sets),
                                            sets_text(expected)));
-    check(ack_cycle - broadcast_cycle == 2 * 3 + 2,
+    check(ack_cycle - broadcast_cycle == 2 * 3 + 3,
           $sformatf("sweep of three sets acknowledged %0d cycles after the broadcast",
                     ack_cycle - broadcast_cycle));
     check(closed_slots == 3, $sformatf("sweep of three sets closed %0d slots", closed_slots));
@@ -302,8 +303,8 @@ module tb_l2_bank_sweep
     wait_ack();
     check(read_sets == sweep_held, $sformatf("sets read%s, expected%s", sets_text(read_sets),
                                              sets_text(sweep_held)));
-    check((ack_cycle - broadcast_cycle >= 2 * sweep_held.size() + 2)
-          && (ack_cycle - broadcast_cycle <= 2 * sweep_held.size() + 2 + fills_in_sweep),
+    check((ack_cycle - broadcast_cycle >= 2 * sweep_held.size() + 3)
+          && (ack_cycle - broadcast_cycle <= 2 * sweep_held.size() + 3 + fills_in_sweep),
           $sformatf("sweep of %0d sets with %0d fills acknowledged %0d cycles after the broadcast",
                     sweep_held.size(), fills_in_sweep, ack_cycle - broadcast_cycle));
     $display("%s: held sets read in%s with %0d fills during the sweep, acknowledged %0d cycles after the broadcast",

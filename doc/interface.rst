@@ -662,11 +662,11 @@ broadcast that covers it is removed by that broadcast.
      - as above
      - Every other fence is swept. The sweep reads the n sets that hold a
        valid 4 KiB entry at the end of cycle B, in ascending order, one in
-       every other cycle from cycle B+2, and the bank acknowledges in cycle
-       B+2n+2 plus one cycle for each fill that moved a read. A bank that
-       holds nothing therefore acknowledges in cycle B+2 and closes no slot.
-       The bank closes its slot for each read, so lookups and fills keep
-       every other slot. A set filled during the sweep is read only if it
+       every other cycle from cycle B+3, and the bank acknowledges in cycle
+       B+2n+3 plus one cycle for each fill that moved a read. A bank that
+       holds nothing acknowledges in cycle B+2 and closes no slot. The bank
+       closes its slot for each read, so lookups and fills keep every other
+       slot. A set filled during the sweep is read only if it
        was held at the end of cycle B, because the bank writes no fill that
        the fence covers until it acknowledges.
    * - walk request, tracker to walker pool

@@ -145,7 +145,7 @@ begin
   case FENCE_ADDR_V1: return s = 2 & set = set_of(1);
   case FENCE_ADDR_V0: return s = 2 & set = set_of(2);
   case FENCE_ALL_V1:  return false;
-  case FENCE_SWEEP:   return sweep_sets[set] & s = 2 + 2 * sweep_rank(set);
+  case FENCE_SWEEP:   return sweep_sets[set] & s = 3 + 2 * sweep_rank(set);
   endswitch;
 end;
 
@@ -161,7 +161,7 @@ begin
   case FENCE_ADDR_V1: return 4;
   case FENCE_ADDR_V0: return 4;
   case FENCE_ALL_V1:  return 1;
-  case FENCE_SWEEP:   return 2 + 2 * sweep_count();
+  case FENCE_SWEEP:   return (sweep_count() = 0) ? 2 : 3 + 2 * sweep_count();
   endswitch;
 end;
 

@@ -792,8 +792,9 @@ module tb_l2_bank_env
       @(posedge i_clk);
       #1;
       cycle++;
+      // Phases take turns, so that every seed meets each of them several times.
       if (cycle % 2000 == 0) begin
-        phase = $urandom_range(3);
+        phase = (phase + 1) % 4;
       end
 
       // RESET

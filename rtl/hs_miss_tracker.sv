@@ -63,7 +63,6 @@ module hs_miss_tracker
 
   typedef struct packed {walk_result_t result;} stored_result_t;
 
-  localparam logic [ANSWER_AGE_W-1:0] AGE_MAX = '1;
   localparam logic [ANSWER_AGE_W-1:0] AGE_LIMIT = ANSWER_AGE_W'(ANSWER_AGE_LIMIT);
 
   localparam int unsigned MISS_BITS = $bits(tracked_miss_t);
@@ -177,13 +176,13 @@ module hs_miss_tracker
   logic [TRACKER_W-1:0] answer_pick_entry;
   logic answer_pick_over;
   logic [ANSWER_AGE_W-1:0] answer_age_r;
-  logic [ANSWER_AGE_W-1:0] answer_age_nxt;
+  logic [EPOCH_W-1:0] answer_epoch_r;
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_r;
-  logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_nxt;
+  logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_r;
   logic [ENTRIES-1:0] expired;  // done entries at the age limit
   logic [ENTRIES-1:0] offerable_r;  // done and under the age limit
-  logic [ENTRIES-1:0] at_limit_r;  // would reach the limit at an offer without a broadcast
-  logic [ENTRIES-1:0] near_limit_r;  // would reach it with one
+  logic [ENTRIES-1:0] at_limit_r;
+  logic [ENTRIES-1:0] snoop_cover;  // a covering broadcast reaches a held answer now
   logic answer_load;
   logic answer_fetch;  // answer_load before the age check, for the payload
   logic answer_take;
@@ -650,128 +649,43 @@ module hs_miss_tracker
     end
   end
 
-  // ANSWER SNOOP
-  // Every broadcast is compared with the answers that are done or on offer.
-  // One that misses a done answer moves its epoch forward and takes back the
-  // count it added to its age. One that covers a held answer sends its age to
-  // the maximum, so a done entry is walked again and an offered one is
-  // dropped by the bank.
-  entry_tag_t [ENTRIES-1:0]              entry_tag;
-  logic       [ENTRIES-1:0]              snoop_covered;
-  logic       [ENTRIES-1:0]              snoop_passed;
-  logic       [ENTRIES-1:0]              snoop_cover;  // covered and still held
-  logic       [ENTRIES-1:0]              snoop_pass;  // passed and still done
-  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_r;
-  logic       [ENTRIES-1:0][EPOCH_W-1:0] epoch_held;
-  logic       [EPOCH_W-1:0]              answer_epoch_r;
+  // ANSWER AGE
+  entry_tag_t [ENTRIES-1:0] entry_tag;
+  logic       [ENTRIES-1:0] done_nxt;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_tag[entry] = ctx_tag(key_r[entry].ctx, key_r[entry].vpn);
+      done_nxt[entry]  = state_nxt[entry] == ENTRY_DONE;
     end
   end
 
-  hs_tracker_snoop #(
+  hs_tracker_answer_age #(
       .ENTRIES(ENTRIES)
-  ) u_snoop (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_inv_valid (i_inv_valid),
-      .i_inv       (i_inv),
-      .i_tag       (entry_tag),
-      .i_held      (done | offered),
-      .i_walk_done (walk_done_onehot),
-      .i_done      (i_walk_done),
-      .i_follow    (done),
-      .o_covered   (snoop_covered),
-      .o_passed    (snoop_passed),
-      .o_epoch     (epoch_r),
-      .o_epoch_held(epoch_held)
+  ) u_answer_age (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_inv_valid   (i_inv_valid),
+      .i_inv         (i_inv),
+      .i_tag         (entry_tag),
+      .i_done        (done),
+      .i_offered     (offered),
+      .i_done_nxt    (done_nxt),
+      .i_walk_done   (walk_done_onehot),
+      .i_walk_data   (i_walk_done),
+      .o_age         (age_r),
+      .o_epoch       (epoch_r),
+      .o_at_limit    (at_limit_r),
+      .o_offerable   (offerable_r),
+      .o_expired     (expired),
+      .o_cover       (snoop_cover),
+      .i_pick        (answer_pick),
+      .i_fetch       (answer_fetch),
+      .i_answer      (answer_onehot_r),
+      .o_pick_over   (answer_pick_over),
+      .o_answer_age  (answer_age_r),
+      .o_answer_epoch(answer_epoch_r)
   );
-
-  assign snoop_cover = snoop_covered & (done | offered);
-  assign snoop_pass  = snoop_passed & done & ~at_limit_r;
-
-  // ANSWER AGE
-  // Every entry counts the broadcasts from the cycle its walk-done arrives,
-  // that cycle included because the walk's epoch may predate it. A done entry
-  // that reaches the limit is walked again. The pick is not offered when its
-  // count would reach the limit at the offer, so it goes the same way a cycle
-  // later.
-  function automatic logic [ANSWER_AGE_W-1:0] age_step(logic [ANSWER_AGE_W-1:0] age,
-                                                       logic broadcast);
-    return (broadcast && age != AGE_MAX) ? age + ANSWER_AGE_W'(1) : age;
-  endfunction
-
-  // A pass and a broadcast in one cycle leave the count as it is. The
-  // walk-done select comes last because it is the late input, and an entry
-  // that finishes its walk is never held.
-  logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] held_age;
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      held_age[entry] = age_step(age_r[entry], i_inv_valid);
-      if (snoop_cover[entry]) begin
-        held_age[entry] = AGE_MAX;
-      end else if (snoop_pass[entry]) begin
-        held_age[entry] = i_inv_valid ? age_r[entry] : age_r[entry] - ANSWER_AGE_W'(1);
-      end
-      age_nxt[entry] = walk_done_onehot[entry] ? ANSWER_AGE_W'(i_inv_valid) : held_age[entry];
-      expired[entry] = done[entry] && at_limit_r[entry];
-    end
-  end
-
-  // Both outcomes are found from registers, so the broadcast only selects. A
-  // pass that lowers the count now is ignored, which at worst holds the pick
-  // back a cycle.
-  assign answer_pick_over = (i_inv_valid ? |(answer_pick & near_limit_r) : |(answer_pick & at_limit_r)) ||
-      |(answer_pick & snoop_cover);
-
-  // The limit compares are registered with the counts, and so are the
-  // requests of the answer arbiter, which keeps the state decode off it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      age_r        <= '0;
-      at_limit_r   <= '0;
-      near_limit_r <= '0;
-      offerable_r  <= '0;
-    end else begin
-      age_r <= age_nxt;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        at_limit_r[entry]   <= age_nxt[entry] >= AGE_LIMIT;
-        near_limit_r[entry] <= age_step(age_nxt[entry], 1'b1) >= AGE_LIMIT;
-        offerable_r[entry]  <= state_nxt[entry] == ENTRY_DONE && age_nxt[entry] < AGE_LIMIT;
-      end
-    end
-  end
-
-  // The offered epoch stays fixed, so a broadcast that misses the offered
-  // answer still ages it. The pick was chosen a cycle ahead and is done, so
-  // its count and epoch are taken without the walk-done select.
-  logic [EPOCH_W-1:0] answer_epoch_nxt;
-
-  always_comb begin
-    answer_age_nxt   = age_step(answer_age_r, i_inv_valid);
-    answer_epoch_nxt = answer_epoch_r;
-    if (|(snoop_cover & offered & answer_onehot_r)) begin
-      answer_age_nxt = AGE_MAX;
-    end
-    if (answer_fetch) begin
-      answer_age_nxt   = '0;
-      answer_epoch_nxt = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (answer_pick[entry]) begin
-          answer_age_nxt   = answer_age_nxt | held_age[entry];
-          answer_epoch_nxt = answer_epoch_nxt | epoch_held[entry];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    answer_age_r   <= answer_age_nxt;
-    answer_epoch_r <= answer_epoch_nxt;
-  end
 
   // The offered waiters follow every join until the scheduler takes the answer.
   // Joins are merged here directly, which keeps the entry waiter mux off the
@@ -911,7 +825,6 @@ module hs_miss_tracker
   // Checker views of the ports and of the joins.
   typedef struct packed {
     logic [TRACKER_W-1:0] entry;
-    logic [EPOCH_W-1:0]   epoch;
     entry_tag_t           tag;
     walk_result_t         result;
   } answer_fixed_t;
@@ -920,8 +833,6 @@ module hs_miss_tracker
   logic          [  INDEX_W-1:0] new_join_index;
   logic          [  INDEX_W-1:0] retry_join_index;
   logic                          answer_first;
-  logic          [  ENTRIES-1:0] expired_all;
-  logic          [  ENTRIES-1:0] near_all;
   logic          [MAX_PORTS-1:0] answer_waiters_now;
   logic          [MAX_PORTS-1:0] answer_waiters_q;
   logic                          waiter_lost;
@@ -934,11 +845,9 @@ module hs_miss_tracker
   logic                          request_hold;
   logic                          answer_hold;
   int unsigned                   requesting_entries;
-  logic          [  EPOCH_W-1:0] seen_epoch_r;
   logic                          answer_cover;
 
   assign answer_fixed.entry  = o_walk_ans.entry;
-  assign answer_fixed.epoch  = o_walk_ans.epoch;
   assign answer_fixed.tag    = o_walk_ans.tag;
   assign answer_fixed.result = o_walk_ans.result;
   assign answer_waiters_now  = o_walk_ans.waiters.valid;
@@ -950,6 +859,7 @@ module hs_miss_tracker
   assign answer_hold         = o_walk_ans_valid && !i_walk_ans_ready;
   assign requesting_entries  = $countones(requesting);
   assign waiter_lost         = (answer_waiters_q & ~answer_waiters_now) != '0;
+  assign answer_cover        = |(snoop_cover & answer_onehot_r);
 
   hs_onehot_index #(
       .WIDTH(ENTRIES)
@@ -964,13 +874,6 @@ module hs_miss_tracker
       .i_one_hot(retry_join),
       .o_index  (retry_join_index)
   );
-
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      expired_all[entry] = age_r[entry] >= AGE_LIMIT;
-      near_all[entry]    = age_step(age_r[entry], 1'b1) >= AGE_LIMIT;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     answer_waiters_q <= answer_waiters_now;
@@ -1039,6 +942,14 @@ module hs_miss_tracker
   a_walk_done_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
+  a_enqueue_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_any || requeue_any |-> enqueue_first == (enqueue & (-enqueue)));
+  a_alloc_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
+  a_free_pick_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_pick_r == '0 && report_free_any |=> free_pick_r != '0);
 
   // answers
   a_answer_held :
@@ -1067,85 +978,32 @@ module hs_miss_tracker
   a_answer_waiters_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);
+  a_pick_not_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_fetch |-> (answer_pick & walk_done_onehot) == '0);
 
-  // answer age
-  a_age_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_walk_done_valid |=> age_r[$past(
-      i_walk_done.entry
-  )] == ANSWER_AGE_W'($past(
-      i_inv_valid
-  )));
+  // answer age and epoch
+  // The answer on offer follows the broadcasts exactly as its entry does, so
+  // its age and epoch are those of its entry in every cycle.
   a_answer_age_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.age == age_r[answer_entry_r]);
-  a_answer_age_step :
+  a_answer_epoch_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer_hold && !answer_cover |=> o_walk_ans.age == age_step(
-      $past(o_walk_ans.age), $past(i_inv_valid)
-  ));
+    o_walk_ans_valid |-> o_walk_ans.epoch == epoch_r[answer_entry_r]);
   a_answer_age_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid && answer_first |-> o_walk_ans.age < AGE_LIMIT);
-  a_enqueue_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_any || requeue_any |-> enqueue_first == (enqueue & (-enqueue)));
-  a_age_limit_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    at_limit_r == expired_all && near_limit_r == near_all && offerable_r == (done & ~expired_all));
-  a_alloc_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
-  a_free_pick_refill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_pick_r == '0 && report_free_any |=> free_pick_r != '0);
   a_expired_not_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & expired) == '0);
-  // answer snoop
-  // The checker follows the broadcast epochs, which step by one. A done
-  // answer that no broadcast covered is behind them by exactly its age, and
-  // that age never exceeds the two cycles of the snoop.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_epoch_r <= '0;
-    end else if (i_inv_valid) begin
-      seen_epoch_r <= i_inv.epoch;
-    end
-  end
-
-  assign answer_cover = |(snoop_cover & answer_onehot_r);
-
-  a_pick_not_walking :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_fetch |-> (answer_pick & walk_done_onehot) == '0);
   a_offer_over_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_load |-> (answer_pick & snoop_cover) == '0);
   a_offered_cover_ages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     answer_hold && answer_cover |=> o_walk_ans.age >= AGE_LIMIT);
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age_checks
-    a_age_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && !walk_done_onehot[entry] && !snoop_cover[entry] && !snoop_pass[entry] |=>
-      age_r[entry] == age_step(
-        $past(age_r[entry]), $past(i_inv_valid)
-    ));
-    a_age_pass :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && snoop_pass[entry] |-> age_r[entry] != '0 ##1
-      age_r[entry] == $past(
-        age_r[entry]
-    ) + ANSWER_AGE_W'($past(
-        i_inv_valid
-    )) - ANSWER_AGE_W'(1));
-    a_age_cover :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && snoop_cover[entry] |=> age_r[entry] == AGE_MAX);
-    a_covered_walks_again :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && snoop_cover[entry] && done[entry] |=> expired[entry]);
-    a_done_epoch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done[entry] && !at_limit_r[entry] |->
-      age_r[entry] <= ANSWER_AGE_W'(2) && (seen_epoch_r - epoch_r[entry]) == EPOCH_W'(age_r[entry]));
-  end
+  // Only a covering broadcast takes an answer on offer to the limit.
+  a_offered_under_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    answer_hold && !answer_cover && o_walk_ans.age < AGE_LIMIT |=> o_walk_ans.age < AGE_LIMIT);
 `endif
 
 endmodule

@@ -280,6 +280,8 @@ module tb_miss_tracker_env
   int unsigned  snoop_covers_done;
   int unsigned  snoop_covers_offered;
   int unsigned  snoop_passes;
+  int unsigned  offered_passes;
+  int unsigned  epochs_moved_on_offer;
   int unsigned  fault_covers;
   int unsigned  global_passes;
   int unsigned  fills_kept_old;
@@ -697,6 +699,8 @@ module tb_miss_tracker_env
     snoop_covers_done       = 0;
     snoop_covers_offered    = 0;
     snoop_passes            = 0;
+    offered_passes          = 0;
+    epochs_moved_on_offer   = 0;
     fault_covers            = 0;
     global_passes           = 0;
     fills_kept_old          = 0;
@@ -777,13 +781,12 @@ module tb_miss_tracker_env
       if (walk_ans_valid && 32'(walk_ans.entry) < ENTRIES) begin
         check(32'(walk_ans.age) == entry_age[walk_ans.entry], $sformatf(
               "answer age %0d, expected %0d", walk_ans.age, entry_age[walk_ans.entry]));
-        if (!answer_held) begin
-          check(walk_ans.epoch == entry_epoch[walk_ans.entry], $sformatf(
-                "answer epoch %0d, expected %0d", walk_ans.epoch, entry_epoch[walk_ans.entry]));
-          offer_epoch = walk_ans.epoch;
-        end else begin
-          check(walk_ans.epoch == offer_epoch, "answer epoch changed on offer");
+        check(walk_ans.epoch == entry_epoch[walk_ans.entry], $sformatf(
+              "answer epoch %0d, expected %0d", walk_ans.epoch, entry_epoch[walk_ans.entry]));
+        if (answer_held && walk_ans.epoch != offer_epoch) begin
+          epochs_moved_on_offer++;
         end
+        offer_epoch = walk_ans.epoch;
         if (!answer_held) begin
           check(32'(walk_ans.age) < ANSWER_AGE_LIMIT, $sformatf(
                 "answer first offered at age %0d", walk_ans.age));
@@ -846,6 +849,10 @@ module tb_miss_tracker_env
         if (kept && distance != 0) begin
           fills_kept_old++;
         end
+        // Only a broadcast that covers the answer may send its miss back to walk.
+        check(kept || entry_stale[fill.entry], $sformatf(
+              "entry %0d: fill dropped at age %0d, %0d broadcasts old, with no broadcast covering it",
+              fill.entry, fill.age, distance));
         if (!kept) begin
           fills_dropped_history++;
           foreach (report_plans[index]) begin
@@ -878,8 +885,8 @@ module tb_miss_tracker_env
 
         // SNOOP
         // A covering broadcast sends a held answer to the maximum age. Any
-        // other moves a done answer that is not on offer to its epoch and
-        // takes back its count.
+        // other moves a held answer, on offer or not, to its epoch and takes
+        // back its count.
         if (snoop_apply.valid && snoop_apply.held[entry] && entry_state[entry] == ENTRY_DONE) begin
           bit on_offer;
           on_offer = walk_ans_valid && 32'(walk_ans.entry) == entry;
@@ -894,10 +901,13 @@ module tb_miss_tracker_env
             if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr) begin
               fault_covers++;
             end
-          end else if (!on_offer && age_before < ANSWER_AGE_LIMIT) begin
+          end else if (age_before < ANSWER_AGE_LIMIT) begin
             entry_age[entry]--;
             entry_epoch[entry] = snoop_apply.epoch;
             snoop_passes++;
+            if (on_offer) begin
+              offered_passes++;
+            end
             if (entry_done[entry].result.xlate.is_global && snoop_apply.fence.has_asid &&
                 snoop_apply.fence.asid == model_tag(
                     entry_key[entry]
@@ -1081,6 +1091,8 @@ module tb_miss_tracker_env
       check(ages_grown_on_offer > 20, "broadcasts while an answer waits on offer");
       check(ages_grown_before_offer > 20, "broadcasts while an answer waits to be offered");
       check(offers_at_limit > 5, "an answer on offer reaching the age limit");
+      check(offered_passes > 20, "broadcasts that move an offered answer forward");
+      check(epochs_moved_on_offer > 20, "epochs that advance while the answer waits on offer");
       check(expiries > 20, "done entries walked again at the age limit");
       check(snoop_covers_done > 20, "covering broadcasts before the offer");
       check(snoop_covers_offered > 5, "covering broadcasts on offer");

@@ -157,16 +157,10 @@ module hs_miss_tracker
 
   // WALK REQUEST
   logic [ENTRIES-1:0] walk_pick_r;  // the oldest queued entry, chosen a cycle ahead
-  logic [ENTRIES-1:0] walk_pick_nxt;
-  logic [INDEX_W-1:0] walk_pick_index;
-  logic [TRACKER_W-1:0] walk_pick_entry;
-  logic [ENTRIES-1:0] queued_behind;
-  logic [ENTRIES-1:0] oldest_behind;
   logic walk_req_load;
   logic walk_req_fire;
   logic walk_req_valid_r;
   logic [TRACKER_W-1:0] walk_req_entry_r;
-  key_t walk_req_key_r;
   logic [ENTRIES-1:0] walk_req_onehot;
   logic [ENTRIES-1:0] walk_done_onehot;
 
@@ -200,7 +194,6 @@ module hs_miss_tracker
   // FILL REPORTS
   logic [ENTRIES-1:0] report_free;
   logic [ENTRIES-1:0] report_retry;
-  logic [ENTRIES-1:0] enqueue;
 
   // STATE VECTORS
   always_comb begin
@@ -482,113 +475,42 @@ module hs_miss_tracker
   end
 
   // WALK REQUEST
-  // The age matrix picks the oldest entry behind the current pick, so the next
-  // pick is ready when the current one leaves. Entries queued now are younger
-  // than every other, so they are picked only when no other entry is queued.
-  assign queued_behind = queued & ~walk_pick_r;
-
-  assign walk_req_fire = o_walk_req_valid && i_walk_req_ready;
-  assign walk_req_load = (!walk_req_valid_r || walk_req_fire) && (|walk_pick_r);
-
-  // The entry allocated now is merged last, because its select comes late.
-  // It goes first when it lies below every other entry queued now.
   logic [ENTRIES-1:0] requeue;
-  logic [ENTRIES-1:0] requeue_first;
-  logic               requeue_any;
-  logic               alloc_lowest;
-  logic [ENTRIES-1:0] below_free_pick;
-  logic [ENTRIES-1:0] enqueue_first;
+  key_t               walk_req_key;
 
   assign requeue = (report_retry & filling) | expired;
 
-  hs_first_one #(
-      .WIDTH(ENTRIES)
-  ) u_requeue_first (
-      .i_bits (requeue),
-      .o_first(requeue_first),
-      .o_any  (requeue_any)
+  hs_tracker_walk_pick #(
+      .ENTRIES(ENTRIES),
+      .KEY_W  ($bits(key_t))
+  ) u_walk_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_queued     (queued),
+      .i_requeue    (requeue),
+      .i_alloc      (alloc_any),
+      .i_alloc_write(alloc_write),
+      .i_free_pick  (free_pick_r),
+      .i_key        (key_r),
+      .o_pick       (walk_pick_r),
+      .o_load       (walk_req_load),
+      .o_request    (walk_req_onehot),
+      .o_valid      (walk_req_valid_r),
+      .i_ready      (i_walk_req_ready),
+      .o_fire       (walk_req_fire),
+      .o_entry      (walk_req_entry_r),
+      .o_key        (walk_req_key)
   );
-
-  // Prefix OR from the top, in log depth
-  always_comb begin
-    below_free_pick = free_pick_r >> 1;
-    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
-      below_free_pick = below_free_pick | (below_free_pick >> shift);
-    end
-  end
-
-  assign alloc_lowest  = (requeue & below_free_pick) == '0;
-  assign enqueue_first = (alloc_any && alloc_lowest) ? free_pick_r : requeue_first;
-
-  // The age matrix takes the entry to allocate next as queued whenever a miss
-  // is present. It is free until then, and it rewrites its row and column when
-  // it is really queued, so the late allocate decision stays off the matrix.
-  logic [ENTRIES-1:0] age_enqueue;
-
-  assign age_enqueue = requeue | (alloc_write ? free_pick_r : '0);
-
-  hs_tracker_age #(
-      .ENTRIES(ENTRIES)
-  ) u_age (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_enqueue(age_enqueue),
-      .i_queued (queued_behind),
-      .o_oldest (oldest_behind)
-  );
-
-  always_comb begin
-    walk_pick_nxt = walk_pick_r;
-    if (walk_req_load || !(|walk_pick_r)) begin
-      walk_pick_nxt = (|queued_behind) ? oldest_behind : enqueue_first;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_pick_r <= '0;
-    end else begin
-      walk_pick_r <= walk_pick_nxt;
-    end
-  end
-
-  assign walk_req_onehot = entry_onehot(walk_req_entry_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_req_valid_r <= 1'b0;
-    end else if (!walk_req_valid_r || walk_req_fire) begin
-      walk_req_valid_r <= |walk_pick_r;
-    end
-  end
-
-  hs_onehot_index #(
-      .WIDTH(ENTRIES)
-  ) u_walk_pick_index (
-      .i_one_hot(walk_pick_r),
-      .o_index  (walk_pick_index)
-  );
-
-  always_comb begin
-    walk_pick_entry                = '0;
-    walk_pick_entry[INDEX_W-1:0]   = walk_pick_index;
-    answer_pick_entry              = '0;
-    answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
-  end
-
-  // The payload follows the pick whenever the register is free, valid or not,
-  // which keeps the pick test off its enables.
-  always_ff @(posedge i_clk) begin
-    if (!walk_req_valid_r || i_walk_req_ready) begin
-      walk_req_entry_r <= walk_pick_entry;
-      walk_req_key_r   <= key_r[walk_pick_index];
-    end
-  end
 
   assign o_walk_req_valid = walk_req_valid_r && i_rst_n;
   assign o_walk_req.entry = walk_req_entry_r;
-  assign o_walk_req.vpn = walk_req_key_r.vpn;
-  assign o_walk_req.ctx = walk_req_key_r.ctx;
+  assign o_walk_req.vpn   = walk_req_key.vpn;
+  assign o_walk_req.ctx   = walk_req_key.ctx;
+
+  always_comb begin
+    answer_pick_entry              = '0;
+    answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
+  end
 
   // WALK RESULTS
   assign walk_done_onehot = (i_walk_done_valid && i_rst_n) ? entry_onehot(i_walk_done.entry) : '0;
@@ -753,8 +675,6 @@ module hs_miss_tracker
   end
 
   // STATE UPDATE
-  assign enqueue = alloc | requeue;
-
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       state_nxt[entry] = state_r[entry];
@@ -935,16 +855,9 @@ module hs_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       free_pick_r
   ) && ((free_pick_r & ~free) == '0) && ((|free) == (|free_pick_r)));
-  a_walk_pick_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      walk_pick_r
-  ) && ((walk_pick_r & ~queued) == '0) && ((|queued) == (|walk_pick_r)));
   a_walk_done_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
-  a_enqueue_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_any || requeue_any |-> enqueue_first == (enqueue & (-enqueue)));
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
   a_free_pick_refill :

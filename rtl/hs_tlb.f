@@ -29,6 +29,7 @@ rtl/hs_tracker_pending.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_snoop.sv
 rtl/hs_tracker_answer_age.sv
+rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 rtl/hs_walk_arbiter.sv
 rtl/hs_walk_pte_check.sv

@@ -8,6 +8,7 @@ rtl/hs_tracker_pending.sv
 rtl/hs_l2_fence_match.sv
 rtl/hs_tracker_snoop.sv
 rtl/hs_tracker_answer_age.sv
+rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 dv/unit/miss_tracker/tb_miss_tracker_env.sv
 dv/unit/miss_tracker/tb_miss_tracker.sv

@@ -11,4 +11,5 @@ rtl/hs_tracker_answer_age.sv
 rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 dv/unit/miss_tracker/tb_miss_tracker_env.sv
+dv/unit/miss_tracker/tb_miss_tracker_directed.sv
 dv/unit/miss_tracker/tb_miss_tracker.sv

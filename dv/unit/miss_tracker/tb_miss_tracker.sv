@@ -9,6 +9,9 @@ module tb_miss_tracker;
   bit          small_done;
   int unsigned small_passed;
   int unsigned small_failed;
+  bit          directed_done;
+  int unsigned directed_passed;
+  int unsigned directed_failed;
 
   tb_miss_tracker_env #(
       .NUM_BANKS    (4),
@@ -32,10 +35,20 @@ module tb_miss_tracker;
       .o_failed(small_failed)
   );
 
+  tb_miss_tracker_directed #(
+      .NUM_BANKS    (2),
+      .ENTRIES      (4),
+      .PENDING_DEPTH(8)
+  ) u_directed (
+      .o_done  (directed_done),
+      .o_passed(directed_passed),
+      .o_failed(directed_failed)
+  );
+
   initial begin
-    wait (full_done && small_done);
-    $display("miss_tracker: %0d passed, %0d failed", full_passed + small_passed,
-             full_failed + small_failed);
+    wait (full_done && small_done && directed_done);
+    $display("miss_tracker: %0d passed, %0d failed", full_passed + small_passed + directed_passed,
+             full_failed + small_failed + directed_failed);
     $finish;
   end
 

@@ -204,6 +204,7 @@ module tb_miss_tracker_env
   logic [EPOCH_W-1:0] entry_epoch[ENTRIES];
   bit entry_snooped[ENTRIES];  // a broadcast covered it in the snoop
   bit entry_stale[ENTRIES];  // a broadcast since the walk-done covers it
+  bit first_walk_open[ENTRIES];  // walked from a new allocation, answer not yet taken
   logic [EPOCH_W-1:0] offer_epoch;
 
   // BROADCAST MODEL
@@ -281,6 +282,7 @@ module tb_miss_tracker_env
   int unsigned  snoop_covers_offered;
   int unsigned  snoop_passes;
   int unsigned  offered_passes;
+  int unsigned  page_walk_checks;
   int unsigned  epochs_moved_on_offer;
   int unsigned  fault_covers;
   int unsigned  global_passes;
@@ -390,6 +392,7 @@ module tb_miss_tracker_env
       entry_epoch[entry]       = '0;
       entry_snooped[entry]     = 1'b0;
       entry_stale[entry]       = 1'b0;
+      first_walk_open[entry]   = 1'b0;
     end
     answer_held         = 1'b0;
     engine_epoch        = '0;
@@ -533,6 +536,17 @@ module tb_miss_tracker_env
         end
       end
     end
+    // One walk per page: a new entry never walks a key whose first walk
+    // is still in flight or on offer in another entry.
+    if (entry_state[entry] == ENTRY_IDLE) begin
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (other != int'(entry) && first_walk_open[other] && entry_key[other] == key) begin
+          check(1'b0, $sformatf("entry %0d walks a page that entry %0d walks", entry, other));
+        end
+      end
+      first_walk_open[entry] = 1'b1;
+      page_walk_checks++;
+    end
     entry_state[entry] = ENTRY_WALKING;
     entry_key[entry]   = key;
     free_context       = -1;
@@ -597,6 +611,7 @@ module tb_miss_tracker_env
       same_cycle_races++;
     end
     entry_state[entry]       = ENTRY_FILLING;
+    first_walk_open[entry]   = 1'b0;
     entry_waiters[entry]     = walk_ans.waiters;
     entry_has_dropped[entry] = 1'b0;
     report_plans.push_back('{due: cycle + 2 + $urandom_range(report_slack),
@@ -700,6 +715,7 @@ module tb_miss_tracker_env
     snoop_covers_offered    = 0;
     snoop_passes            = 0;
     offered_passes          = 0;
+    page_walk_checks        = 0;
     epochs_moved_on_offer   = 0;
     fault_covers            = 0;
     global_passes           = 0;
@@ -1092,6 +1108,7 @@ module tb_miss_tracker_env
       check(ages_grown_before_offer > 20, "broadcasts while an answer waits to be offered");
       check(offers_at_limit > 5, "an answer on offer reaching the age limit");
       check(offered_passes > 20, "broadcasts that move an offered answer forward");
+      check(page_walk_checks > 1000, "new walks checked against the pages in flight");
       check(epochs_moved_on_offer > 20, "epochs that advance while the answer waits on offer");
       check(expiries > 20, "done entries walked again at the age limit");
       check(snoop_covers_done > 20, "covering broadcasts before the offer");
@@ -1116,6 +1133,9 @@ module tb_miss_tracker_env
           "miss_tracker: snoop covered %0d done and %0d offered answers (%0d faults), passed %0d (%0d global), bank kept %0d older fills and dropped %0d",
           snoop_covers_done, snoop_covers_offered, fault_covers, snoop_passes, global_passes,
           fills_kept_old, fills_dropped_history);
+      $display(
+          "miss_tracker: %0d passes on offer, %0d epochs moved on offer, %0d new walks checked against the pages in flight",
+          offered_passes, epochs_moved_on_offer, page_walk_checks);
       o_done = 1'b1;
     end
   end

@@ -504,13 +504,8 @@ module hs_miss_tracker
 
   assign o_walk_req_valid = walk_req_valid_r && i_rst_n;
   assign o_walk_req.entry = walk_req_entry_r;
-  assign o_walk_req.vpn   = walk_req_key.vpn;
-  assign o_walk_req.ctx   = walk_req_key.ctx;
-
-  always_comb begin
-    answer_pick_entry              = '0;
-    answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
-  end
+  assign o_walk_req.vpn = walk_req_key.vpn;
+  assign o_walk_req.ctx = walk_req_key.ctx;
 
   // WALK RESULTS
   assign walk_done_onehot = (i_walk_done_valid && i_rst_n) ? entry_onehot(i_walk_done.entry) : '0;
@@ -555,6 +550,11 @@ module hs_miss_tracker
       .i_one_hot(answer_pick),
       .o_index  (answer_pick_index)
   );
+
+  always_comb begin
+    answer_pick_entry              = '0;
+    answer_pick_entry[INDEX_W-1:0] = answer_pick_index;
+  end
 
   assign answer_take  = o_walk_ans_valid && i_walk_ans_ready;
   // The payload is loaded and the round robin moved without the age check,

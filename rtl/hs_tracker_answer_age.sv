@@ -46,9 +46,9 @@ module hs_tracker_answer_age
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_r;
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] age_nxt;
   logic [ENTRIES-1:0][ANSWER_AGE_W-1:0] held_age;
-  logic [ENTRIES-1:0]                   at_limit_r;
-  logic [ENTRIES-1:0]                   near_limit_r;  // would reach the limit with one more broadcast
-  logic [ENTRIES-1:0]                   offerable_r;
+  logic [ENTRIES-1:0] at_limit_r;
+  logic [ENTRIES-1:0] near_limit_r;  // would reach the limit with one more broadcast
+  logic [ENTRIES-1:0] offerable_r;
 
   // SNOOP
   // Every broadcast is compared with the answers that are done or on offer,
@@ -56,12 +56,12 @@ module hs_tracker_answer_age
   // forward and takes back the count it added to the age. One that covers an
   // answer sends the age to the maximum, so a done entry is walked again and
   // an offered one is dropped by the bank.
-  logic [ENTRIES-1:0]              held;
-  logic [ENTRIES-1:0]              following;  // held and under the limit
-  logic [ENTRIES-1:0]              covered;
-  logic [ENTRIES-1:0]              passed;
-  logic [ENTRIES-1:0]              covering;
-  logic [ENTRIES-1:0]              passing;
+  logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] following;  // held and under the limit
+  logic [ENTRIES-1:0] covered;
+  logic [ENTRIES-1:0] passed;
+  logic [ENTRIES-1:0] covering;
+  logic [ENTRIES-1:0] passing;
   logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_held;
 
   assign held      = i_done | i_offered;
@@ -124,11 +124,11 @@ module hs_tracker_answer_age
     end
   end
 
-  assign o_age       = age_r;
-  assign o_at_limit  = at_limit_r;
+  assign o_age = age_r;
+  assign o_at_limit = at_limit_r;
   assign o_offerable = offerable_r;
-  assign o_expired   = i_done & at_limit_r;
-  assign o_cover     = covering;
+  assign o_expired = i_done & at_limit_r;
+  assign o_cover = covering;
 
   // OFFER CHECK
   // A pick whose count would reach the limit at the offer is not offered, so
@@ -193,12 +193,13 @@ module hs_tracker_answer_age
   end
 
   a_age_limit_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    offerable_r == (i_done & ~at_limit_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offerable_r == (i_done & ~at_limit_r));
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_age_checks
     a_age_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_walk_done[entry] |=> age_r[entry] == ANSWER_AGE_W'($past(i_inv_valid)));
+      i_rst_n && i_walk_done[entry] |=> age_r[entry] == ANSWER_AGE_W'($past(
+        i_inv_valid
+    )));
     a_age_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && !i_walk_done[entry] && !covering[entry] && !passing[entry] |=>

@@ -9,15 +9,15 @@ module hs_tracker_walk_pick
     input logic i_rst_n,
 
     // ENTRIES
-    input  logic [ENTRIES-1:0]            i_queued,
-    input  logic [ENTRIES-1:0]            i_requeue,      // queued again this cycle
-    input  logic                          i_alloc,        // the free pick is queued this cycle
-    input  logic                          i_alloc_write,  // a miss is present, the pick may be queued
-    input  logic [ENTRIES-1:0]            i_free_pick,
-    input  logic [ENTRIES-1:0][KEY_W-1:0] i_key,
-    output logic [ENTRIES-1:0]            o_pick,         // chosen a cycle ahead
-    output logic                          o_load,         // the pick enters the request register
-    output logic [ENTRIES-1:0]            o_request,      // the entry in the request register, one-hot
+    input logic [ENTRIES-1:0] i_queued,
+    input logic [ENTRIES-1:0] i_requeue,  // queued again this cycle
+    input logic i_alloc,  // the free pick is queued this cycle
+    input logic i_alloc_write,  // a miss is present, the pick may be queued
+    input logic [ENTRIES-1:0] i_free_pick,
+    input logic [ENTRIES-1:0][KEY_W-1:0] i_key,
+    output logic [ENTRIES-1:0] o_pick,  // chosen a cycle ahead
+    output logic o_load,  // the pick enters the request register
+    output logic [ENTRIES-1:0] o_request,  // the entry in the request register, one-hot
 
     // WALK REQUEST
     output logic                 o_valid,
@@ -162,7 +162,11 @@ module hs_tracker_walk_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && valid_r && !i_ready |=> valid_r);
   a_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && valid_r && !i_ready |=> $stable(o_entry) && $stable(o_key));
+    i_rst_n && valid_r && !i_ready |=> $stable(
+      o_entry
+  ) && $stable(
+      o_key
+  ));
 `endif
 
 endmodule

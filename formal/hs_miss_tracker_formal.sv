@@ -540,6 +540,97 @@ module hs_miss_tracker_formal
   end
 
 
+  // BROADCASTS AND WALKS AGAIN
+  // Every entry holds the one context and a 4 KiB result without fault, so a
+  // broadcast covers it when it is a first-stage fence of its page, or of
+  // every page, for ASID 0 or every ASID, or of an unknown kind. An entry is
+  // walked again only after a covering broadcast since its walk-done or a
+  // dropped fill, and an answer reaches the age limit only after the first.
+  function automatic logic page_covered(hs_pkg::fence_t fence, logic [hs_pkg::VPN_W-1:0] vpn);
+    case (fence.kind)
+      hs_pkg::FENCE_SFENCE_VMA:
+      return (!fence.has_asid || fence.asid == '0) &&
+          (!fence.has_addr || hs_pkg::VPN_W'(fence.addr >> hs_pkg::PAGE_OFFSET_W) == vpn);
+      hs_pkg::FENCE_HFENCE_VVMA, hs_pkg::FENCE_HFENCE_GVMA: return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  logic [ENTRIES-1:0] finished_r;  // walk done since the last walk request or free
+  logic [ENTRIES-1:0] covered_r;  // a covering broadcast since the walk-done
+  logic [ENTRIES-1:0] dropped_r;  // a dropped fill since the last walk request
+  logic [ENTRIES-1:0] held_now;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      held_now[entry] = u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic done_now;
+      logic cover_now;
+      done_now  = i_walk_done_valid && i_walk_done_entry == TRACKER_W'(entry);
+      cover_now = i_inv_valid && page_covered(i_inv.fence, u_dut.key_r[entry].vpn);
+      if (!i_rst_n) begin
+        finished_r[entry] <= 1'b0;
+        covered_r[entry]  <= 1'b0;
+        dropped_r[entry]  <= 1'b0;
+      end else if (done_now) begin
+        finished_r[entry] <= 1'b1;
+        covered_r[entry]  <= cover_now;
+      end else if (walk_fire && walk_req.entry == TRACKER_W'(entry)) begin
+        finished_r[entry] <= 1'b0;
+        covered_r[entry]  <= 1'b0;
+        dropped_r[entry]  <= 1'b0;
+      end else if (report_now && report_entry == TRACKER_W'(entry) && !i_report_dropped) begin
+        finished_r[entry] <= 1'b0;
+        covered_r[entry]  <= 1'b0;
+      end else begin
+        if (cover_now && finished_r[entry]) covered_r[entry] <= 1'b1;
+        if (report_now && report_entry == TRACKER_W'(entry)) dropped_r[entry] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (SAFETY_CHECKS && i_rst_n) begin
+      if (walk_fire && 32'(walk_req.entry) < ENTRIES && finished_r[walk_req.entry[0+:$clog2(ENTRIES)]]) begin
+        a_walk_again_covered : assert (covered_r[walk_req.entry[0+:$clog2(ENTRIES)]] || dropped_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
+      end
+      if (walk_ans_valid && 32'(walk_ans.entry) < ENTRIES && 32'(walk_ans.age) >= hs_pkg::ANSWER_AGE_LIMIT) begin
+        a_offer_age_covered : assert (covered_r[walk_ans.entry[0+:$clog2(ENTRIES)]]);
+      end
+    end
+  end
+
+  // An answer held under the limit counts only the broadcasts the snoop has
+  // not applied, and the snoop's pipeline agrees with the checker's coverage.
+  always @(posedge i_clk) begin
+    if (SAFETY_CHECKS && PLACE_CHECKS && i_rst_n && past_rst_n_r) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.state_r[entry] == 3'd0) assert (!finished_r[entry] && !covered_r[entry]);
+        if (u_dut.state_r[entry] == 3'd3) assert (!finished_r[entry] && !covered_r[entry]);
+        if (u_dut.state_r[entry] == 3'd1 || u_dut.state_r[entry] == 3'd2)
+          assert (!finished_r[entry] || covered_r[entry] || dropped_r[entry]);
+        if (held_now[entry] || u_dut.state_r[entry] == 3'd6) assert (finished_r[entry]);
+        if (held_now[entry]) begin
+          assert (u_dut.u_answer_age.u_snoop.level_r[entry] == hs_pkg::LEVEL_4K && !u_dut.u_answer_age.u_snoop.global_r[entry]
+                  && !u_dut.u_answer_age.u_snoop.fault_r[entry]);
+          if (u_dut.at_limit_r[entry]) assert (covered_r[entry]);
+          else assert (32'(u_dut.age_r[entry]) == 32'(u_dut.u_answer_age.u_snoop.inv_valid_r)
+                       + 32'(u_dut.u_answer_age.u_snoop.hit_r[entry]));
+          if (u_dut.u_answer_age.u_snoop.inv_valid_r
+              && page_covered(u_dut.u_answer_age.u_snoop.inv_r.fence, u_dut.key_r[entry].vpn))
+            assert (covered_r[entry]);
+          if (u_dut.u_answer_age.u_snoop.hit_r[entry] && u_dut.u_answer_age.u_snoop.covered_r[entry]) assert (covered_r[entry]);
+        end
+      end
+      if (u_dut.answer_valid_r) a_answer_age_copy : assert (u_dut.answer_age_r == u_dut.age_r[u_dut.answer_entry_r]);
+    end
+  end
+
   // ANSWER BOUND
   // Under the bound task's environment every entry state has a longest stay,
   // so an entry has an upper bound on its cycles until free (its rank). Misses
@@ -715,8 +806,8 @@ module hs_miss_tracker_formal
   always @(posedge i_clk) begin
     if (BOUNDED && PLACE_CHECKS && i_rst_n) begin
       // no broadcast, so no answer ages
-      a_bound_quiet : assert (u_dut.age_r == '0 && u_dut.at_limit_r == '0 && u_dut.near_limit_r == '0
-                              && u_dut.u_snoop.inv_valid_r == 1'b0 && u_dut.u_snoop.hit_r == '0
+      a_bound_quiet : assert (u_dut.age_r == '0 && u_dut.at_limit_r == '0 && u_dut.u_answer_age.near_limit_r == '0
+                              && u_dut.u_answer_age.u_snoop.inv_valid_r == 1'b0 && u_dut.u_answer_age.u_snoop.hit_r == '0
                               && (!u_dut.answer_valid_r || u_dut.answer_age_r == '0));
       a_bound_bank_turn : assert (u_dut.u_bank_rr.above_mask_r[0] == 1'b0);
       a_bound_queued : assert ((u_dut.queued & (u_dut.queued - 1'b1)) == '0);

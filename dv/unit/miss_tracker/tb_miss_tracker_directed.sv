@@ -95,22 +95,22 @@ module tb_miss_tracker_directed
     fill_report_t fill;
   } report_plan_t;
 
-  bank_req_t          bank_queue [NUM_BANKS] [$];
-  walk_t              walks      [$];
-  report_plan_t       reports    [$];
-  inv_t               broadcasts [$];
-  int unsigned        walk_count [int unsigned];  // walk requests per page
-  int unsigned        take_count [int unsigned];  // answers taken per page
-  int unsigned        kept_count [int unsigned];  // fills kept per page
-  int unsigned        waiter_seen[int unsigned];  // ports named in answers per page, as a mask
-  fence_t             fence_log  [$];  // every broadcast, oldest first
+  bank_req_t bank_queue[NUM_BANKS][$];
+  walk_t walks[$];
+  report_plan_t reports[$];
+  inv_t broadcasts[$];
+  int unsigned walk_count[int unsigned];  // walk requests per page
+  int unsigned take_count[int unsigned];  // answers taken per page
+  int unsigned kept_count[int unsigned];  // fills kept per page
+  int unsigned waiter_seen[int unsigned];  // ports named in answers per page, as a mask
+  fence_t fence_log[$];  // every broadcast, oldest first
   logic [EPOCH_W-1:0] engine_epoch;
   logic [EPOCH_W-1:0] seen_epoch;  // epoch of the last broadcast the tracker has sampled
-  bit                 walker_hold;
-  bit                 page_held  [int unsigned];  // walks of these pages do not end
-  int unsigned        last_intake;
-  int unsigned        last_take;
-  bit                 scheduler_ready;
+  bit walker_hold;
+  bit page_held[int unsigned];  // walks of these pages do not end
+  int unsigned last_intake;
+  int unsigned last_take;
+  bit scheduler_ready;
 
   function automatic fence_t page_fence(int unsigned vpn);
     fence_t fence;
@@ -169,13 +169,20 @@ module tb_miss_tracker_directed
         vpn = 32'(walk_ans.tag.vpn);
         last_take = cycle;
         take_count[vpn] = take_count.exists(vpn) ? take_count[vpn] + 1 : 1;
-        waiter_seen[vpn] = (waiter_seen.exists(vpn) ? waiter_seen[vpn] : 0) | 32'(walk_ans.waiters.valid);
+        waiter_seen[vpn] = (waiter_seen.exists(vpn) ? waiter_seen[vpn] : 0) |
+            32'(walk_ans.waiters.valid);
         kept = bank_keeps(walk_ans);
         if (kept) begin
           kept_count[vpn] = kept_count.exists(vpn) ? kept_count[vpn] + 1 : 1;
-          check(32'(walk_ans.age) <= 2 && EPOCH_W'(seen_epoch - walk_ans.epoch) == EPOCH_W'(walk_ans.age),
-                $sformatf("answer of page %0h placed with epoch %0d and age %0d, broadcasts at epoch %0d",
-                          vpn, walk_ans.epoch, walk_ans.age, seen_epoch));
+          check(
+              32'(walk_ans.age) <= 2 && EPOCH_W'(seen_epoch - walk_ans.epoch) == EPOCH_W'(walk_ans.age),
+              $sformatf(
+              "answer of page %0h placed with epoch %0d and age %0d, broadcasts at epoch %0d",
+              vpn,
+              walk_ans.epoch,
+              walk_ans.age,
+              seen_epoch
+              ));
         end
         fill.entry   = walk_ans.entry;
         fill.dropped = !kept;
@@ -197,21 +204,23 @@ module tb_miss_tracker_directed
     walk_req_ready <= 1'b1;
     ready_walk = -1;
     for (int index = 0; index < walks.size(); index++) begin
-      if (ready_walk < 0 && !walker_hold && walks[index].due <= cycle && !page_held.exists(walks[index].vpn)) begin
+      if (ready_walk < 0 && !walker_hold && walks[index].due <= cycle && !page_held.exists(
+              walks[index].vpn
+          )) begin
         ready_walk = index;
       end
     end
     if (ready_walk >= 0) begin
       walk_t      walk;
       walk_done_t done;
-      walk                  = walks[ready_walk];
+      walk = walks[ready_walk];
       walks.delete(ready_walk);
-      done                  = '0;
-      done.entry            = TRACKER_W'(walk.entry);
-      done.epoch            = engine_epoch;
-      done.result.fault     = FAULT_NONE;
+      done                    = '0;
+      done.entry              = TRACKER_W'(walk.entry);
+      done.epoch              = engine_epoch;
+      done.result.fault       = FAULT_NONE;
       done.result.xlate.level = LEVEL_4K;
-      done.result.xlate.ppn = 44'(walk.vpn) + 44'h1000;
+      done.result.xlate.ppn   = 44'(walk.vpn) + 44'h1000;
       walk_done_valid <= 1'b1;
       walk_done       <= done;
     end else begin
@@ -254,12 +263,13 @@ module tb_miss_tracker_directed
     repeat (count) step();
   endtask
 
-  task automatic send_miss(input int unsigned port, input int unsigned mshr, input int unsigned vpn);
+  task automatic send_miss(input int unsigned port, input int unsigned mshr,
+                           input int unsigned vpn);
     send_miss_on(vpn % NUM_BANKS, port, mshr, vpn);
   endtask
 
-  task automatic send_miss_on(input int unsigned bank, input int unsigned port, input int unsigned mshr,
-                              input int unsigned vpn);
+  task automatic send_miss_on(input int unsigned bank, input int unsigned port,
+                              input int unsigned mshr, input int unsigned vpn);
     bank_req_t request;
     request           = '0;
     request.port      = PORT_W'(port);
@@ -320,14 +330,17 @@ module tb_miss_tracker_directed
       unrelated_storm(20, 1);
       unrelated_storm(10, 2);
       unrelated_storm(5, 3);
-      check(walk_ans_valid && walk_ans.tag.vpn == VPN_W'(vpn) && 32'(walk_ans.age) < ANSWER_AGE_LIMIT,
-            $sformatf("answer on offer at age %0d after unrelated broadcasts", walk_ans.age));
+      check(
+          walk_ans_valid && walk_ans.tag.vpn == VPN_W'(vpn) && 32'(walk_ans.age) < ANSWER_AGE_LIMIT,
+          $sformatf("answer on offer at age %0d after unrelated broadcasts", walk_ans.age));
     end
     scheduler_ready = 1'b1;
     unrelated_storm(8, 1);
     drain();
-    check(count_of(walk_count, vpn) == 1, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
-    check(count_of(take_count, vpn) == 1, $sformatf("answer placed %0d times", count_of(take_count, vpn)));
+    check(count_of(walk_count, vpn) == 1, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(take_count, vpn) == 1, $sformatf(
+          "answer placed %0d times", count_of(take_count, vpn)));
     check(count_of(kept_count, vpn) == 1, "the bank keeps the fill");
   endtask
 
@@ -343,8 +356,8 @@ module tb_miss_tracker_directed
     send_broadcast(page_fence(vpn));
     step();
     unrelated_storm(6, 1);
-    check(walk_ans_valid && 32'(walk_ans.age) >= ANSWER_AGE_LIMIT,
-          $sformatf("covered answer on offer at age %0d", walk_ans.age));
+    check(walk_ans_valid && 32'(walk_ans.age) >= ANSWER_AGE_LIMIT, $sformatf(
+          "covered answer on offer at age %0d", walk_ans.age));
     scheduler_ready = 1'b1;
     steps(4);
     scheduler_ready = 1'b0;
@@ -352,8 +365,10 @@ module tb_miss_tracker_directed
     drain();
     unrelated_storm(10, 2);
     steps(20);
-    check(count_of(walk_count, vpn) == 2, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
-    check(count_of(take_count, vpn) == 2, $sformatf("answer placed %0d times", count_of(take_count, vpn)));
+    check(count_of(walk_count, vpn) == 2, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(take_count, vpn) == 2, $sformatf(
+          "answer placed %0d times", count_of(take_count, vpn)));
     check(count_of(kept_count, vpn) == 1, "the bank keeps the second fill only");
   endtask
 
@@ -366,7 +381,8 @@ module tb_miss_tracker_directed
     scheduler_ready = 1'b0;
     walker_hold     = 1'b1;
     send_miss(2, 0, vpn);
-    send_miss_on(1 - vpn % NUM_BANKS, 3, 0, vpn);  // the same page on another bank in the same cycle
+    send_miss_on(1 - vpn % NUM_BANKS, 3, 0,
+                 vpn);  // the same page on another bank in the same cycle
     step();
     send_miss(4, 0, vpn);
     steps(8);
@@ -379,8 +395,10 @@ module tb_miss_tracker_directed
     send_miss(7, 0, vpn);
     steps(6);
     drain();
-    check(count_of(walk_count, vpn) == 1, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
-    check(count_of(take_count, vpn) == 1, $sformatf("answer placed %0d times", count_of(take_count, vpn)));
+    check(count_of(walk_count, vpn) == 1, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(take_count, vpn) == 1, $sformatf(
+          "answer placed %0d times", count_of(take_count, vpn)));
     check(count_of(waiter_seen, vpn) == 32'h00fc, $sformatf(
           "ports %b answered, expected ports 2 to 7", count_of(waiter_seen, vpn)));
   endtask
@@ -409,7 +427,8 @@ module tb_miss_tracker_directed
     send_miss(14, 0, vpn);
     steps(6);
     drain();
-    check(count_of(walk_count, vpn) == 1, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(walk_count, vpn) == 1, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
     check(count_of(waiter_seen, vpn) == 32'h7000, $sformatf(
           "ports %b answered, expected ports 12, 13 and 14", count_of(waiter_seen, vpn)));
   endtask
@@ -418,8 +437,8 @@ module tb_miss_tracker_directed
   // even when the scheduler takes the answer before the miss is decided.
   task automatic case_race(input int unsigned delay);
     int unsigned vpn;
-    scenario        = $sformatf("miss on offer, answer taken %0d cycles after the miss arrives", delay);
-    vpn             = 32'h600 + delay * NUM_BANKS;
+    scenario = $sformatf("miss on offer, answer taken %0d cycles after the miss arrives", delay);
+    vpn = 32'h600 + delay * NUM_BANKS;
     scheduler_ready = 1'b0;
     send_miss(0, 1, vpn);
     wait_offer(vpn);
@@ -433,7 +452,8 @@ module tb_miss_tracker_directed
     check(last_intake + delay == last_take, $sformatf(
           "miss taken in cycle %0d and answer in cycle %0d", last_intake, last_take));
     drain();
-    check(count_of(walk_count, vpn) == 1, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(walk_count, vpn) == 1, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
   endtask
 
   // Two misses on one page wait in the pending queue with other pages
@@ -465,7 +485,8 @@ module tb_miss_tracker_directed
     steps(80);
     page_held.delete();
     drain();
-    check(count_of(walk_count, vpn) == 1, $sformatf("page walked %0d times", count_of(walk_count, vpn)));
+    check(count_of(walk_count, vpn) == 1, $sformatf(
+          "page walked %0d times", count_of(walk_count, vpn)));
   endtask
 
   // START

@@ -119,7 +119,11 @@ Solutions with QoS Support for an Input-Buffered MultiMedia Router"
 (section V.C). The matching is its Candidate-Conflict Arbiter (section VI.B):
 banks are taken in increasing order of candidates, and each takes its best
 candidate from the ports not yet matched. We split it into three stages so
-that it closes at 600 MHz. Requests granted in the two cycles before are
+that it closes at 600 MHz. The first stage starts from registers only. Each
+queue slot keeps its place in age order as a one-hot register, which moves a
+cycle after a dequeue, and its priority, which is computed a cycle ahead from
+its next wait. Nomination is then a select of registers followed by the key
+compares. Requests granted in the two cycles before are
 still among the registered nominations. Each port queue marks a nominee
 granted in the cycle before on its dequeue, so the second stage drops it
 before ranking, and the third stage masks the request granted in the cycle
@@ -135,11 +139,12 @@ more rules keep an urgent request from being passed over:
 * A port whose oldest request is urgent nominates that request alone.
   Otherwise a younger nominee of the same port could be matched at a bank
   with fewer candidates in every cycle and take the port away from it.
-* After a fill, a bank that an urgent request waits for takes a lookup
-  before the next walk answer. The scheduler holds walk answers for that
-  bank until it has granted a lookup there. The hold and the write-slot mask
-  share one register per bank, so the walk answer's ready is no deeper than
-  before.
+* After a fill, a bank that an urgent request waits for keeps its next
+  usable slot for a lookup. The scheduler holds walk answers for that bank
+  for that one slot and releases them after it, whether or not a lookup took
+  it, so an answer on offer is placed at the latest in the second usable
+  slot of its home bank. The hold and the write-slot mask share one register
+  per bank, so the hold adds no gate level to the walk answer's ready.
 
 Grant bound
 ~~~~~~~~~~~
@@ -221,14 +226,16 @@ the interface specification lists with their budgets. A bank drives
 ``o_slot_open`` from a register, so it decides one cycle ahead whether it
 takes the slot after next. The bank no longer closes the slot that follows a
 fill. The scheduler knows which fills it placed, so it masks that bank itself
-in the cycle after a fill that can be cached. A set read or the first sweep
-read is planned two cycles ahead, so it still takes the slot two cycles after
-the broadcast. A fill that can be cached and lands in the slot before a
-planned read writes in that slot, and the read moves to the next slot, which
-the bank closes in the cycle of the fill. The bank keeps the slot after next
-open only while the queued misses, the lookups in its compare stage and at
-its input, one lookup for the slot already offered and the new lookup fit in
-``BANK_MISS_DEPTH``.
+in the cycle after a fill that can be cached. A set read is planned two cycles
+ahead, so it still takes the slot two cycles after the broadcast. A sweep
+registers in the broadcast cycle which sets hold a valid 4 KiB entry and
+searches that register for the lowest set left, so its first read takes the
+slot three cycles after the broadcast. A fill that can be cached and lands
+in the slot before a planned read writes in that slot, and the read moves to
+the next slot, which the bank closes in the cycle of the fill. The bank
+keeps the slot after next open only while the queued misses, the lookups in
+its compare stage and at its input, one lookup for the slot already offered
+and the new lookup fit in ``BANK_MISS_DEPTH``.
 
 The bank compares a fill with its stored broadcasts and with the broadcast of
 its arrival cycle as the fill arrives, and combines the results in the
@@ -255,7 +262,9 @@ Each bank queues its misses and the tracker takes one per cycle from the
 banks in turn. A miss that matches an entry whose answer has not been sent
 joins it as a waiter (one slot per port). Otherwise it takes a free entry or
 waits in the pending queue. Entries plus pending slots cover every L1 MSHR,
-so the bank queues always drain. The tracker registers an incoming miss
+so the bank queues always drain. The tracker's round-robin searches (the
+bank intake and the answer pick) work in groups of four entries, so that no
+search signal drives all 32. The tracker registers an incoming miss
 before its 32-entry key compare, and the pending queue keeps a 167-bit miss
 (port, MSHR, page and normalized context) in register-file macros. The walker
 pool picks a ready context round
@@ -269,8 +278,9 @@ cache keeps 64 lines of eight PTEs with a valid bit per slot, set only for a
 valid non-leaf PTE, and reserves a line when its burst is issued. The G-stage
 TLB keeps 128 G-stage PTEs and returns the leaf, or else the deepest non-leaf
 entry. Both take a free entry first and otherwise replace by tree
-pseudo-LRU. The next victim is chosen a cycle ahead from registers alone, so
-an entry freed in one cycle counts as free from the next choice on.
+pseudo-LRU, through one shared victim-choice module (``hs_victim_choice``).
+The next victim is chosen a cycle ahead from registers alone, so an entry
+freed in one cycle counts as free from the next choice on.
 
 A broadcast drops a walk-cache fill only when it covers the filled entry
 under the cache's own invalidation rule. Dropping fills on every broadcast
@@ -318,8 +328,26 @@ leaf compares at the guest leaf size. Every HFENCE.GVMA overtakes every walk
 of its VMID, because the walk's own page-table reads depend on G-stage
 translations.
 
+A bank removes what a fence covers in one of three ways. SFENCE.VMA
+without address and ASID, HFENCE.VVMA without address, ASID and VMID, and
+HFENCE.GVMA without VMID clear through the flop copies and are acknowledged
+two cycles after the broadcast. An SFENCE.VMA or HFENCE.VVMA address fence
+reads its set at its home bank. Every other fence
+(ASID-wide, VMID-wide, and HFENCE.GVMA by address) is swept. The sweep reads
+only the sets that held a valid 4 KiB entry at the broadcast, lowest first,
+one every other cycle, so lookups and fills keep every other slot. With n
+such sets the first read is three cycles after the broadcast (B+3) and the
+acknowledge is at B+2n+3, and a bank that holds none acknowledges at B+2
+and closes no slot. Fills during a sweep are judged by the fill check as
+at any other time. A set that is filled during the sweep is not read,
+because the bank writes no fill that the fence covers before it
+acknowledges. After a reset the banks hold nothing, so the sweeps of that
+time cost no slot. A full L2 still needs 2 x 128 + 3 = 259 cycles for a
+sweep, and the ASID-wide fence took 268 cycles at most in ``top:measure_sync``
+when every sweep read all 128 sets.
+
 The protocol was model-checked in Murphi before the engine was written
-(``doc/models.rst``). The models settled these points:
+(Protocol models). The models settled these points:
 
 * A walk with an address fence pending clears it on a valid non-leaf PTE and
   replays only when its leaf page contains the fenced address. The walk's
@@ -336,8 +364,10 @@ The protocol was model-checked in Murphi before the engine was written
   written in the same cycle as the one-cycle clear of the V copy and
   survive it. A hit compared in the broadcast cycle carries the registered
   epoch, so the L1 drops it.
-* A set read or the first sweep read takes the slot two cycles after the
-  broadcast, so the slot already promised to the scheduler is kept.
+* A set read takes the slot two cycles after the broadcast and the first
+  sweep read three cycles after it, so the slot already promised to the
+  scheduler is kept. The bank model sweeps only the sets held at the
+  broadcast, as the bank does.
 * A local fence is sent to the far end independently of its local
   broadcast, and completes when both are done.
 
@@ -355,12 +385,12 @@ broadcasts itself.
   two cycles after it arrives. A broadcast that covers an answer sets its
   ``age`` to seven. A done entry is then walked again, and an answer on offer
   is dropped by the bank, which reports it dropped. Any other broadcast moves
-  the epoch of a done answer forward to its own. ``age`` counts, saturating
-  at seven, the broadcasts not yet applied (at most one while broadcasts are
-  two cycles apart) and every broadcast while the answer is on offer, because
-  the offered epoch stays fixed. An answer that no broadcast covers is never
-  walked again before its offer, but one that waits on offer through
-  ``ANSWER_AGE_LIMIT`` (3) broadcasts is still dropped and walked again.
+  the answer's epoch forward to its own, on offer as well as done, so the
+  epoch of an answer on offer may change while it waits. ``age`` counts,
+  saturating at seven, the broadcasts not yet applied, which is at most one
+  while broadcasts are two cycles apart. An answer that no broadcast covers
+  therefore stays under ``ANSWER_AGE_LIMIT`` (3) and is never walked again,
+  however long it waits on offer.
 * Broadcasts are at least two cycles apart, and a fill reaches the bank's
   epoch check in the cycle after the scheduler takes it. A fill with an
   ``age`` under the limit is therefore at most four broadcasts old at the

@@ -70,7 +70,10 @@ L1. The invalidations are:
 * an address fence at page 2 (V=0), which reads set 0,
 * a fence covering every V=1 entry, cleared through the V copy in the
   broadcast cycle,
-* a sweep, which reads set 0 and set 1 on alternate cycles.
+* a sweep, which takes the sets that hold a valid way as the broadcast
+  cycle begins and reads them lowest first, one every other cycle from the
+  third cycle after the broadcast. With n held sets it acknowledges 2n + 3
+  cycles after the broadcast, and after two cycles when it holds none.
 
 The hit filter holds every covered hit back as a miss until the cleanup
 acknowledges. A finished walk is abstracted as an answer that reads memory
@@ -130,13 +133,19 @@ What the models leave out
   threads. The runs therefore split the fences: ``bank`` has the V=1 address
   fence and the fence covering every V=1 entry, and ``bank_sweep`` has the
   sweep and the V=0 address fence. A sweep or a V=0 fence never meets a V=1
-  fence in one run. With two broadcasts of history ``bank_sweep`` passed
-  once in 262 seconds (2,417,715 states) and gave no verdict within 300
+  fence in one run. With two broadcasts of history, and a sweep that read
+  every set, ``bank_sweep`` passed once in 262 seconds (2,417,715 states) and gave no verdict within 300
   seconds in the next run, so it keeps one broadcast and an age limit of
   one, and only ``bank`` checks a fill against two broadcasts.
 * The tracker's own age check. An answer that reaches the limit is dropped
   at the bank input, which is where the model's tracker would also give it
   up.
+* The tracker's snoop of answers on offer. The tracker moves the epoch of an
+  answer on offer forward when a broadcast does not cover it, and counts only
+  the broadcasts it has not yet applied. The model's answer keeps the epoch
+  of its walk and counts every broadcast while it waits, so it reaches the
+  bank older than the tracker lets it. The tracker's rule is checked in its
+  unit testbench and its formal harness instead (Verification).
 * The epoch model was cut down to finish within 300 seconds. With two
   fencing cores, three kinds of fence and every write in one run it passed
   48 million states without finishing, so the runs split the traffic:
@@ -155,6 +164,16 @@ eight-core machine that other jobs kept at a load average of 10 to 20.
 Seconds are the verifier's own time, liveness included. A run that takes
 more than about 200 seconds here may miss the limit on a busier machine.
 
+The six bank configurations were run again after the sweep was changed to
+read only the sets held at the broadcast, on the same two threads under a
+heavier load, with the time limit raised above 300 seconds. Their rows give
+that run. ``bank`` took 333 seconds and ``bank_sweep`` 394, so under that
+load ``make model`` with its limit of 300 seconds fails both for giving no
+verdict in time. We put this down to the load and not to the model,
+because the bank model before the change took 457 seconds under the same
+load. Neither has been run at the earlier load, and the epoch
+configurations were not run again.
+
 .. list-table::
    :header-rows: 1
 
@@ -167,31 +186,31 @@ more than about 200 seconds here may miss the limit on a busier machine.
      - bank pipeline with fill history (two broadcasts) and age limit (two), V=1 fences
      - no error
      - 1,391,242
-     - 126
+     - 333, over the limit
    * - ``bank_sweep``
-     - as bank with sweeps and the V=0 address fence, history of one and age limit of one
+     - as bank with sweeps of the held sets and the V=0 address fence, history of one and age limit of one
      - no error
-     - 2,042,628
-     - 196
+     - 2,135,181
+     - 394, over the limit
    * - ``bank_answer_incoming``
      - hit in the broadcast cycle stamped with the incoming epoch
      - counterexample, as expected
-     - 85,447
-     - 2
+     - 258,678
+     - 12
    * - ``bank_fill_registered``
      - fill in the broadcast cycle checked against the registered epoch
      - counterexample, as expected
-     - 16,551
-     - 0
+     - 12,836
+     - 1
    * - ``bank_history_short``
      - history of one broadcast under an age limit of two
      - counterexample, as expected
-     - 12,803
-     - 0
+     - 27,202
+     - 1
    * - ``bank_history_uncovered``
      - older fill kept without checking the broadcasts since its epoch
      - counterexample, as expected
-     - 13,495
+     - 12,162
      - 0
    * - ``epoch_gvma``
      - G-stage remap, address fences and HFENCE.GVMA, one reset
@@ -335,8 +354,10 @@ Decisions taken in the models
 * A fill that arrives in the broadcast cycle is compared with the incoming
   epoch. A hit registered in the broadcast cycle carries the registered
   epoch, and the L1 drops it.
-* A set read or the first sweep read takes the slot two cycles after the
-  broadcast, so the slot the scheduler was already promised is kept.
+* A set read takes the slot two cycles after the broadcast, so the slot the
+  scheduler was already promised is kept. The first read of a sweep takes the
+  slot three cycles after it, because the bank searches the held sets from a
+  register written in the broadcast cycle.
 
 Counterexamples as top-level tests
 ----------------------------------

@@ -96,6 +96,187 @@ continues. Every answer goes through the scoreboard.
 
 Longer runs set the phase count on the command line (``+phases=N``).
 
+Coalescing and forward progress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard sees only the answers at the ports, so a second walk of a
+page that returns the right translation passes it. The walk monitor
+(``tb_walk_monitor``) watches the tracker instead. It follows the misses
+that the tracker takes from the banks, the walk requests, the answers that
+leave the tracker, the fill reports and the broadcasts, and keeps a record
+per page and context. A miss on a page whose walk is in flight, or whose
+first miss still waits for a walk, counts as joined. Where the test enforces
+the rules, each of these fails it:
+
+* a second walk of a page while its walk is in flight,
+* a walk of a page with no miss taken since its last walk,
+* a second walk for lookups that two cores presented in one cycle.
+
+A walk is excused after a dropped fill report of its entry, or after a
+broadcast that may cover the page at any leaf size, global or not (every
+HFENCE.GVMA of the walk's VMID counts). A second miss that the tracker
+takes while it may be full can wait in the pending queue behind other
+pages, and it may then walk on its own once its page's answer has gone,
+except for a burst of two cores. A miss taken in the last three cycles
+before its page's answer left the tracker may also walk again. The
+interface specification does not allow that case, and the tracker's unit
+test lists it as a known failure (Miss tracker), so the monitor does not
+check it. The monitor is enforced in ``coalesce``, ``coalesce_storm``,
+``corner_1`` to ``corner_4`` and the progress tests, and each test names
+the least number of joined misses that it must see, so that it cannot pass
+with no coalescing at all.
+
+The progress tests check that walk answers and L2 hits keep moving under
+broadcasts that cover nothing of them. Core 7's data port looks up 3,000
+pages that hit in the L2 and its instruction port fetches from 300 cold
+pages of the walk workload, each page once. Cores 0 to 6 keep a fence
+queued at all times, at pages, ASIDs or a VMID that hold nothing of core 7,
+and the testbench fails any fence that would cover a translation of core 7.
+Memory answers in 30 cycles, give or take 10. The test fails unless every
+lookup is sent, accepted and answered within 150,000 cycles, enough
+broadcasts land during the load, and every cold page is walked exactly
+once. While it runs, the walk-answer properties of ``tb_top_props.sv``
+check every answer that the tracker offers: it is held until taken, it
+never lets its second usable slot at its home bank pass (the walk answer
+row of the interface specification), and it is taken within 8 cycles while
+the home bank is never closed two cycles running. The test also fails if
+fewer answers were placed than there are cold pages, or fewer than 150 with
+the home bank open at least every other cycle, because the properties would
+then have checked too little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``coalesce``
+     - pairs of ports on two cores miss on one cold page in one cycle, with
+       a store and a load on a clean page, a fetch and a load on an
+       execute-only page, and the same in a guest, four rounds
+     - each lookup against its own access, at least 16 of the 32 pairs with
+       both misses at the tracker and 16 joined misses, walk monitor
+   * - ``coalesce_storm``
+     - 16 rounds of six lookups on every port to eight pages of one context,
+       with random access types, SUM, MXR and HLVX, memory at 50 cycles
+     - scoreboard, at least 128 joined misses, walk monitor
+   * - ``corner_1`` to ``corner_4``
+     - the corner-case phases above
+     - as above, with at least one joined miss and the walk monitor
+   * - ``progress_storm``
+     - fences of every kind that cover nothing of core 7, a quarter of them
+       ASID-wide
+     - progress, one walk per cold page, walk-answer properties, at least
+       100 broadcasts
+   * - ``progress_storm_dense``
+     - single-address fences only, so broadcasts come as fast as the engine
+       sends them
+     - as above, at least 1,000 broadcasts
+   * - ``progress_storm_bank``
+     - a tenth of the fences ASID-wide, and every page of core 7 and every
+       fenced address on bank 0
+     - as above, at least 150 broadcasts
+   * - ``progress_storm_loaded``
+     - single-address fences, while the other cores' data ports add uniform
+       random L2 hits and their instruction ports walk cold pages, so answers
+       come several at a time
+     - as above, at least 1,000 broadcasts
+   * - ``progress_storm_sweeps``
+     - as loaded, with half the fences ASID-wide, so the banks sweep and
+       requests turn urgent while answers are on offer
+     - as above, at least 60 broadcasts
+
+The fence mix, the page strides and the load can be set on the command
+line (``+progress_wide``, ``+progress_stride``, ``+progress_walk_stride``,
+``+progress_load``).
+
+The runs below were made with ``make test-one TEST=top:NAME`` on the RTL
+before this round's bank sweep and tracker changes were merged. None of
+these tests has been run on the merged RTL yet. ``corner_4`` passed on the
+bank's sweep change alone (18,645 checks), on a tree without the walk
+monitor.
+
+.. list-table:: Walk monitor and progress runs
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Walk monitor
+     - Walk answers
+   * - ``coalesce``
+     - 195 checks passed
+     - 64 misses, 32 walks, 32 joined
+     - not checked
+   * - ``coalesce_storm``
+     - 1,759 checks passed
+     - 1,032 misses, 145 walks, 892 joined
+     - not checked
+   * - ``corner_1``
+     - 12,219 checks passed
+     - 1,651 walks, 1,308 joined, 3 held walks, 1 excused
+     - not checked
+   * - ``corner_2``
+     - 15,827 checks passed
+     - 2,584 walks, 1,225 joined, 2 held walks, 3 excused
+     - not checked
+   * - ``corner_3``
+     - 16,562 checks passed
+     - 2,546 walks, 1,421 joined, 2 held walks, 4 excused
+     - not checked
+   * - ``progress_storm``
+     - 5,004 checks passed
+     - 300 cold pages walked once, 144 broadcasts
+     - 556 placed, longest offer 2 cycles
+   * - ``progress_storm_dense``
+     - 7,176 checks passed
+     - 300 cold pages walked once, 2,314 broadcasts
+     - 556 placed, longest offer 2 cycles
+   * - ``progress_storm_bank``
+     - 5,259 checks passed
+     - 300 cold pages walked once, 380 broadcasts
+     - 556 placed, 1 after a usable slot passed, longest offer 3 cycles
+   * - ``progress_storm_loaded``
+     - 67,018 checks passed
+     - 300 cold pages walked once, 3,902 broadcasts
+     - 2,525 placed, longest offer 3 cycles
+   * - ``progress_storm_sweeps``
+     - 1 of 45,512 checks failed, a known failure
+     - 300 cold pages walked once, 148 broadcasts
+     - 2,546 placed, 56 after a usable slot passed, longest offer 11 cycles
+
+No run had an overlapping walk, a walk without a miss or a burst walked
+twice. ``progress_storm_sweeps`` fails on the walk-answer slot property. In
+cycle 15183 the answer of entry 8 for bank 3 let its second usable slot
+pass after five cycles on offer. The scheduler of that RTL held walk answers
+for a bank after a fill until it had granted a lookup there, while urgent
+requests kept coming. The scheduler change that ends the hold after one
+usable slot (Lookup path in the architecture) is meant to remove this
+failure. The test stays a known failure until it passes on the merged RTL.
+
+A tracker that never joins, as a deliberate test bug
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+To see whether these checks catch a tracker that walks every miss alone, we
+changed the join condition in ``rtl/hs_miss_tracker.sv`` on a copy of the
+tree so that no entry is ever open to a join (``open[entry] = 1'b0``), as a
+deliberate test bug that was never committed. Only the unit run has been
+made so far. The top-level run of the copy has not been made.
+
+.. list-table:: Tracker that never joins
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - How it was caught
+   * - ``miss_tracker:1``
+     - 8,301 checks failed
+     - The one-walk-per-page check failed on new walks of pages already in
+       flight (for example "entry 17 walks a page that entry 3 walks"), and
+       no answer was coalesced.
+   * - top level
+     - not run yet
+     - not run yet
+
 Seed sweeps
 ~~~~~~~~~~~
 
@@ -107,7 +288,7 @@ page of another ASID, and were run again once the model accepted them. After
 that no scoreboard check failed in any run, and no answer was wrong, lost or
 given twice. Every failing run failed only on the whole-block grant bound,
 on the RTL before the scheduler's aging cap, which has since removed the
-known failure of ``sched:stress`` (``top:corner_4`` still trips the bound).
+known failure of ``sched:stress``.
 The corner-case sweeps ran on an earlier draw, with one to four races and
 bursts a phase and the race delay weighted through a variable. Seed 4004
 first stopped at the watchdog of 400,000 cycles after 18 of its 20 phases,
@@ -147,8 +328,14 @@ and passed once long runs raised the watchdog with the phase count.
      - 2
      - 2 (5001, 5004)
 
-``scenario_4`` (seed 1001) and ``corner_4`` (seed 3011) keep one failing
-seed of each kind in the test list, as known failures.
+``scenario_4`` (seed 1001) and ``corner_4`` (seed 3011) keep in the test
+list one seed of each kind that failed on the grant bound. Neither is a
+known failure any longer. ``scenario_4`` passes since the scheduler's aging
+cap. ``corner_4`` failed after a reset, when about 30 misses met bank 0
+while the sweeps of that time opened it only every other cycle. Since the
+banks sweep only the sets they hold, and hold nothing after a reset, those
+sweeps close no slot and the test passes on its seed
+(``make test-one TEST=top:corner_4``).
 
 Measurements
 ------------
@@ -194,6 +381,19 @@ The conditions of each test are these:
   fences name the workload's own ASID or VMID and flush its walk caches, so
   fewer walks complete during this test than in ``measure_walk``.
 
+The ASID-wide and VMID-wide figures depend on how many sets the banks hold,
+because a sweep reads only the sets that hold a valid 4 KiB entry. Few
+walks complete between the fences of this test (21 in the 8,938 cycles of
+the last run), so the banks hold few sets.
+With every sweep reading all 128 sets the same test gave 268 (mean 262.9)
+and 267 (mean 262.2), and a full L2 would still take about that long for an
+ASID-wide fence. The sync figures were measured with the bank's sweep
+change and without the tracker changes of the same round, by
+``make test-one TEST=top:measure_sync``. The other figures of the table are
+from the run of ``make test`` before that change, and the same single test
+runs of ``measure_walk`` and ``measure_l2_throughput`` on the sweep change
+gave the same values.
+
 .. list-table::
    :header-rows: 1
 
@@ -235,11 +435,11 @@ The conditions of each test are these:
      - ``make test`` (``top:measure_sync``)
    * - ASID-wide sync, worst of 100
      - at most 400 cycles
-     - 268 (mean 262.9)
+     - 41 (mean 19.7)
      - ``make test`` (``top:measure_sync``)
    * - HFENCE.GVMA by address (VMID-wide), worst of 100
      - at most 400 cycles
-     - 267 (mean 262.2)
+     - 42 (mean 19.7)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

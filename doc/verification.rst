@@ -511,7 +511,8 @@ Environment of each harness
   was sent to walk. The answer's bank reports the fill three cycles after
   the scheduler takes it, and the report may be dropped, which sends the
   entry to walk again. Broadcasts with any operands may come in any cycle,
-  so done answers age, may be covered and may be walked again. The bound
+  so answers, done or on offer, age, may be covered and may be walked
+  again. The bound
   task adds that a walk ends in every cycle in which some walk has run for
   2 cycles (one walk ends per cycle, so it may be the other walk), that the
   scheduler takes an answer after at most 2 cycles on offer, and that no
@@ -688,6 +689,14 @@ Results
      - k-induction (``miss_tracker-prove``)
      - 4
      - pass
+   * - An entry is walked again only after a broadcast that covers its page
+       since its walk-done, or after a dropped fill, and an answer on offer
+       reaches the age limit only after such a broadcast
+     - ``hs_miss_tracker``
+     - 2 banks, 2 entries, 2 pending
+     - k-induction (``miss_tracker-prove``)
+     - 4
+     - pass
    * - Every miss is answered within 40 cycles when walks, takes and
        reports come in time
      - ``hs_miss_tracker``
@@ -766,6 +775,16 @@ entry), that an answered miss has exactly one fill report on its way, that
 the registered key matches agree with the keys of busy entries, and that
 the request, answer and pick registers agree with the entry states.
 With these the properties are 4-inductive.
+
+The harness also keeps its own record of which broadcasts since an entry's
+walk-done cover that entry's page, with the coverage rule written out for
+the harness's one context. The tracker may walk an entry again only after
+such a broadcast or a dropped fill, and an answer on offer may reach the
+age limit only after such a broadcast. Invariants tie each answer's age to
+the broadcasts that the snoop has not yet applied. The three tracker tasks
+of ``make formal`` (``miss_tracker-prove``, ``miss_tracker-bound`` and
+``miss_tracker-cover``) were run again on the split tracker and passed, in
+171 s, 391 s and 204 s on the shared machine.
 
 The tracker's answer bound of 40 cycles is proved by 3-induction on top of
 the same invariants. Under the bound task's environment every entry state
@@ -904,7 +923,9 @@ Results
 ~~~~~~~
 
 ``make coverage`` measured 100.0 % of lines and 100.0 % of branches in
-``rtl/``, from 66 of 67 runs, on the current RTL. The run without data is
+``rtl/``, from 66 of 67 runs, on the RTL before the tracker's split, the
+shared victim choice and the sweep of held sets. It has not been run on the
+current RTL or with the new tests. The run without data is
 the known failure ``sched:sweep``, which stops on the grant bound by design
 of the case. Four files have no point: the two packages,
 ``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
@@ -1023,3 +1044,65 @@ Every run failed.
 The unit runs used the parameter of the data ports only, and the top-level
 test fills a data port, so the 32-entry instruction array was not run with
 the fix reverted.
+
+Miss tracker
+------------
+
+The tracker unit testbench (``tb_miss_tracker``) runs two random
+environments, one at full size (four banks, 32 entries, 32 pending slots)
+and one small (two banks, four entries, eight pending slots), and a set of
+directed cases at the small size. The random environments play the banks,
+the walker pool, the scheduler and the broadcasts, and keep their own model
+of every entry. Beside the answer checks they check in every cycle that the
+offered answer carries the age and epoch of the model, that an answer is
+never first offered at the age limit, that a fill report drops an answer
+only after a broadcast that covers it, and that a new walk never takes a
+page whose first walk is still in flight or on offer in another entry.
+
+The directed cases are these:
+
+* an answer held on offer through unrelated broadcasts, every cycle or
+  every other cycle, follows their epoch, is placed once, is kept by the
+  bank and its page is walked once,
+* a covering broadcast while the answer is on offer makes exactly one new
+  walk,
+* misses on one page in one cycle, while its walk is in flight and while its
+  answer is on offer, start one walk, and every waiter is answered,
+* with the tracker full, misses on a page that waits in the pending queue,
+  and on it once it has an entry, start one walk.
+
+Two more cases run alone (``miss_tracker:coalesce_race``) and fail, so the
+run is a known failure. A miss that arrives while its page's answer is on
+offer starts a second walk when the scheduler takes the answer one or two
+cycles after the miss, because the tracker decides a miss two cycles after
+its intake and the taken answer's entry closes to joins at once. Two misses
+on one page that wait in the pending queue with other pages between them
+start two walks when the first one's answer leaves before the second
+reaches the head. Both break the one-walk-per-page rule of the interface
+specification (Where requests meet). The top-level walk monitor does not
+catch the first case, as described above.
+
+.. list-table:: Split tracker with the offered-answer epoch
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+   * - ``miss_tracker:1``
+     - 1,296,977 checks passed, none failed
+     - directed cases 32 checks. Full size: 17,453 misses, 4,914 coalesced
+       answers, 3,102 epochs moved on offer, 9,000 new walks checked against
+       the pages in flight
+   * - ``miss_tracker:2``
+     - 1,407,162 checks passed, none failed
+     - full size: 25,717 misses, 7,056 coalesced answers, 1,523 epochs moved
+       on offer, 12,240 new walks checked
+   * - ``miss_tracker:coalesce_race``
+     - 3 checks failed, a known failure
+     - a page walked twice with the answer taken one and two cycles after
+       the miss (cycles 63 and 122), and misses apart in the pending queue
+       (cycle 324)
+
+These are the unit runs of ``make test`` (seeds 1 and 2, and the extra run
+of ``tests.txt``) on the tracker's own tree, before it was merged with the
+bank's sweep change. They have not been run on the merged RTL.

@@ -18,7 +18,9 @@ Parameters
 ----------
 
 Every count is a parameter of ``hs_tlb``. Field widths are fixed in
-``hs_pkg`` and do not shrink with the counts.
+``hs_pkg`` and do not shrink with the counts. The formal harnesses cut the
+array sizes further, and each gives its own sizes (Verification, Formal
+proofs).
 
 .. list-table::
    :header-rows: 1
@@ -41,15 +43,15 @@ Every count is a parameter of ``hs_tlb``. Field widths are fixed in
      - walk contexts, one AXI ID each
    * - ``L1D_ENTRIES`` / ``L1I_ENTRIES``
      - 48 / 32
-     - 48 / 32
+     - cut in each harness
      - L1 entries on data and instruction ports
    * - ``L2_SETS``, ``L2_WAYS``, ``L2_SUPERPAGES``
      - 128, 4, 32
-     - 128, 4, 32
+     - cut in each harness
      - per bank
    * - ``TRACKER_ENTRIES``, ``PENDING_DEPTH``
      - 32, 32
-     - 32, 32
+     - cut in each harness
      - miss tracker
 
 Clock and reset
@@ -488,6 +490,49 @@ Where requests meet
   the tracker may start a new walk.
 * Fences from several cores and from the far end at once: each completes, in
   an order that is free. None is lost or merged with another core's.
+* Two fences from one core: they never overlap, because a core holds its
+  fence until ``o_fence_done`` and drops valid in the next cycle. They
+  complete in the order the core raises them.
+* A fence and a reset: ``o_fence_done`` stays low in reset, and a fence
+  held across the reset is processed again afterwards, which is safe
+  because invalidations are idempotent. After reset the engine takes the
+  cross-cluster port first and then the cores from core 0 upwards.
+* An AXI read and a reset: the read is abandoned and its walk gets no
+  answer. The interconnect is reset with the block, so no beat of it
+  arrives afterwards, and a beat whose ID has no read outstanding is
+  dropped.
+* Two walks reading one PTE: each reads it under its own ID, and the two
+  reads complete in an order that is free.
+* A lookup and a fill at one L1: the L1 holds ready low while a fill is
+  being installed or its answers are due, so the lookup waits.
+* Two answers for one L1 in one cycle: this never happens. The scheduler
+  places at most one walk answer per cycle and leaves that answer's waiters
+  out of the cycle's matching, and an L1 receives at most one fill per
+  cycle.
+* A lookup or a fill and a broadcast in one cycle at a bank or an L1: the
+  rules above the table of unit interfaces apply. A fill is checked against
+  the incoming epoch at a bank and against the L1's epoch and history
+  before the broadcast at an L1, a hit compared at a bank carries the old
+  epoch, and a fill written or installed in that cycle is removed by the
+  broadcast if it covers it.
+* A lookup and a bank's cleanup of its set: entries that the fence covers
+  count as empty for hits from the cycle after the broadcast, so the lookup
+  misses on them whether or not its set has been read yet. A sweep read
+  never shares a slot with a lookup, because the bank closes its slot for
+  each read.
+* A fill and a bank's cleanup read of its set: a fill without fault taken
+  in the slot just before a planned read writes in that slot, and the read,
+  every later one and the acknowledge move one cycle later. A set that a
+  fill writes during a sweep is read only if it was held at the end of the
+  broadcast cycle, because the bank writes no fill that the fence covers
+  until it acknowledges.
+* A walk answer held by the tracker and a broadcast: the tracker compares
+  them whether the answer is done or on offer, and applies the result two
+  cycles after the broadcast. A broadcast that covers the answer makes the
+  bank drop its fill and the tracker walk the miss again, and any other
+  moves the answer's epoch forward. An answer that the scheduler takes
+  before the result is applied is judged by the bank's fill check against
+  its history of broadcasts.
 
 Targets
 -------

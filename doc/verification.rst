@@ -162,7 +162,7 @@ then have checked too little.
      - scoreboard, at least 128 joined misses, walk monitor
    * - ``corner_1`` to ``corner_4``
      - the corner-case phases above
-     - as above, with at least one joined miss and the walk monitor
+     - scoreboard, at least one joined miss, walk monitor
    * - ``progress_storm``
      - fences of every kind that cover nothing of core 7, a quarter of them
        ASID-wide
@@ -234,7 +234,8 @@ monitor.
    * - ``progress_storm_bank``
      - 5,259 checks passed
      - 300 cold pages walked once, 380 broadcasts
-     - 556 placed, 1 after a usable slot passed, longest offer 3 cycles
+     - 556 placed, 1 of them after letting a usable slot pass, longest
+       offer 3 cycles
    * - ``progress_storm_loaded``
      - 67,018 checks passed
      - 300 cold pages walked once, 3,902 broadcasts
@@ -242,14 +243,15 @@ monitor.
    * - ``progress_storm_sweeps``
      - 1 of 45,512 checks failed, a known failure
      - 300 cold pages walked once, 148 broadcasts
-     - 2,546 placed, 56 after a usable slot passed, longest offer 11 cycles
+     - 2,546 placed, 56 of them after letting a usable slot pass, longest
+       offer 11 cycles
 
 No run had an overlapping walk, a walk without a miss or a burst walked
 twice. ``progress_storm_sweeps`` fails on the walk-answer slot property. In
 cycle 15183 the answer of entry 8 for bank 3 let its second usable slot
 pass after five cycles on offer. The scheduler of that RTL held walk answers
-for a bank after a fill until it had granted a lookup there, while urgent
-requests kept coming. The scheduler change that ends the hold after one
+for a bank after a fill until it had granted a lookup there. The scheduler
+change that ends the hold after one
 usable slot (Lookup path in the architecture) is meant to remove this
 failure. The test stays a known failure until it passes on the merged RTL.
 

@@ -261,8 +261,8 @@ A tracker that never joins, as a deliberate test bug
 To see whether these checks catch a tracker that walks every miss alone, we
 changed the join condition in ``rtl/hs_miss_tracker.sv`` on a copy of the
 tree so that no entry is ever open to a join (``open[entry] = 1'b0``), as a
-deliberate test bug that was never committed. Only the unit run has been
-made so far. The top-level run of the copy has not been made.
+deliberate test bug that was never committed. The unit test and three
+top-level tests were run on the copy, and each failed.
 
 .. list-table:: Tracker that never joins
    :header-rows: 1
@@ -275,9 +275,18 @@ made so far. The top-level run of the copy has not been made.
      - The one-walk-per-page check failed on new walks of pages already in
        flight (for example "entry 17 walks a page that entry 3 walks"), and
        no answer was coalesced.
-   * - top level
-     - not run yet
-     - not run yet
+   * - ``top:coalesce``
+     - 64 of 285 checks failed
+     - The first failure, in cycle 22, was a second walk of a page while its
+       walk from cycle 21 was in flight. Each same-cycle pair then reported
+       two walks where one is expected.
+   * - ``top:coalesce_storm``
+     - 882 of 3,586 checks failed
+     - Second walks of pages in flight, from cycle 25 on.
+   * - ``top:corner_1``
+     - 820 of 14,493 checks failed
+     - Walks of pages with no miss taken since their last walk, from cycle
+       570 on.
 
 Seed sweeps
 ~~~~~~~~~~~

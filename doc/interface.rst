@@ -648,7 +648,10 @@ broadcast that covers it is removed by that broadcast.
        advance while the answer is on offer. ``age`` counts, saturating, the
        broadcasts since ``epoch`` that the tracker has not yet applied. A
        broadcast that covers a held answer sets its ``age`` to seven, so the
-       bank drops the fill and the tracker walks the miss again. An answer is
+       bank drops the fill and the tracker walks the miss again. An answer
+       whose ``age`` has reached ``ANSWER_AGE_LIMIT`` no longer follows
+       broadcasts, so a later broadcast that misses it leaves its ``epoch``
+       and ``age`` as they are. An answer is
        never first offered with an ``age`` of ``ANSWER_AGE_LIMIT`` or more,
        nor after a broadcast that covers it has been applied. Every other
        field is stable. ``i_walk_ans_ready`` is the one combinational signal
@@ -688,7 +691,8 @@ broadcast that covers it is removed by that broadcast.
        rules as the bank's entries; a fault is covered by every fence of its
        V, ASID and VMID. A kept fill is answered with the epoch it was
        checked against, which in the broadcast cycle is the incoming one. A
-       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped. This
+       fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped whatever
+       its epoch, and this check comes before the epoch check. This
        drops every answer that the tracker found covered while on offer, and
        no fill older than the history reaches the epoch check.
    * - invalidation cleanup, engine to bank
@@ -706,14 +710,16 @@ broadcast that covers it is removed by that broadcast.
    * - bank sweep
      - as above
      - Every other fence is swept. The sweep reads the n sets that hold a
-       valid 4 KiB entry at the end of cycle B, in ascending order, one in
+       valid 4 KiB entry at the end of cycle B (a fill written in cycle B
+       included), in ascending order, one in
        every other cycle from cycle B+3, and the bank acknowledges in cycle
        B+2n+3 plus one cycle for each fill that moved a read. A bank that
        holds nothing acknowledges in cycle B+2 and closes no slot. The bank
        closes its slot for each read, so lookups and fills keep every other
        slot. A set filled during the sweep is read only if it
        was held at the end of cycle B, because the bank writes no fill that
-       the fence covers until it acknowledges.
+       the fence covers until it acknowledges. A reset abandons a cleanup
+       and its acknowledge, and the engine is reset with the banks.
    * - walk request, tracker to walker pool
      - ``o_walk_req_valid``, ``i_walk_req_ready``, ``o_walk_req``
        (``walk_req_t``)

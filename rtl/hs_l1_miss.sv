@@ -163,9 +163,22 @@ module hs_l1_miss
   assign o_mshr_free = free_any;
 
   // The slot select and the count read a copy of the valid flags of their
-  // own, so that the flags themselves drive only the answer side.
-  (* dont_touch = "true" *)
+  // own, so that the flags themselves drive only the answer side. The copy
+  // sits in a kept module, which stops synthesis from joining it with
+  // waiter_valid_r.
   logic [WAITERS-1:0] waiter_free_r;  // ~waiter_valid_r
+
+  hs_l1_copy #(
+      .WIDTH      (WAITERS),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
+  ) u_free_copy (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (1'b1),
+      .i_value(~waiter_valid_nxt),
+      .o_value(waiter_free_r)
+  );
 
   hs_first_one #(
       .WIDTH(WAITERS)
@@ -645,7 +658,6 @@ module hs_l1_miss
       held_r          <= '0;
       free_r          <= '1;
       waiter_valid_r  <= '0;
-      waiter_free_r   <= '1;
       own_ready_r     <= '0;
       waiter_flag_r   <= '0;
       miss_valid_r    <= 1'b0;
@@ -660,7 +672,6 @@ module hs_l1_miss
         free_r[mshr] <= (state_nxt[mshr] == MSHR_FREE);
       end
       waiter_valid_r  <= waiter_valid_nxt;
-      waiter_free_r   <= ~waiter_valid_nxt;
       own_ready_r     <= own_ready_nxt;
       waiter_flag_r   <= waiter_flag_nxt;
       miss_valid_r    <= miss_valid_nxt;

@@ -85,10 +85,9 @@ module hs_l1_tlb
 
   // The miss unit's key has registers of its own, normalized a cycle ahead,
   // because the mode bits of s1_req_r would otherwise fan out to every field
-  // that the normalization clears.
-  (* dont_touch = "true" *)
+  // that the normalization clears. They sit in a kept module, which stops
+  // synthesis from joining them with s1_req_r.
   logic        [  VPN_W-1:0] s1_vpn_r;
-  (* dont_touch = "true" *)
   ctx_t                      s1_ctx_r;
 
   hs_l1_miss #(
@@ -339,8 +338,6 @@ module hs_l1_tlb
   always_ff @(posedge i_clk) begin
     if (s0_valid) begin
       s1_req_r          <= s0_req;
-      s1_vpn_r          <= s0_req.vaddr[VPN_MSB:VPN_LSB];
-      s1_ctx_r          <= ctx_normalize(s0_req.ctx);
       s1_passthrough_r  <= s0_passthrough;
       s1_pass_fault_r   <= s0_pass_fault;
       s1_noncanonical_r <= s0_noncanonical;
@@ -352,6 +349,16 @@ module hs_l1_tlb
       replay_req_r <= s1_req_r;
     end
   end
+
+  hs_l1_copy #(
+      .WIDTH(VPN_W + $bits(ctx_t))
+  ) u_key_copy (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (s0_valid),
+      .i_value({s0_req.vaddr[VPN_MSB:VPN_LSB], ctx_normalize(s0_req.ctx)}),
+      .o_value({s1_vpn_r, s1_ctx_r})
+  );
 
   // STAGE 1 HIT SELECT
   // The first match is found by group, from the registered group flags, and

@@ -10,6 +10,7 @@ rtl/hs_l1_perm.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_history.sv
+rtl/hs_l1_copy.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_tlb.sv
 rtl/hs_sched_queue.sv

@@ -7,6 +7,7 @@ rtl/hs_l1_cover.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_history.sv
+rtl/hs_l1_copy.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_tlb.sv
 dv/unit/l1_tlb/tb_l1_tlb.sv

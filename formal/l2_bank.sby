@@ -1,0 +1,39 @@
+[tasks]
+prove
+bound
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+bound: mode prove
+bound: depth 8
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+bound: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+prove: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
+bound: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal -G BOUNDED=1
+cover: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
+prep -top hs_l2_bank_formal
+memory_map
+setundef -zero -init
+
+[files]
+rtl/hs_pkg.sv
+rtl/hs_ram_1p.sv
+rtl/hs_first_one.sv
+rtl/hs_onehot_index.sv
+rtl/hs_l2_entry_match.sv
+rtl/hs_l2_fence_match.sv
+rtl/hs_l2_inv_ctrl.sv
+rtl/hs_l2_miss_queue.sv
+rtl/hs_l2_plru.sv
+rtl/hs_l2_superpages.sv
+rtl/hs_l2_bank.sv
+formal/hs_l2_bank_formal.sv

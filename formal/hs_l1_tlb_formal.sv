@@ -19,6 +19,7 @@ module hs_l1_tlb_formal
     input logic [          1:0] i_lookup_access,
     input logic                 i_credit,
     input logic                 i_fill,
+    input logic                 i_fill_pick,  // which MSHR is filled or credited, when both could be
     input logic                 i_from_walk,
     input logic                 i_inv_valid,
     input logic                 i_inv_has_addr,
@@ -191,12 +192,12 @@ module hs_l1_tlb_formal
     fill_mshr   = '0;
     credit_due  = 1'b0;
     credit_mshr = '0;
-    for (int mshr = MSHRS - 1; mshr >= 0; mshr--) begin
-      if (sent_r[mshr] && credited_r[mshr]) begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (sent_r[mshr] && credited_r[mshr] && (!fill_due || i_fill_pick)) begin
         fill_due  = 1'b1;
         fill_mshr = MSHR_BITS'(mshr);
       end
-      if (sent_r[mshr] && !credited_r[mshr]) begin
+      if (sent_r[mshr] && !credited_r[mshr] && (!credit_due || i_fill_pick)) begin
         credit_due  = 1'b1;
         credit_mshr = MSHR_BITS'(mshr);
       end
@@ -273,6 +274,9 @@ module hs_l1_tlb_formal
       if (miss_valid) begin
         a_miss_credit : assert (credits_r != '0);
         a_miss_mshr : assert (32'(miss.mshr) < MSHRS && !sent_r[miss.mshr[MSHR_BITS-1:0]]);
+        for (int mshr = 0; mshr < MSHRS; mshr++) begin
+          if (sent_r[mshr]) assert (miss_page_r[mshr] != miss.vpn[PAGE_BITS-1:0]);
+        end
       end
       if (BOUNDED) begin
         for (int tag = 0; tag < TAGS; tag++) begin

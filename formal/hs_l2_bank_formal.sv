@@ -10,6 +10,7 @@ module hs_l2_bank_formal
     parameter  int unsigned MISS_DEPTH = 2,
     parameter  bit          BOUNDED    = 1'b0,  // the tracker takes every miss at once, no broadcast
     parameter  int unsigned BANK_BOUND = 8,
+    parameter  int unsigned CLOSED_RUN = 3,
     localparam int unsigned PAGE_BITS  = 2,
     localparam int unsigned PORT_BITS  = $clog2(NUM_PORTS)
 ) (
@@ -242,6 +243,27 @@ module hs_l2_bank_formal
     end
   end
 
+  // PAST VALUES
+  // The sweep after reset reads every set in every other cycle, which is
+  // over after SETTLE cycles at this size.
+  localparam int unsigned SETTLE = 4 * SETS + 4;
+
+  logic                                 miss_valid_q;
+  logic                                 miss_hold_q;
+  bank_req_t                            miss_payload_q;
+  logic [$clog2(SETTLE + 1)-1:0]        settle_r;
+  logic [                      2:0]     closed_r;  // cycles in a row with the slot closed
+
+  always @(posedge i_clk) begin
+    miss_valid_q   <= miss_valid;
+    miss_hold_q    <= i_rst_n && miss_valid && !miss_ready;
+    miss_payload_q <= miss;
+    if (!i_rst_n) settle_r <= '0;
+    else if (32'(settle_r) != SETTLE) settle_r <= settle_r + 1'b1;
+    if (!i_rst_n || slot_open) closed_r <= '0;
+    else if (closed_r != '1) closed_r <= closed_r + 1'b1;
+  end
+
   // PROPERTIES
   // A hit answers exactly the port that looked up, once, with the frame of
   // its page. A fill is reported once, two cycles after it, with its entry,
@@ -280,6 +302,10 @@ module hs_l2_bank_formal
             && rsp.result.xlate.s1_perm == hit_expected.xlate.s1_perm
             && rsp.result.xlate.level == LEVEL_4K && rsp.result.gpa == '0 && !rsp.result.implicit);
       end
+      if (miss_hold_q) a_miss_hold : assert (miss_valid && miss == miss_payload_q);
+      // once the sweep after reset is over, a bank whose misses are taken
+      // at once is closed for at most CLOSED_RUN cycles in a row
+      if (BOUNDED && 32'(settle_r) == SETTLE) a_closed_run : assert (closed_r <= 3'(CLOSED_RUN));
       if (miss_valid) begin
         a_miss_port : assert (32'(miss.port) < NUM_PORTS && state_r[miss.port[PORT_BITS-1:0]] == PORT_AT_BANK);
         a_miss_page : assert (miss.miss.vpn == page_vpn(page_r[miss.port[PORT_BITS-1:0]])
@@ -300,6 +326,7 @@ module hs_l2_bank_formal
       c_fill_kept : cover (report_valid && !report.dropped);
       c_fill_dropped : cover (report_valid && report.dropped);
       c_miss : cover (miss_take);
+      c_closed_twice : cover (32'(settle_r) == SETTLE && closed_r == 3'd2 && !ack_owed_r && !miss_valid);
     end
   end
 

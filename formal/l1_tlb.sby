@@ -1,11 +1,14 @@
 [tasks]
 prove
+mshrs
 bound
 cover
 
 [options]
 prove: mode prove
 prove: depth 8
+mshrs: mode prove
+mshrs: depth 8
 bound: mode prove
 bound: depth 8
 cover: mode cover
@@ -13,11 +16,13 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
+mshrs: abc pdr
 bound: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
+mshrs: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G MSHRS=2
 bound: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G BOUNDED=1
 cover: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
 prep -top hs_l1_tlb_formal

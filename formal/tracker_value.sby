@@ -1,0 +1,32 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_tracker_value_formal.sv --top hs_tracker_value_formal
+prep -top hs_tracker_value_formal
+memory_map
+setundef -zero -init
+
+[files]
+rtl/hs_pkg.sv
+rtl/hs_first_one.sv
+rtl/hs_onehot_index.sv
+rtl/hs_ram_2p.sv
+rtl/hs_tracker_rr.sv
+rtl/hs_tracker_age.sv
+rtl/hs_tracker_pending.sv
+rtl/hs_l2_fence_match.sv
+rtl/hs_tracker_snoop.sv
+rtl/hs_miss_tracker.sv
+formal/hs_tracker_value_formal.sv

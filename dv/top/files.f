@@ -4,4 +4,5 @@ dv/top/tb_mem_pkg.sv
 dv/top/tb_model_pkg.sv
 dv/top/tb_env_pkg.sv
 dv/top/tb_top_props.sv
+dv/top/tb_contract_props.sv
 dv/top/tb_top.sv

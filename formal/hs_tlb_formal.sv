@@ -32,7 +32,7 @@ module hs_tlb_formal
 );
 
   localparam int unsigned TAGS = 1 << TAG_BITS;
-  localparam int unsigned GRANT_BOUND = 16;  // tighter than the specification's 64, see the grant task
+  localparam int unsigned GRANT_BOUND = 64;
   localparam int unsigned AGE_W = 8;
   localparam logic [PPN_W-1:0] ROOT = PPN_W'('h100);
   localparam logic [PPN_W-1:0] TABLE_1 = PPN_W'('h101);

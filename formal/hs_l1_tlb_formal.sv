@@ -7,6 +7,7 @@ module hs_l1_tlb_formal
     parameter  int unsigned CREDITS      = 4,
     parameter  bit          BOUNDED      = 1'b0,  // no broadcast, and the answer time is checked
     parameter  int unsigned OWN_BOUND    = 8,
+    parameter  bit          BROADCASTS   = 1'b1,
     localparam int unsigned TAG_BITS     = 1,
     localparam int unsigned PAGE_BITS    = 1
 ) (
@@ -158,7 +159,7 @@ module hs_l1_tlb_formal
     inv.fence.kind     = FENCE_SFENCE_VMA;
     inv.fence.has_addr = i_inv_has_addr;
     inv.fence.addr     = 64'(i_inv_page) << PAGE_OFFSET_W;
-    if (BOUNDED || inv_q || !i_rst_n) assume (!i_inv_valid);
+    if (BOUNDED || !BROADCASTS || inv_q || !i_rst_n) assume (!i_inv_valid);
   end
 
   always @(posedge i_clk) begin

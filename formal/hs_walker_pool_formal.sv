@@ -1,0 +1,273 @@
+// Formal harness of the walker pool against a fixed Sv39 page table.
+module hs_walker_pool_formal
+  import hs_pkg::*;
+#(
+    parameter  int unsigned NUM_WALKERS  = 2,
+    parameter  int unsigned PWC_ENTRIES  = 4,
+    parameter  int unsigned GTLB_ENTRIES = 4,
+    parameter  int unsigned ENTRIES      = 2,   // tracker entries that may walk
+    parameter  bit          BROADCASTS   = 1'b1,
+    parameter  bit          STALLS       = 1'b1,  // the memory may hold back an address or a beat
+    parameter  bit          VALUE_CHECKS = 1'b1,  // check the walk's result, not only that it ends once
+    parameter  int unsigned REACH        = 0,  // 1 or 2: a cover point as an assertion, for a bounded search
+    localparam int unsigned ENTRY_BITS   = 1,
+    localparam int unsigned INDEX_BITS   = 3   // bit 0 of each Sv39 VPN field
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free inputs
+    input logic                  i_req_valid,
+    input logic [ENTRY_BITS-1:0] i_req_entry,
+    input logic [INDEX_BITS-1:0] i_req_vpn,
+    input logic                  i_rd_ready,
+    input logic                  i_beat_go,
+    input logic                  i_inv_valid,
+    input logic                  i_inv_has_addr,
+    input logic [INDEX_BITS-1:0] i_inv_vpn
+);
+
+  localparam logic [PPN_W-1:0] ROOT = PPN_W'('h100);
+  localparam logic [PPN_W-1:0] TABLE_1 = PPN_W'('h101);
+  localparam logic [PPN_W-1:0] TABLE_0 = PPN_W'('h102);
+  localparam logic [PPN_W-1:0] FRAME_0 = PPN_W'('h001);
+  localparam logic [PPN_W-1:0] FRAME_1 = PPN_W'('h003);
+  localparam logic [9:0] LEAF_FLAGS = 10'h0CF;  // D, A, X, W, R and V
+  localparam logic [9:0] TABLE_FLAGS = 10'h001;
+
+  // PAGE TABLE
+  // One table chain from the root. Pages 0 and 1 have leaves, and every
+  // other word reads as zero, so every other page faults at some level.
+  function automatic logic [63:0] pte(logic [PPN_W-1:0] ppn, logic [9:0] flags);
+    return {10'd0, ppn, flags};
+  endfunction
+
+  function automatic logic [63:0] memory(logic [PA_W-1:0] addr);
+    if (addr == {ROOT, 12'd0}) return pte(TABLE_1, TABLE_FLAGS);
+    if (addr == {TABLE_1, 12'd0}) return pte(TABLE_0, TABLE_FLAGS);
+    if (addr == {TABLE_0, 12'd0}) return pte(FRAME_0, LEAF_FLAGS);
+    if (addr == {TABLE_0, 12'd8}) return pte(FRAME_1, LEAF_FLAGS);
+    return 64'd0;
+  endfunction
+
+  // Reference walk of the same table, by the privileged specification.
+  function automatic walk_result_t reference(logic [INDEX_BITS-1:0] vpn);
+    walk_result_t result;
+    result = '0;
+    if (vpn[2:1] != '0) begin
+      result.fault = FAULT_PAGE;
+    end else begin
+      result.xlate.level       = LEVEL_4K;
+      result.xlate.guest_level = LEVEL_4K;
+      result.xlate.ppn         = vpn[0] ? FRAME_1 : FRAME_0;
+      result.xlate.s1_perm     = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0};
+      result.xlate.g_perm      = '1;
+    end
+    return result;
+  endfunction
+
+  // The page's bits are bit 0 of VPN[0], VPN[1] and VPN[2], so a walk may
+  // miss at every level, and the other VPN bits are zero.
+  function automatic logic [VPN_W-1:0] full_vpn(logic [INDEX_BITS-1:0] vpn);
+    logic [VPN_W-1:0] result;
+    result                  = '0;
+    result[0]               = vpn[0];
+    result[LEVEL_VPN_W]     = vpn[1];
+    result[2 * LEVEL_VPN_W] = vpn[2];
+    return result;
+  endfunction
+
+  logic start_r = 1'b1;
+
+  always @(posedge i_clk) start_r <= 1'b0;
+
+  always_comb begin
+    if (start_r) assume (!i_rst_n);
+    else assume (i_rst_n);
+  end
+
+  // DUT
+  logic       req_ready;
+  walk_req_t  req;
+  logic       done_valid;
+  walk_done_t done;
+  logic       rd_valid;
+  logic       rd_ready;
+  rd_req_t    rd;
+  logic       beat_valid;
+  rd_beat_t   beat;
+  inv_t       inv;
+  logic       inv_ack;
+
+  hs_walker_pool #(
+      .NUM_WALKERS (NUM_WALKERS),
+      .PWC_ENTRIES (PWC_ENTRIES),
+      .GTLB_ENTRIES(GTLB_ENTRIES)
+  ) u_dut (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_walk_req_valid (i_req_valid),
+      .o_walk_req_ready (req_ready),
+      .i_walk_req       (req),
+      .o_walk_done_valid(done_valid),
+      .o_walk_done      (done),
+      .o_rd_valid       (rd_valid),
+      .i_rd_ready       (rd_ready),
+      .o_rd             (rd),
+      .i_beat_valid     (beat_valid),
+      .i_beat           (beat),
+      .i_inv_valid      (i_inv_valid),
+      .i_inv            (inv),
+      .o_inv_ack        (inv_ack)
+  );
+
+  // WALK REQUESTS
+  // One Sv39 context with ASID 0. A request is held until taken and names a
+  // tracker entry that has no walk running.
+  logic [   ENTRIES-1:0]                 busy_r;
+  logic [   ENTRIES-1:0][INDEX_BITS-1:0] vpn_r;
+  logic                                  hold_q;
+  logic [ENTRY_BITS-1:0]                 entry_q;
+  logic [INDEX_BITS-1:0]                 vpn_q;
+  logic                                  take;
+
+  always_comb begin
+    req             = '0;
+    req.entry       = TRACKER_W'(i_req_entry);
+    req.vpn         = full_vpn(i_req_vpn);
+    req.ctx.s1_mode = MODE_SV39;
+    req.ctx.s1_root = ROOT;
+    if (hold_q) assume (i_req_valid && i_req_entry == entry_q && i_req_vpn == vpn_q);
+    if (i_req_valid) assume (32'(i_req_entry) < ENTRIES && !busy_r[i_req_entry]);
+  end
+
+  assign take = i_req_valid && req_ready;
+
+  always @(posedge i_clk) begin
+    hold_q  <= i_rst_n && i_req_valid && !req_ready;
+    entry_q <= i_req_entry;
+    vpn_q   <= i_req_vpn;
+  end
+
+  always @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!i_rst_n) begin
+        busy_r[entry] <= 1'b0;
+      end else if (take && 32'(i_req_entry) == entry) begin
+        busy_r[entry] <= 1'b1;
+        vpn_r[entry]  <= i_req_vpn;
+      end else begin
+        if (done_valid && 32'(done.entry) == entry) busy_r[entry] <= 1'b0;
+      end
+    end
+  end
+
+  // MEMORY
+  // One read open at a time. Unless STALLS is clear, the address and each
+  // beat may wait.
+  logic                read_open_r;
+  logic [AXI_ID_W-1:0] read_id_r;
+  logic [    PA_W-1:0] read_addr_r;
+  logic [         2:0] read_left_r;
+
+  assign rd_ready = !read_open_r && (i_rd_ready || !STALLS);
+  assign beat_valid = read_open_r && (i_beat_go || !STALLS);
+
+  always_comb begin
+    beat       = '0;
+    beat.id    = read_id_r;
+    beat.data  = memory(read_addr_r);
+    beat.last  = read_left_r == 3'd0;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_open_r <= 1'b0;
+    end else if (rd_valid && rd_ready) begin
+      read_open_r <= 1'b1;
+      read_id_r   <= rd.id;
+      read_addr_r <= rd.addr;
+      read_left_r <= rd.line ? 3'(LINE_BEATS - 1) : 3'd0;
+    end else if (beat_valid) begin
+      read_addr_r <= read_addr_r + PA_W'(8);
+      read_left_r <= read_left_r - 1'b1;
+      if (read_left_r == 3'd0) read_open_r <= 1'b0;
+    end
+  end
+
+  // BROADCASTS
+  // A broadcast waits for the acknowledge of the one before. SFENCE.VMA for
+  // every page or for one page. The table never changes, so a broadcast only
+  // empties the walk caches and restarts walks.
+  logic [EPOCH_W-1:0] epoch_r;
+  logic               ack_owed_r;
+
+  always_comb begin
+    inv                = '0;
+    inv.epoch          = epoch_r + 1'b1;
+    inv.fence.kind     = FENCE_SFENCE_VMA;
+    inv.fence.has_addr = i_inv_has_addr;
+    inv.fence.addr     = 64'(full_vpn(i_inv_vpn)) << PAGE_OFFSET_W;
+    if (!BROADCASTS || ack_owed_r) assume (!i_inv_valid);
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r    <= '0;
+      ack_owed_r <= 1'b0;
+    end else begin
+      if (i_inv_valid) begin
+        epoch_r    <= epoch_r + 1'b1;
+        ack_owed_r <= 1'b1;
+      end else if (inv_ack) begin
+        ack_owed_r <= 1'b0;
+      end
+    end
+  end
+
+  // PROPERTIES
+  // Every walk ends once, for a busy entry, with the reference walk's fault,
+  // frame, size and permissions.
+  walk_result_t done_expected;
+
+  always_comb begin
+    done_expected = reference(vpn_r[done.entry[ENTRY_BITS-1:0]]);
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      if (done_valid) a_done_busy : assert (32'(done.entry) < ENTRIES && busy_r[done.entry[ENTRY_BITS-1:0]]);
+      // one assertion, so that the solver works on one output
+      if (done_valid && VALUE_CHECKS) begin
+        a_done_value : assert (done.result.fault == done_expected.fault && !done.result.implicit
+            && done.result.xlate.ppn == done_expected.xlate.ppn
+            && (done_expected.fault != FAULT_NONE || (done.result.xlate.level == LEVEL_4K
+                && !done.result.xlate.is_global && done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
+      end
+    end
+  end
+
+  // COVER
+  logic [2:0] since_done_r;  // cycles since the last walk ended, saturating
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) since_done_r <= '1;
+    else if (done_valid) since_done_r <= '0;
+    else if (since_done_r != '1) since_done_r <= since_done_r + 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      c_fault : cover (done_valid && done.result.fault == FAULT_PAGE);
+      c_two_walks : cover (busy_r == '1 && done_valid);
+      c_broadcast_walk : cover (i_inv_valid && busy_r != '0);
+
+      // A leaf answer and two walk ends within six cycles lie too deep for
+      // the cover search, so the leaf and close tasks look for them with a
+      // bounded search that stops at the first trace.
+      if (REACH == 1) a_reach_leaf : assert (!(done_valid && done.result.fault == FAULT_NONE));
+      if (REACH == 2) a_reach_close : assert (!(done_valid && since_done_r != '1));
+    end
+  end
+
+endmodule

@@ -25,7 +25,7 @@ module hs_l1_tlb_formal
     input logic                 i_inv_valid,
     input logic                 i_inv_has_addr,
     input logic [PAGE_BITS-1:0] i_inv_page,
-    input logic                 i_fill_old_epoch  // the fill was looked up before the last broadcast
+    input logic                 i_fill_old_epoch  // the fill carries the epoch of its miss
 );
 
   localparam int unsigned TAGS = 1 << TAG_BITS;

@@ -10,6 +10,7 @@ bound: mode prove
 bound: depth 8
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 prove: abc pdr

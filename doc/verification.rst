@@ -528,20 +528,20 @@ Results
      - not decided: steps 0 to 50 checked within the time limit
    * - Every answer names a lookup of its port that is still without one, so
        each lookup gets at most one answer, and it is the page table's
-       translation (old or new frame for the watched page)
-     - ``hs_tlb``
+       translation
+     - unit contracts and their composition
      - 2 cores, 2 banks, 2 walkers
-     - bounded search from reset, ``abc bmc3`` (``tlb-answer``)
-     - 84 asked
-     - not decided: steps 0 to 48 checked within the time limit
-   * - Every miss reaches its bank within 16 cycles, a quarter of the
-       specification's 64, and an L1 never sends a miss for an MSHR whose
-       miss is still waiting
+     - pdr, see the answer and grant proofs
+     - unbounded
+     - at most one answer: pass. The translation: rests on the walker
+       pool's contract, which is not decided
+   * - Every miss reaches its bank within the specification's 64 cycles,
+       and an L1 never sends a miss for an MSHR whose miss is still waiting
      - ``hs_tlb``
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
-     - 28
-     - pass, bounded only
+     - 72 asked
+     - not decided: steps 0 to 34 checked within the time limit
    * - Every accepted lookup is answered within 80 cycles when memory takes
        each address at once and raises no fence
      - ``hs_tlb``
@@ -604,18 +604,21 @@ harnesses state only for the tracker. The depths follow the bounds. The
 bound task reaches step 83, where a lookup taken in the first three cycles
 has lived its 80 cycles. The same task with a bound of 64 cycles fails at
 step 68, so for lookups taken in the first cycles the answer time without
-fences lies between 65 and 80 cycles. The grant task reaches step 27,
-where a miss sent in the first eleven cycles has waited its 16 cycles.
+fences lies between 65 and 80 cycles. The grant task asks for 72 steps, so
+that a miss at the scheduler from step 3 has waited its 64 cycles, and
+checks only steps 0 to 34.
 
-The stale and answer tasks ask for 84 steps, the bound of the answer time,
-and do not get there within the time limit. The stale task checks steps 0
+The stale task asks for 84 steps, the bound of the answer time, and does
+not get there within the time limit. The answer task of ``formal/tlb.sby``
+did not either (steps 0 to 48), and its property is now proved from the
+unit contracts instead. The stale task checks steps 0
 to 50, which may hold no late answer at all. The ``late`` task of
 ``formal/tlb.sby`` asserts that no lookup accepted after the fence's done
 is answered, and it found no such answer up to step 45 before it was
 stopped, because such a lookup still needs a whole walk after the fence.
-Both tasks remain known failures, and the invariants that they state rest
-on the simulator's assertions in ``dv/top/tb_top_props.sv`` and on the
-unit proofs.
+The stale task remains a known failure, and its invariant rests on the
+simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
+proofs.
 
 In the last ``make ci`` run, with every check on eight jobs of a shared
 eight-core machine, the longest formal tasks took these times: ``tlb-bound``
@@ -625,10 +628,9 @@ eight-core machine, the longest formal tasks took these times: ``tlb-bound``
 Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
 ``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
 while ``tlb-stale`` and ``tlb-answer`` were not run again.
-``make formal`` alone was not timed. The grant task checks 16 cycles rather than the
-specification's 64, because a bounded check counts only with a depth beyond
-its bound, and a search for the 64-cycle bound had reached only step 37
-after 142 s, each step taking longer than the one before.
+``make formal`` alone was not timed. The grant task used to check 16
+cycles, a quarter of the specification's 64, and passed as a bounded
+check to step 27. It now checks 64 cycles and is not decided.
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one
@@ -640,6 +642,325 @@ whole-block environment lets traffic through is shown by the failing
 bound of 64 cycles instead: its trace takes lookups on all four ports,
 answers lookups of three ports at steps 67 and 68 after their walks,
 while the lookup that breaks the bound is still waiting at step 68.
+
+Answer and grant proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block searches do not reach the depth that the answer property
+needs, so we prove it by assume-guarantee reasoning at the small size (two
+cores, two banks, two walkers). Each unit is proved alone against a contract
+stated at its ports in the interface specification, in a harness whose
+environment assumes only what the neighbouring units' contracts promise. A
+composition model then replaces every unit by a small machine that keeps its
+contract and nothing more, and proves that the block gives every accepted
+lookup at most one answer, equal to the page table's translation or fault.
+It also checks that each unit's environment assumptions follow from the
+other units' contracts, so the reasoning is not circular.
+
+Translations are checked against a fixed page table with symbolic pages.
+Frames are stored and passed on but never computed with (only a superpage's
+frame bits are checked), so fixed distinct frames stand for any. The
+harnesses give each page a different frame, and one page a walk fault, so a
+translation delivered to the wrong page or a fault taken for a frame shows up.
+
+The contracts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contract
+     - Task
+   * - ``hs_l1_tlb``
+     - Given that each miss it sends gets one fill with its page's
+       translation, every answer names a lookup still outstanding and
+       carries its page's translation or fault, so no lookup is answered
+       twice. A miss is sent only with a credit in hand, only for an MSHR
+       whose miss is not out, and never for a page that another MSHR of
+       the port has out.
+     - ``l1_tlb-prove`` (1 MSHR), ``l1_tlb-mshrs`` (2 MSHRs, not
+       decided)
+   * - ``hs_l1_tlb``
+     - Without broadcasts, a lookup is outstanding for at most 8 cycles in
+       which no miss of its port is out.
+     - ``l1_tlb-bound``
+   * - ``hs_l2_bank``
+     - A lookup at the bank input in cycle N is answered in cycle N+2 to
+       exactly its port and MSHR with its page's translation, or is offered
+       once to the tracker with its port, page and refetch bit and held
+       until taken. A refetch never hits. Each fill is reported once, two
+       cycles after it, with its entry, and unless dropped it is answered in
+       that cycle to exactly its waiters with its own result.
+     - ``l2_bank-prove``
+   * - ``hs_l2_bank``
+     - When the tracker takes every miss at once and no broadcast comes, a
+       lookup leaves the bank within 8 cycles, and once the sweep after
+       reset is over the slot is never closed for more than 3 cycles in a
+       row.
+     - ``l2_bank-bound``
+   * - ``hs_miss_tracker``
+     - An answer names only misses that wait for it, on its page, never a
+       miss already answered and never an empty set (existing proof).
+     - ``miss_tracker-prove``
+   * - ``hs_miss_tracker``
+     - Given walks that return the page table's translation of the
+       requested page, every walk answer carries the translation of its own
+       tag's page.
+     - ``tracker_value-prove``
+   * - ``hs_walker_pool``
+     - Every walk ends once, for an entry that was sent to walk, with the
+       reference walk's fault, frame, size and permissions.
+     - ``walker_pool-prove`` (not decided)
+   * - ``hs_sched``
+     - A queued request is granted at most once, from its own port and
+       bank, with one credit back in its grant cycle. A fill goes alone to
+       its answer's bank, and no waiter of the placed fill gets a lookup in
+       that cycle (existing proofs).
+     - ``sched-credits``, ``sched-slots``
+   * - ``hs_resp_net``
+     - A bank answer reaches exactly its waiters one cycle later, with its
+       own MSHR, epoch and result (existing proof).
+     - ``resp_net-prove``
+
+Two links of the value chain are read in the RTL rather than proved. The
+scheduler places a walk answer by loading ``o_fill`` from the answer it
+takes (``hs_sched_resolve``), and it stores and selects a request's whole
+payload with the same slot index as the port, bank and prefetch bits that
+``sched-credits`` follows.
+
+Environment of each new harness:
+
+* ``hs_l1_tlb`` (2 entries, 1 or 2 MSHRs, 4 credits): one Sv39 context in S
+  mode, loads and fetches on two pages, the second of which faults in the
+  walk, and 1-bit tags, so two lookups can be outstanding. The credit of a
+  miss comes back at any time and its fill at any time after the credit,
+  with the epoch of the miss or the current one. Broadcasts (SFENCE.VMA of
+  everything or of one page) come at least two cycles apart, each with the
+  next epoch, so fills are dropped and sent again. The bound task has no
+  broadcasts.
+* ``hs_l2_bank`` (bank 0 of 2, 2 sets of 2 ways, 2 superpage entries, a
+  2-deep miss queue, 4 ports of 1 MSHR, 4 pages of which one faults):
+  lookups and fills come only in the cycle after an open slot and never
+  right after a fill without fault, and a port has at most one miss beyond
+  its L1. A fill names ports whose miss the tracker holds for the fill's
+  page, with the current epoch or the one before and any age. The tracker
+  takes misses when it likes (at once in the bound task). Broadcasts wait
+  for the bank's acknowledge.
+* ``hs_walker_pool`` (2 walkers, walk caches and G-stage TLB of 4 entries,
+  2 tracker entries): one Sv39 context with ASID 0. The page's bits are bit
+  0 of each VPN field, so of the eight pages two have leaves and six fault
+  at some level. Memory is the table of the whole-block harness with one
+  read open at a time, and the address and every beat may wait. Broadcasts
+  wait for the acknowledge of the one before.
+* ``hs_miss_tracker`` for the value (2 banks, 2 entries, 2 pending slots, 4
+  ports of 1 MSHR, 4 pages): banks hold a miss until taken and a port has at
+  most one miss in the tracker. A walk ends once, for a walking entry, with
+  the translation of the requested page. The scheduler takes answers when
+  it likes and the bank reports the fill three cycles later, dropped or
+  written. No broadcast comes, because a covered answer is walked again
+  through the same path as a dropped fill. The harness also states where
+  the value is kept (the stored result of every entry past its walk, the
+  walk request register, the answer registers) and that the entry states
+  agree with the request, answer and pick registers. These invariants are
+  proved with the property.
+
+The contracts that need no reference model also run as concurrent
+assertions in every top-level test (``dv/top/tb_contract_props.sv``, bound
+into every L1, bank, tracker and walker pool): an L1 answer names an
+outstanding tag, a miss goes out with a credit and for a free MSHR, a bank
+hit names the lookup of two cycles before and a fill answer its own waiters
+and result, a bank miss is held until taken, a walk answer carries its
+walk's result, and a walk ends once per request. The page-table values,
+the bounds and the composition are checked by the proofs only.
+
+Composition
+^^^^^^^^^^^
+
+``formal/hs_tlb_compose_formal.sv`` follows every L1 MSHR through the
+block: free, in the scheduler's queue, at the bank input, in the compare
+stage, in the bank's miss queue, held by the tracker, named by a placed
+walk answer, in the response network and at its L1. Each step is free in
+time and allowed only where the unit's contract allows it: a bank answers
+a lookup exactly two cycles after its input or queues it, the tracker names
+only misses it holds on the answer's page, a fill is reported two cycles
+after the bank input and returns its waiters to the tracker when dropped,
+and the network delivers one cycle later. A value bit travels with each
+answer. The walker and tracker contracts set it for walk answers and the
+bank contract for hits, and the L1 answers a waiting lookup with the value
+of the fill of its page and a lookup settled alone with the values of the
+fills that wrote its entries.
+
+The model proves (``tlb_compose-prove``, four ports of one MSHR):
+
+* every answer carries the page table's translation;
+* a fill reaches an L1 only for a miss that is out and once (the model
+  allows nothing else), and with a correct value, which is the L1
+  contract's assumption;
+* a port with a miss at the bank input has no other miss beyond its L1,
+  and at most one bank answer names a port in a cycle, which are the
+  bank's and the response network's assumptions;
+* the tracker never holds more misses than its entries and pending slots.
+
+Together with the unit proofs this gives the first half of the
+specification's invariant: no accepted lookup is answered twice, and none
+with a wrong translation as long as the walker pool keeps its contract,
+which is not decided (see the results). That every lookup is answered at all is a bound, and
+it is not decided at the block. The L1 adds at most 8 cycles of its own
+(``l1_tlb-bound``), the bank at most 8 when the tracker takes at once
+(``l2_bank-bound``), and the tracker at most 40 when walks end within 2
+cycles (``miss_tracker-bound``). Walks of the small block take longer than
+that: a walk without walk-cache hits reads three lines of eight beats with
+one read open at a time, so it takes more than 24 cycles, and no walk
+bound is proved. The scheduler's grant bound is not decided either (see
+below). The answer bound therefore still rests on ``tlb-bound``, a bounded
+search from reset that reaches step 83 with an 80-cycle bound and no fences,
+and on the simulator.
+
+Grant conditions at the block
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The scheduler's grant bound is proved under three conditions on its
+environment. We checked each against the units' RTL and contracts:
+
+* No bank is closed in two cycles in a row. The block does not guarantee
+  it. A bank closes its slot while the lookups that may still arrive could
+  overflow its miss queue, counting the one in compare and the slot already
+  offered. At the small size (a 2-deep queue) two lookups in a row that
+  both miss close the slot for three cycles, even with a tracker that takes
+  every miss at once (``l2_bank-cover``, point ``c_closed_twice``, and the
+  failing run of ``l2_bank-bound`` with a limit of 2). With the tracker
+  taking at once the bank is closed for at most 3 cycles in a row
+  (``l2_bank-bound``). By the interface specification the tracker takes
+  from one bank per cycle and takes nothing beyond its capacity, so at the
+  block a bank can stay closed for as long as the tracker's walks take, and
+  no bound holds without one on the walks. At full size (an 8-deep queue) the same rule
+  closes a slot only with at least five misses queued, which we read in
+  the RTL and did not prove.
+* No walk answer is offered within 8 cycles of the last one placed. The
+  block does not guarantee it. The walker pool can end two walks within
+  six cycles (``walker_pool-cover``, point ``c_two_ends_close``), and the
+  tracker then offers the second answer in the cycle after the scheduler
+  takes the first (``tracker_value-cover``, point ``c_answer_soon``), so
+  placements can follow each other in consecutive usable slots.
+* At most three placed answers name the followed request's port. At the
+  small size this holds with room to spare: a port has one MSHR, so while
+  its request waits in the scheduler no walk answer names it, with or
+  without dropped fills (``tlb_compose-prove``). At four MSHRs per port
+  (``tlb_compose-named``, one port) it holds when no fill is dropped and
+  the port's requests reach their banks in queue order, because then only
+  the other three MSHRs' misses are beyond the scheduler and each is named
+  once. The scheduler can grant a younger request of the port first (a port
+  nominates its two oldest), and every such request that misses in the L2
+  can add a placed answer, and a dropped fill names its waiters again, so
+  the block does not guarantee the condition at full size
+  (``tlb_compose-cover``, point ``c_named_more``, reached without drops).
+
+So only the third condition holds, and only at the small size. The block
+check of the grant bound (``tlb-grant``) now asks for the specification's
+64 cycles instead of 16. A miss is first at the scheduler in step 3 at the
+earliest, so a search needs at least 68 steps to see one miss wait its
+whole bound. In its 600 s it spent about five minutes reading and mapping
+the design on the loaded machine and checked steps 0 to 34, so the bound
+is not decided at the block.
+
+Results of the new tasks, each run alone with ``make test-one`` while
+other solver runs shared the eight-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Result
+     - Time
+   * - ``l1_tlb-prove``
+     - pdr
+     - pass
+     - 68 s
+   * - ``l1_tlb-mshrs``
+     - pdr
+     - not decided: frame 16 after 20 minutes, no invariant found
+     - 600 s limit
+   * - ``l1_tlb-bound``
+     - pdr
+     - pass (fails with a limit of 4 cycles)
+     - 107 s
+   * - ``l2_bank-prove``
+     - pdr
+     - pass
+     - 50 s
+   * - ``l2_bank-bound``
+     - pdr
+     - pass
+     - 113 s
+   * - ``tracker_value-prove``
+     - pdr
+     - pass
+     - 332 s
+   * - ``walker_pool-prove``
+     - pdr
+     - not decided: frame 18 or 19 at the limit, no invariant found
+     - 600 s limit
+   * - ``tlb_compose-prove``
+     - pdr
+     - pass
+     - 3 s
+   * - ``tlb_compose-named``
+     - pdr
+     - pass
+     - 39 s
+   * - ``tlb-grant`` (64 cycles)
+     - bounded, ``abc bmc3``
+     - not decided: steps 0 to 34
+     - 600 s limit
+
+Each harness has a cover task, and every point in it is reached
+(``tlb_compose-cover`` 32 s, ``l1_tlb-cover`` 36 s, ``l2_bank-cover``
+23 s, ``tracker_value-cover`` 49 s, ``walker_pool-cover`` 34 s). The bank
+and walker pool cover tasks write no VCD traces, because writing them took
+longer than the search. A
+leaf answer and two walk ends close together lie too deep for the walker
+pool's cover search, so the ``leaf`` and ``close`` tasks of
+``formal/walker_pool.sby`` assert that neither happens and let a bounded
+search (``abc bmc3``) find the first trace. ``close`` finds two walk ends
+two cycles apart, at steps 20 and 22, in a trace where the memory holds
+back one address and one beat, as an AXI slave may. ``leaf`` checked
+steps 0 to 38 in 15 minutes and found no leaf answer yet, since a walk
+without walk-cache hits reads three lines of eight beats one after
+another. Walks that end in a leaf are seen at the block instead, where the
+trace of the failing 64-cycle bound task answers lookups through their
+walks. Both tasks fail by design when they find their trace, and neither
+is part of ``make formal``.
+
+The L1 contract at two MSHRs (``l1_tlb-mshrs``) was tried twice as well.
+PDR reached frame 16 in 20 minutes with broadcasts and frame 17 without
+them, with no invariant found. The small block has one MSHR per L1, which
+``l1_tlb-prove`` covers, so only the full-size reading of the third grant
+condition (``tlb_compose-named``) assumes the two-MSHR contract.
+
+The walker pool's value contract was tried twice. The task as above ran
+PDR to frame 18 or 19 in 600 s (two runs) without finding an invariant. With one walker,
+a memory without stalls and no broadcasts, PDR reached frame 36 after 27
+minutes and was stopped. A walk without walk-cache hits spans more than
+24 cycles, so a bounded search from reset cannot stand in for it, and an
+induction would need invariants over the contexts, the step pipeline and
+the walk caches that we have not written.
+
+Not decided:
+
+* That every accepted lookup is answered (the answer bound), at the block,
+  as above.
+* The grant bound at the block, and the first two grant conditions, which
+  the block does not meet.
+* The walker pool's contract, on which the value half of the
+  composition rests.
+* The L1 contract at more than one MSHR.
+* Answers around a change of the page table and its fence. The unit
+  harnesses keep the table fixed, and the stale task covers that case.
+* The scheduler's payload and fill register, which are read in the RTL.
+* Faults other than a page fault, superpages, the G stage, more than one
+  context, and fences other than SFENCE.VMA of everything or of one page,
+  which no new harness drives.
 
 Coverage
 --------

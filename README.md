@@ -157,18 +157,40 @@ Each line names the problem and its reason. Tests listed in
   invariants assumed from the `sched-credits` proof, in 215 s beside one
   other solver run. On a fully loaded machine it may come near the 600 s
   limit.
-- `formal:tlb-stale` and `formal:tlb-answer` (known failures): the
-  whole-block bounded searches at two cores, two banks and two walkers ask
-  for 84 steps and reach only about 50 within the 600 s limit, so neither the
-  stale-answer property nor the single and correct answer property is
-  decided. `formal:tlb-grant` and `formal:tlb-bound` pass as bounded checks
-  only. The whole-block model is reduced (one MSHR per L1, two L1 entries,
+- `formal:tlb-stale` (known failure): the whole-block bounded search at two
+  cores, two banks and two walkers asks for 84 steps and reaches only about
+  50 within the 600 s limit, so the stale-answer property is not decided.
+  The single and correct answer property is proved instead from unit
+  contracts and their composition (`formal:tlb_compose-prove`), all but the
+  walker pool's contract (below), so the bounded `formal:tlb-answer` search
+  is no longer needed. That every lookup
+  is answered at all is still only checked bounded (`formal:tlb-bound`, to
+  step 83) and in simulation, because the scheduler's grant bound and a
+  walk-time bound are not proved.
+- `formal:tlb-grant` (known failure): the block's grant check now asks for
+  the specification's 64 cycles and reaches step 34 of the 68 it needs
+  within 600 s. The block does not meet two of the conditions under which
+  the scheduler's bound is proved: a bank can close its slot in two cycles
+  in a row (two lookups in a row that miss close it for three at the small
+  size, and a tracker that stops taking misses keeps it closed), and walk
+  answers can be offered in the cycle after one is placed. The third
+  condition (at most three placed answers naming the waiting port) holds at
+  one MSHR per port, and at four only without dropped fills and while a
+  port's requests are granted in queue order, which the scheduler does not
+  promise.
+- The whole-block formal model is reduced (one MSHR per L1, two L1 entries,
   small banks, tracker and walk caches, one page table with fixed frames,
   memory that answers within 9 cycles, registers that reset does not set
   starting at zero) and leaves out later resets, faults, superpages, the G
   stage, ASID and address fences and parallel reads, as listed in
   `doc/verification.rst`. The three invariants also run as concurrent
-  assertions in every top-level test (`dv/top/tb_top_props.sv`).
+  assertions in every top-level test (`dv/top/tb_top_props.sv`), and so do
+  the unit answer contracts that the simulator can check without a model
+  (`dv/top/tb_contract_props.sv`). The unit contract proofs use one context,
+  4 KiB pages and page faults only, and no superpages or G stage.
+  The walker pool's walk contract (`formal:walker_pool-prove`, known
+  failure) is not decided, so the composition's correct-value half rests
+  on it.
 - The tracker's answer bound (`formal:miss_tracker-bound`) is proved at
   two entries, two banks and two pending slots only, with no broadcasts and
   no dropped fill reports. An entry sent to walk again has no proved bound.

@@ -927,9 +927,9 @@ two cycles apart, at steps 20 and 22, in a trace where the memory holds
 back one address and one beat, as an AXI slave may. ``leaf`` checked
 steps 0 to 38 in 15 minutes and found no leaf answer yet, since a walk
 without walk-cache hits reads three lines of eight beats one after
-another. Walks that end in a leaf are seen at the block instead, where the
-trace of the failing 64-cycle bound task answers lookups through their
-walks. Both tasks fail by design when they find their trace, and neither
+another. Walks that end in a leaf are seen at the block instead, in the trace of
+the answer-bound task run with a 64-cycle limit (above), which answers
+lookups through their walks. Both tasks fail by design when they find their trace, and neither
 is part of ``make formal``.
 
 The L1 contract at two MSHRs (``l1_tlb-mshrs``) was tried twice as well.

@@ -888,11 +888,11 @@ other solver runs shared the eight-core machine:
    * - ``l2_bank-prove``
      - pdr
      - pass
-     - 50 s
+     - 20 s
    * - ``l2_bank-bound``
      - pdr
-     - pass
-     - 113 s
+     - pass (fails with a limit of 2 closed cycles)
+     - 26 s
    * - ``tracker_value-prove``
      - pdr
      - pass
@@ -916,7 +916,7 @@ other solver runs shared the eight-core machine:
 
 Each harness has a cover task, and every point in it is reached
 (``tlb_compose-cover`` 32 s, ``l1_tlb-cover`` 36 s, ``l2_bank-cover``
-23 s, ``tracker_value-cover`` 49 s, ``walker_pool-cover`` 34 s). The bank
+12 s, ``tracker_value-cover`` 49 s, ``walker_pool-cover`` 15 s). The bank
 and walker pool cover tasks write no VCD traces, because writing them took
 longer than the search. A
 leaf answer and two walk ends close together lie too deep for the walker
@@ -924,12 +924,11 @@ pool's cover search, so the ``leaf`` and ``close`` tasks of
 ``formal/walker_pool.sby`` assert that neither happens and let a bounded
 search (``abc bmc3``) find the first trace. ``close`` finds two walk ends
 two cycles apart, at steps 20 and 22, in a trace where the memory holds
-back one address and one beat, as an AXI slave may. ``leaf`` checked
-steps 0 to 38 in 15 minutes and found no leaf answer yet, since a walk
-without walk-cache hits reads three lines of eight beats one after
-another. Walks that end in a leaf are seen at the block instead, in the trace of
-the answer-bound task run with a 64-cycle limit (above), which answers
-lookups through their walks. Both tasks fail by design when they find their trace, and neither
+back one address and one beat, as an AXI slave may. ``leaf``, run with
+``STALLS=0`` and ``BROADCASTS=0``, finds a walk that ends in a leaf at
+step 42, since a walk without walk-cache hits reads three lines of eight
+beats one after another. With stalls and broadcasts it had checked steps
+0 to 38 after 15 minutes without one. Both tasks fail by design when they find their trace, and neither
 is part of ``make formal``.
 
 The L1 contract at two MSHRs (``l1_tlb-mshrs``) was tried twice as well.

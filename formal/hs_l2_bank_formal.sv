@@ -235,7 +235,7 @@ module hs_l2_bank_formal
             if (fill_valid && i_fill_waiters[port]) state_r[port] <= PORT_FILLING;
           end
           PORT_FILLING: begin
-            if (report_valid) state_r[port] <= report.dropped ? PORT_AT_TRACKER : PORT_IDLE;
+            if (report_valid && fill_waiters_q[1][port]) state_r[port] <= report.dropped ? PORT_AT_TRACKER : PORT_IDLE;
           end
           default: ;
         endcase

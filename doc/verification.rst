@@ -654,8 +654,9 @@ environment assumes only what the neighbouring units' contracts promise. A
 composition model then replaces every unit by a small machine that keeps its
 contract and nothing more, and proves that the block gives every accepted
 lookup at most one answer, equal to the page table's translation or fault.
-It also checks that each unit's environment assumptions follow from the
-other units' contracts, so the reasoning is not circular.
+It also checks the environment assumptions of the unit proofs on the
+answer path against the other units' contracts, so that the reasoning is
+not circular. The assumptions that it does not check are listed below.
 
 Translations are checked against a fixed page table with symbolic pages.
 Frames are stored and passed on but never computed with (only a superpage's
@@ -800,6 +801,18 @@ The model proves (``tlb_compose-prove``, four ports of one MSHR):
   and at most one bank answer names a port in a cycle, which are the
   bank's and the response network's assumptions;
 * the tracker never holds more misses than its entries and pending slots.
+
+These assumptions of the unit harnesses are not checked by any proof here:
+
+* the epochs and ages that fills carry (the L1 and bank harnesses allow the
+  miss's or the current epoch, and the bank harness any age), which the
+  stale property is about;
+* that the tracker holds a walk answer until taken and only adds waiters,
+  which the scheduler's harness assumes from the interface specification;
+* that a walk request is held until taken, which the walker pool's harness
+  assumes;
+* the walker pool's memory, one read open at a time, where the block's
+  AXI read master allows one per walker.
 
 Together with the unit proofs this gives the first half of the
 specification's invariant: no accepted lookup is answered twice, and none

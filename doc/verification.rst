@@ -817,8 +817,8 @@ These assumptions of the unit harnesses are not checked by any proof here:
 Together with the unit proofs this gives the first half of the
 specification's invariant: no accepted lookup is answered twice, and none
 with a wrong translation as long as the walker pool keeps its contract,
-which is not decided (see the results). That every lookup is answered at all is a bound, and
-it is not decided at the block. The L1 adds at most 8 cycles of its own
+which is not decided (see the results). That every lookup is answered at
+all is a bound, and it is not decided at the block. The L1 adds at most 8 cycles of its own
 (``l1_tlb-bound``), the bank at most 8 when the tracker takes at once
 (``l2_bank-bound``), and the tracker at most 40 when walks end within 2
 cycles (``miss_tracker-bound``). Walks of the small block take longer than
@@ -846,12 +846,12 @@ environment. We checked each against the units' RTL and contracts:
   (``l2_bank-bound``). By the interface specification the tracker takes
   from one bank per cycle and takes nothing beyond its capacity, so at the
   block a bank can stay closed for as long as the tracker's walks take, and
-  no bound holds without one on the walks. At full size (an 8-deep queue) the same rule
-  closes a slot only with at least five misses queued, which we read in
-  the RTL and did not prove.
+  no bound holds without one on the walks. At full size (an 8-deep queue)
+  the same rule closes a slot only with at least five misses queued, which
+  we read in the RTL and did not prove.
 * No walk answer is offered within 8 cycles of the last one placed. The
-  block does not guarantee it. The walker pool can end two walks within
-  six cycles (``walker_pool-cover``, point ``c_two_ends_close``), and the
+  block does not guarantee it. The walker pool can end two walks two
+  cycles apart (the ``close`` search of ``formal/walker_pool.sby``), and the
   tracker then offers the second answer in the cycle after the scheduler
   takes the first (``tracker_value-cover``, point ``c_answer_soon``), so
   placements can follow each other in consecutive usable slots.
@@ -931,32 +931,31 @@ Each harness has a cover task, and every point in it is reached
 (``tlb_compose-cover`` 32 s, ``l1_tlb-cover`` 36 s, ``l2_bank-cover``
 12 s, ``tracker_value-cover`` 49 s, ``walker_pool-cover`` 15 s). The bank
 and walker pool cover tasks write no VCD traces, because writing them took
-longer than the search. A
-leaf answer and two walk ends close together lie too deep for the walker
+longer than the search.
+
+A leaf answer and two walk ends close together lie too deep for the walker
 pool's cover search, so the ``leaf`` and ``close`` tasks of
 ``formal/walker_pool.sby`` assert that neither happens and let a bounded
 search (``abc bmc3``) find the first trace. ``close`` finds two walk ends
 two cycles apart, at steps 20 and 22, in a trace where the memory holds
 back one address and one beat, as an AXI slave may. ``leaf``, run with
-``STALLS=0`` and ``BROADCASTS=0``, finds a walk that ends in a leaf at
-step 42, since a walk without walk-cache hits reads three lines of eight
-beats one after another. With stalls and broadcasts it had checked steps
-0 to 38 after 15 minutes without one. Both tasks fail by design when they find their trace, and neither
-is part of ``make formal``.
+``STALLS=0`` and ``BROADCASTS=0``, finds a walk that ends in a leaf at step
+42, since a walk without walk-cache hits reads three lines of eight beats
+one after another. With stalls and broadcasts it had checked steps 0 to 38
+after 15 minutes without one. Both tasks fail by design when they find
+their trace, and neither is part of ``make formal``.
 
-The L1 contract at two MSHRs (``l1_tlb-mshrs``) was tried twice as well.
-PDR reached frame 16 in 20 minutes with broadcasts and frame 17 without
-them, with no invariant found. The small block has one MSHR per L1, which
-``l1_tlb-prove`` covers, so only the full-size reading of the third grant
-condition (``tlb_compose-named``) assumes the two-MSHR contract.
-
-The walker pool's value contract was tried twice. The task as above ran
-PDR to frame 18 or 19 in 600 s (two runs) without finding an invariant. With one walker,
-a memory without stalls and no broadcasts, PDR reached frame 36 after 27
-minutes and was stopped. A walk without walk-cache hits spans more than
-24 cycles, so a bounded search from reset cannot stand in for it, and an
-induction would need invariants over the contexts, the step pipeline and
-the walk caches that we have not written.
+Two contracts stay undecided after two attempts each. The L1 contract at
+two MSHRs (``l1_tlb-mshrs``) reached PDR frame 16 in 20 minutes with
+broadcasts and frame 17 without them, with no invariant found. The small
+block has one MSHR per L1, which ``l1_tlb-prove`` covers, so only the
+full-size reading of the third grant condition (``tlb_compose-named``)
+assumes the two-MSHR contract. The walker pool's contract reached frame 18
+or 19 in 600 s (two runs of the task as above), and with one walker, a
+memory without stalls and no broadcasts, frame 36 after 27 minutes. A walk
+without walk-cache hits spans more than 24 cycles, so a bounded search from
+reset cannot stand in for it, and an induction would need invariants over
+the contexts, the step pipeline and the walk caches that we have not written.
 
 Not decided:
 

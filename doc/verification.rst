@@ -909,7 +909,7 @@ other solver runs shared the eight-core machine:
    * - ``tracker_value-prove``
      - pdr
      - pass
-     - 332 s
+     - 87 s, 332 s on a more loaded machine
    * - ``walker_pool-prove``
      - pdr
      - not decided: frame 18 or 19 at the limit, no invariant found

@@ -3,7 +3,12 @@
 # It passes only when SymbiYosys ends in PASS. A failed property, an
 # undecided induction, an error and the time limit all fail it.
 FORMAL_PROOFS := \
-  tlb-stale tlb-answer tlb-grant tlb-bound \
+  tlb-stale tlb-grant tlb-bound \
+  tlb_compose-prove tlb_compose-named tlb_compose-cover \
+  l1_tlb-prove l1_tlb-mshrs l1_tlb-bound l1_tlb-cover \
+  l2_bank-prove l2_bank-bound l2_bank-cover \
+  tracker_value-prove tracker_value-cover \
+  walker_pool-prove walker_pool-cover \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
   sched-slots sched-credits sched-bound sched-head sched-cover \

@@ -18,7 +18,8 @@ module hs_walk_snoop
   input  logic                i_is_global,
   output logic                o_overtake,
   output logic                o_pend_any,       // compare again when the PTE is checked
-  output logic                o_pend_asid       // the same, for a fence that names the ASID
+  output logic                o_pend_asid,      // the same, for a fence that names the ASID
+  output logic                o_pend_space      // ASID fence without address, decided at the leaf
 );
 
   // SCOPE
@@ -61,16 +62,22 @@ module hs_walk_snoop
   assign holds_leaf = i_s1_leaf && (i_phase != PHASE_START);
   assign reads_s1   = (i_phase == PHASE_S1);
 
+  // A fence that names the ASID covers no global translation, and a global
+  // pointer makes the whole walk global. Before the leaf is read the walk
+  // cannot tell, so such a fence without an address is only marked and the
+  // first-stage leaf check restarts the walk unless the leaf is global.
   always_comb begin
-    o_overtake  = 1'b0;
-    o_pend_any  = 1'b0;
-    o_pend_asid = 1'b0;
+    o_overtake   = 1'b0;
+    o_pend_any   = 1'b0;
+    o_pend_asid  = 1'b0;
+    o_pend_space = 1'b0;
     if (active && g_scope) begin
       o_overtake = 1'b1;
-    end else if (active && s1_scope && !i_fence.has_addr) begin
-      o_overtake = 1'b1;
     end else if (active && s1_scope && holds_leaf) begin
-      o_overtake = leaf_match && !(i_fence.has_asid && i_is_global);
+      o_overtake = (!i_fence.has_addr || leaf_match) && !(i_fence.has_asid && i_is_global);
+    end else if (active && s1_scope && !i_fence.has_addr) begin
+      o_overtake   = !i_fence.has_asid;
+      o_pend_space = i_fence.has_asid && !i_is_global;
     end else if (active && s1_scope && reads_s1) begin
       o_pend_any  = read_match && !i_fence.has_asid;
       o_pend_asid = read_match && i_fence.has_asid;
@@ -81,8 +88,10 @@ module hs_walk_snoop
 `ifndef SYNTHESIS
   always_comb begin
     if (!$isunknown({i_inv_valid, i_busy})) begin
-      assert (!(o_overtake && (o_pend_any || o_pend_asid)))
+      assert (!(o_overtake && (o_pend_any || o_pend_asid || o_pend_space)))
       else $error("a snoop both overtakes and marks a fence pending");
+      assert (!(o_pend_space && i_is_global))
+      else $error("a global walk marked for an ASID fence");
     end
   end
 `endif

@@ -236,6 +236,8 @@ module hs_walk_step
   always_comb begin
     o_step                = '0;
     o_step.state          = next;
+    o_step.settles        = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE)
+                                                                || (s1_checked && !s1_pointer));
     o_step.s1_checked     = s1_checked;
     o_step.s1_pointer     = s1_pointer;
     o_step.s1_global_leaf = s1_global_leaf;

@@ -43,6 +43,7 @@ module hs_walker_pool
   logic        [NUM_WALKERS-1:0]             overtaken_r;
   logic        [NUM_WALKERS-1:0]             pend_any_r;
   logic        [NUM_WALKERS-1:0]             pend_asid_r;
+  logic        [NUM_WALKERS-1:0]             pend_space_r;  // ASID fence without address, leaf not yet read
   logic        [NUM_WALKERS-1:0]             from_cache_r;  // beat_r holds a walk cache PTE
   logic        [NUM_WALKERS-1:0]             rd_line_r;  // the read is a line burst
   logic        [NUM_WALKERS-1:0][SLOT_W-1:0] beat_count_r;
@@ -186,6 +187,7 @@ module hs_walker_pool
   logic [NUM_WALKERS-1:0] snoop_overtake;
   logic [NUM_WALKERS-1:0] snoop_pend_any;
   logic [NUM_WALKERS-1:0] snoop_pend_asid;
+  logic [NUM_WALKERS-1:0] snoop_pend_space;
 
   for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_snoop
     hs_walk_snoop u_snoop (
@@ -204,7 +206,8 @@ module hs_walker_pool
         .i_is_global    (state_r[k].is_global),
         .o_overtake     (snoop_overtake[k]),
         .o_pend_any     (snoop_pend_any[k]),
-        .o_pend_asid    (snoop_pend_asid[k])
+        .o_pend_asid    (snoop_pend_asid[k]),
+        .o_pend_space   (snoop_pend_space[k])
     );
   end
 
@@ -213,15 +216,18 @@ module hs_walker_pool
   // before the step, which is what the snoop of every other context sees.
   logic        wb_pend_any;
   logic        wb_pend_asid;
+  logic        wb_pend_space;
   logic        wb_overtaken;
   logic        wb_finish;
   walk_state_t restart_state;
 
   assign wb_pend_any = pend_any_r[wb_index_r] || snoop_pend_any[wb_index_r];
   assign wb_pend_asid = pend_asid_r[wb_index_r] || snoop_pend_asid[wb_index_r];
+  assign wb_pend_space = pend_space_r[wb_index_r] || snoop_pend_space[wb_index_r];
   assign wb_overtaken = overtaken_r[wb_index_r] || snoop_overtake[wb_index_r]
                      || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
-                      && (wb_pend_any || (wb_pend_asid && !wb_step_r.s1_global_leaf)));
+                      && (wb_pend_any || (wb_pend_asid && !wb_step_r.s1_global_leaf)))
+                     || (wb_step_r.settles && wb_pend_space && !wb_step_r.s1_global_leaf);
   assign wb_finish = wb_valid_r && !wb_overtaken && wb_step_r.finish;
 
   always_comb begin
@@ -245,7 +251,9 @@ module hs_walker_pool
   assign look_held = overtaken_r[look_index_r]
                   || (look_step_r.s1_checked && !look_step_r.s1_pointer
                    && (pend_any_r[look_index_r]
-                    || (pend_asid_r[look_index_r] && !look_step_r.s1_global_leaf)));
+                    || (pend_asid_r[look_index_r] && !look_step_r.s1_global_leaf)))
+                  || (look_step_r.settles && pend_space_r[look_index_r]
+                   && !look_step_r.s1_global_leaf);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -558,7 +566,9 @@ module hs_walker_pool
                          || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
                           && (pend_any_r[k] || snoop_pend_any[k]
                            || ((pend_asid_r[k] || snoop_pend_asid[k])
-                            && !wb_step_r.s1_global_leaf)));
+                            && !wb_step_r.s1_global_leaf)))
+                         || (wb_step_r.settles && (pend_space_r[k] || snoop_pend_space[k])
+                          && !wb_step_r.s1_global_leaf);
 
     always_comb begin
       status_nxt[k] = status_r[k];
@@ -611,6 +621,7 @@ module hs_walker_pool
         overtaken_r[k] <= 1'b0;
         pend_any_r[k]  <= 1'b0;
         pend_asid_r[k] <= 1'b0;
+        pend_space_r[k] <= 1'b0;
         beat_count_r[k] <= '0;
         fill_ok_r[k]    <= 1'b0;
       end else begin
@@ -634,6 +645,14 @@ module hs_walker_pool
           overtaken_r[k] <= overtaken_r[k] || snoop_overtake[k];
           pend_any_r[k]  <= pend_any_r[k] || snoop_pend_any[k];
           pend_asid_r[k] <= pend_asid_r[k] || snoop_pend_asid[k];
+        end
+
+        // An ASID fence mark lasts until the step that settles the walk,
+        // because the pointers read before the fence are what it covers.
+        if (dispatch_here || (wb_here && (overtaken_here || wb_step_r.settles))) begin
+          pend_space_r[k] <= 1'b0;
+        end else begin
+          pend_space_r[k] <= pend_space_r[k] || snoop_pend_space[k];
         end
       end
     end

@@ -55,7 +55,7 @@ package hs_walk_pkg;
     logic             read;
     logic             finish;
     walk_result_t     result;
-    logic             settles;         // a PTE from memory ended the walk or gave its first-stage leaf
+    logic             settles;         // a read PTE ends the walk or is its leaf
     logic             s1_checked;      // a first-stage PTE was checked
     logic             s1_pointer;      // and it was a valid non-leaf
     logic             s1_global_leaf;  // and it was a valid global leaf

@@ -3,23 +3,23 @@ module hs_walk_snoop
   import hs_pkg::*;
   import hs_walk_pkg::*;
 (
-  input  logic                i_inv_valid,
-  input  fence_t              i_fence,
-  input  logic                i_busy,
-  input  logic                i_v,
-  input  mode_e               i_s1_mode,
-  input  logic   [ASID_W-1:0] i_asid,
-  input  logic   [VMID_W-1:0] i_vmid,
-  input  logic   [ VPN_W-1:0] i_vpn,
-  input  phase_e              i_phase,
-  input  level_e              i_s1_level,
-  input  logic                i_s1_leaf,
-  input  level_e              i_s1_leaf_level,
-  input  logic                i_is_global,
-  output logic                o_overtake,
-  output logic                o_pend_any,       // compare again when the PTE is checked
-  output logic                o_pend_asid,      // the same, for a fence that names the ASID
-  output logic                o_pend_space      // ASID fence without address, decided at the leaf
+    input  logic                i_inv_valid,
+    input  fence_t              i_fence,
+    input  logic                i_busy,
+    input  logic                i_v,
+    input  mode_e               i_s1_mode,
+    input  logic   [ASID_W-1:0] i_asid,
+    input  logic   [VMID_W-1:0] i_vmid,
+    input  logic   [ VPN_W-1:0] i_vpn,
+    input  phase_e              i_phase,
+    input  level_e              i_s1_level,
+    input  logic                i_s1_leaf,
+    input  level_e              i_s1_leaf_level,
+    input  logic                i_is_global,
+    output logic                o_overtake,
+    output logic                o_pend_any,       // compare again when the PTE is checked
+    output logic                o_pend_asid,      // the same, for a fence that names the ASID
+    output logic                o_pend_space      // ASID fence without address, decided at the leaf
 );
 
   // SCOPE

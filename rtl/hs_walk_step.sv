@@ -218,10 +218,14 @@ module hs_walk_step
   // RESULT
   logic   s1_paged;
   logic   final_g;  // the fault belongs to the final G-stage translation
+  logic   s1_leaf;  // a first-stage leaf or invalid PTE
+  logic   settles;
   level_e done_level;
 
   assign s1_paged = (i_state.ctx.s1_mode != MODE_BARE);
+  assign s1_leaf  = s1_checked && !s1_pointer;
   assign final_g  = g_start ? g_final : (g_check && i_state.g_final);
+  assign settles  = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE) || s1_leaf);
 
   always_comb begin
     if (!s1_paged) begin
@@ -236,8 +240,7 @@ module hs_walk_step
   always_comb begin
     o_step                = '0;
     o_step.state          = next;
-    o_step.settles        = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE)
-                                                                || (s1_checked && !s1_pointer));
+    o_step.settles        = settles;
     o_step.s1_checked     = s1_checked;
     o_step.s1_pointer     = s1_pointer;
     o_step.s1_global_leaf = s1_global_leaf;

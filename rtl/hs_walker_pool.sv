@@ -43,7 +43,7 @@ module hs_walker_pool
   logic        [NUM_WALKERS-1:0]             overtaken_r;
   logic        [NUM_WALKERS-1:0]             pend_any_r;
   logic        [NUM_WALKERS-1:0]             pend_asid_r;
-  logic        [NUM_WALKERS-1:0]             pend_space_r;  // ASID fence without address, leaf not yet read
+  logic        [NUM_WALKERS-1:0]             pend_space_r;  // ASID fence to judge at the leaf
   logic        [NUM_WALKERS-1:0]             from_cache_r;  // beat_r holds a walk cache PTE
   logic        [NUM_WALKERS-1:0]             rd_line_r;  // the read is a line burst
   logic        [NUM_WALKERS-1:0][SLOT_W-1:0] beat_count_r;

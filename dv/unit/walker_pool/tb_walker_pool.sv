@@ -1380,9 +1380,12 @@ module tb_walker_pool
     foreach (l1[n]) l1_slot[n] = l1[n] + 56'(base[17:9]) * 8;
     memory.write(root_slot, plain_pointer(l1[0]));
     foreach (l1[n]) memory.write(l1_slot[n], plain_pointer(l0[n]));
+    // The leaves are not global, because a global one keeps its old mapping
+    // under the ASID fences below, which the model does not allow for.
     foreach (l0[n]) begin
       for (int page = 0; page < SWEEP_PAGES; page++) begin
-        memory.write(l0[n] + 56'(base[8:0] + page) * 8, make_leaf(random_frame(0, 56, 1'b1), 1'b0));
+        memory.write(l0[n] + 56'(base[8:0] + page) * 8,
+                     make_leaf(random_frame(0, 56, 1'b1), 1'b0) & ~64'h20);
       end
     end
     ready_percent = 100;
@@ -1438,6 +1441,126 @@ module tb_walker_pool
       sweep_round(pages[offset % SWEEP_PAGES], pages[(offset + 1) % SWEEP_PAGES], final_leaf.pa, 1'b0,
                   offset, final_leaf.pa, moved, fence, flush);
     end
+  endtask
+
+  // ASID FENCE STREAMS
+  // One walk runs under fences without an address that name its ASID, one
+  // every two to five cycles. A global walk, by its leaf or by a pointer, is
+  // not covered and must finish under the stream with no more reads than
+  // the same walk cold. A walk that is not global must be walked again and
+  // finishes once the stream stops.
+  localparam int STREAM_LIMIT = 300;  // fences before a global walk counts as stuck
+  localparam int STREAM_COVERING = 40;
+
+  int stream_cases;
+
+  // Sets the G bits of a walk's first-stage PTEs: the leaf's, and that of
+  // the last pointer.
+  function automatic void set_global(target_t target, bit leaf_global, bit pointer_global);
+    walk_result_t r;
+    load_t        s1_loads[$];
+    r = model.walk(contexts[target.ctx_index], target.vpn, NOW);
+    foreach (model.trace[n]) if (!model.trace[n].g_stage) s1_loads.push_back(model.trace[n]);
+    foreach (s1_loads[n]) begin
+      bit [63:0] pte = s1_loads[n].pte;
+      if (!is_pointer(pte)) pte[5] = leaf_global;
+      else pte[5] = pointer_global && (n == s1_loads.size() - 2);
+      memory.write(s1_loads[n].pa, pte);
+    end
+  endfunction
+
+  function automatic fence_t space_fence(ctx_t ctx);
+    fence_t fence = '0;
+    fence.kind     = ctx.v ? FENCE_HFENCE_VVMA : FENCE_SFENCE_VMA;
+    fence.has_vmid = ctx.v;
+    fence.vmid     = ctx.vmid;
+    fence.has_asid = 1'b1;
+    fence.asid     = ctx.asid;
+    return fence;
+  endfunction
+
+  function automatic fence_t flush_fence(ctx_t ctx);
+    fence_t fence = '0;
+    fence.kind     = ctx.v ? FENCE_HFENCE_GVMA : FENCE_SFENCE_VMA;
+    fence.has_vmid = ctx.v;
+    fence.vmid     = ctx.vmid;
+    return fence;
+  endfunction
+
+  task automatic send_fence(fence_t fence);
+    action_t action;
+    action.fence = fence;
+    action.addr  = {};
+    action.value = {};
+    actions.push_back(action);
+  endtask
+
+  // Kind 0: global leaf, 1: global pointer above the leaf, 2: nothing global.
+  task automatic stream_case(bit v, int kind);
+    int        c;
+    bit [37:0] base;
+    target_t   pages[$];
+    target_t   target;
+    ctx_t      ctx;
+    int        cold_reads;
+    int        start_reads;
+    int        start_done;
+    int        sent;
+    int        reads;
+    bit        finished_under;
+    c      = region_context(v, base, pages);
+    ctx    = contexts[c];
+    target = pages[0];
+    set_global(target, kind == 0, kind == 1);
+    check(model.walk(ctx, target.vpn, NOW).xlate.is_global == (kind != 2),
+          $sformatf("stream: context %0d kind %0d, global bit of the walk not as planned", c, kind));
+    ready_percent = 100;
+    latency_min   = SWEEP_LATENCY;
+    latency_max   = SWEEP_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+
+    // cold walk alone
+    send_fence(flush_fence(ctx));
+    wait_drain();
+    walk_alone(target, cold_reads);
+
+    // the same walk under the stream
+    send_fence(flush_fence(ctx));
+    wait_drain();
+    start_reads = ar_count;
+    start_done  = walks_done;
+    sent        = 0;
+    offer_queue.push_back(target);
+    while ((kind == 2) ? (sent < STREAM_COVERING)
+                       : (walks_done == start_done && sent < STREAM_LIMIT)) begin
+      if (actions.size() == 0 && !ack_wait) begin
+        send_fence(space_fence(ctx));
+        sent++;
+      end
+      wait_cycles($urandom_range(2, 5));
+    end
+    finished_under = (walks_done != start_done);
+    wait_drain();
+    reads = ar_count - start_reads;
+    check(walks_done == start_done + 1,
+          $sformatf("stream: context %0d kind %0d gave %0d answers for one walk", c, kind,
+                    walks_done - start_done));
+    if (kind == 2) begin
+      check(reads > cold_reads,
+            $sformatf("stream: context %0d, walk that is not global read %0d times under covering fences, %0d cold",
+                      c, reads, cold_reads));
+    end else begin
+      check(finished_under,
+            $sformatf("stream: context %0d kind %0d, global walk not finished under %0d ASID fences",
+                      c, kind, sent));
+      check(reads <= cold_reads,
+            $sformatf("stream: context %0d kind %0d, global walk read %0d times under ASID fences, %0d cold",
+                      c, kind, reads, cold_reads));
+    end
+    $display("walker_pool: ASID fence stream v%0d kind %0d, %0d fences, %0d reads, %0d cold", v, kind,
+             sent, reads, cold_reads);
+    stream_cases++;
   endtask
 
   // WALK WORKLOAD
@@ -1638,6 +1761,11 @@ module tb_walker_pool
     $display("walker_pool: dense broadcast cases and %0d fill sweep rounds done at cycle %0d", sweep_rounds,
              cycle);
 
+    // ASID FENCES WITHOUT ADDRESS UNDER ONE WALK
+    for (int v = 0; v < 2; v++) begin
+      for (int kind = 0; kind < 3; kind++) stream_case(1'(v), kind);
+    end
+
     // PAGE-TABLE CHANGES UNDER WALKS IN FLIGHT
     ready_percent = 70;
     latency_min = 5;
@@ -1743,6 +1871,7 @@ module tb_walker_pool
     check(line_cases == line_contexts.size(), "walk cache line cases missing");
     check(g_cases == g_contexts.size(), "G-stage change cases missing");
     check(dense_cases == 2, "dense broadcast cases missing");
+    check(stream_cases == 6, "ASID fence stream cases missing");
     check(line_count > 0 && pwc_hits > 0 && pwc_fills > 0, "walk cache never filled or hit");
     check(gtlb_hits > 0 && gtlb_fills > 0, "G-stage TLB never filled or hit");
     $display("walker_pool: %0d reads, %0d of them lines, walk caches %0d line hits, %0d G-stage hits, %0d lines and %0d G-stage entries filled",

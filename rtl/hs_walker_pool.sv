@@ -230,10 +230,13 @@ module hs_walker_pool
                      || (wb_step_r.settles && wb_pend_space && !wb_step_r.s1_global_leaf);
   assign wb_finish = wb_valid_r && !wb_overtaken && wb_step_r.finish;
 
+  // The global bit is cleared too, so that the snoop of a restarted walk does
+  // not trust a pointer read before the fence that restarted it.
   always_comb begin
-    restart_state         = wb_step_r.state;
-    restart_state.phase   = PHASE_START;
-    restart_state.s1_leaf = 1'b0;
+    restart_state           = wb_step_r.state;
+    restart_state.phase     = PHASE_START;
+    restart_state.s1_leaf   = 1'b0;
+    restart_state.is_global = 1'b0;
   end
 
   // The walk cache decisions are prepared in the look cycle from the fences

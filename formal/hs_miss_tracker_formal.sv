@@ -505,6 +505,7 @@ module hs_miss_tracker_formal
           assert (reports_due[entry] == 0);
         end
         assert ((u_dut.state_r[entry] == 3'd5) == (u_dut.answer_valid_r && 32'(u_dut.answer_entry_r) == entry));
+        assert (u_dut.open_r[entry] == entry_open[entry]);
         assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin

@@ -98,7 +98,8 @@ module hs_miss_tracker
   logic          [  ENTRIES-1:0] requesting;
   logic          [  ENTRIES-1:0] filling;
   logic          [  ENTRIES-1:0] offered;
-  logic          [  ENTRIES-1:0] open;
+  logic          [  ENTRIES-1:0] open_r;  // open to joins, registered for the join path
+  logic          [  ENTRIES-1:0] open_nxt;
 
   // BANK INTAKE
   logic          [NUM_BANKS-1:0] bank_grant;
@@ -204,7 +205,17 @@ module hs_miss_tracker
       requesting[entry] = (state_r[entry] == ENTRY_REQUEST);
       filling[entry] = (state_r[entry] == ENTRY_FILLING);
       offered[entry] = (state_r[entry] == ENTRY_OFFERED);
-      open[entry] = (state_r[entry] != ENTRY_FREE) && (state_r[entry] != ENTRY_FILLING);
+      open_nxt[entry] = (state_nxt[entry] != ENTRY_FREE) && (state_nxt[entry] != ENTRY_FILLING);
+    end
+  end
+
+  // The join masks come from a register instead of the state decode, which
+  // takes the entry state off the path from the key compare to the waiters.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else begin
+      open_r <= open_nxt;
     end
   end
 
@@ -322,8 +333,8 @@ module hs_miss_tracker
     retry_match_r <= retry_match_nxt;
   end
 
-  assign new_match   = new_match_r & open;
-  assign retry_match = retry_match_r & open;
+  assign new_match   = new_match_r & open_r;
+  assign retry_match = retry_match_r & open_r;
 
   // JOIN, ALLOCATE OR WAIT
   // The pending head is older than the registered miss, so it has the first
@@ -426,7 +437,9 @@ module hs_miss_tracker
       free_pick_r <= free_pick_nxt;
     end
   end
-  assign alloc_miss = retry_alloc ? retry_miss : new_miss_r;
+  // The pending head is the only miss that can be allocated while it is
+  // valid, so the write data does not wait for the decision.
+  assign alloc_miss = retry_valid ? retry_miss : new_miss_r;
 
   // WAITERS
   // The entry to allocate next is free, so nothing reads its waiters or its
@@ -616,31 +629,38 @@ module hs_miss_tracker
   logic [1:0][ENTRIES-1:0] answer_target;  // [taken]
   logic [1:0]              answer_new_hit;
   logic [1:0]              answer_retry_hit;
+  logic [1:0]              answer_refill;  // the pick is loaded
 
   always_comb begin
-    answer_target[0] = (!answer_valid_r && (|answer_pick)) ? answer_pick : answer_onehot_r;
-    answer_target[1] = (|answer_pick) ? answer_pick : answer_onehot_r;
+    answer_refill[0] = !answer_valid_r && (|answer_pick);
+    answer_refill[1] = |answer_pick;
+    answer_target[0] = answer_refill[0] ? answer_pick : answer_onehot_r;
+    answer_target[1] = answer_refill[1] ? answer_pick : answer_onehot_r;
     for (int taken = 0; taken < 2; taken++) begin
       answer_new_hit[taken]   = |(decide_case[taken].new_join & answer_target[taken]);
       answer_retry_hit[taken] = |(decide_case[taken].retry_join & answer_target[taken]);
     end
   end
 
+  // Both next values are complete before the ready arrives, so it drives
+  // only the last select and no wide mux.
+  waiters_t [1:0] answer_waiters_case;  // [taken]
+
   always_comb begin
-    logic new_hit;
-    logic retry_hit;
-    new_hit            = answer_take ? answer_new_hit[1] : answer_new_hit[0];
-    retry_hit          = answer_take ? answer_retry_hit[1] : answer_retry_hit[0];
-    answer_waiters_nxt = answer_fetch ? waiters_r[answer_pick_index] : answer_waiters_r;
-    if (new_hit) begin
-      answer_waiters_nxt.valid[new_miss_r.port] = 1'b1;
-      answer_waiters_nxt.mshr[new_miss_r.port]  = new_miss_r.mshr;
-    end
-    if (retry_hit) begin
-      answer_waiters_nxt.valid[retry_miss.port] = 1'b1;
-      answer_waiters_nxt.mshr[retry_miss.port]  = retry_miss.mshr;
+    for (int taken = 0; taken < 2; taken++) begin
+      answer_waiters_case[taken] = answer_refill[taken] ? waiters_r[answer_pick_index] : answer_waiters_r;
+      if (answer_new_hit[taken]) begin
+        answer_waiters_case[taken].valid[new_miss_r.port] = 1'b1;
+        answer_waiters_case[taken].mshr[new_miss_r.port]  = new_miss_r.mshr;
+      end
+      if (answer_retry_hit[taken]) begin
+        answer_waiters_case[taken].valid[retry_miss.port] = 1'b1;
+        answer_waiters_case[taken].mshr[retry_miss.port]  = retry_miss.mshr;
+      end
     end
   end
+
+  assign answer_waiters_nxt = answer_take ? answer_waiters_case[1] : answer_waiters_case[0];
 
   always_ff @(posedge i_clk) begin
     answer_waiters_r <= answer_waiters_nxt;
@@ -860,6 +880,8 @@ module hs_miss_tracker
     i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
+  a_open_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r == ~(free | filling));
   a_free_pick_refill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     free_pick_r == '0 && report_free_any |=> free_pick_r != '0);

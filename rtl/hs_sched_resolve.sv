@@ -64,10 +64,11 @@ module hs_sched_resolve #(
   assign bank_open = i_slot_open & ~fill_write_r;
 
   // ANSWER TURN
-  // After a fill, a bank that an urgent request waits for takes a lookup
-  // before the next fill, so walk answers cannot keep an urgent request out.
-  // The hold is merged with the write slot into one register to keep the
-  // ready as short as before.
+  // After a fill, a bank that an urgent request waits for keeps its next
+  // usable slot for a lookup, so walk answers cannot keep an urgent request
+  // out. The hold ends after that one slot whether a lookup took it or not,
+  // which bounds the wait of an answer to two usable slots. The hold is
+  // merged with the write slot into one register to keep the ready short.
   logic [NUM_BANKS-1:0] fill_last_r;  // a fill was the last use of the bank
   logic [NUM_BANKS-1:0] fill_last_nxt;
   logic [NUM_BANKS-1:0] answer_hold_r;
@@ -93,7 +94,7 @@ module hs_sched_resolve #(
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (place && answer_bank == BANK_W'(b)) fill_last_nxt[b] = 1'b1;
-      else if (lookup_valid_nxt[b]) fill_last_nxt[b] = 1'b0;
+      else if (lookup_valid_nxt[b] || (bank_open[b] && answer_hold_r[b])) fill_last_nxt[b] = 1'b0;
       else fill_last_nxt[b] = fill_last_r[b];
     end
     answer_hold_nxt = fill_write_nxt | (fill_last_nxt & i_urgent_bank);
@@ -386,13 +387,16 @@ module hs_sched_resolve #(
     place |-> (grant_valid_nxt & answer_waiters) == '0);
 
   // Waiters may still join an answer on offer, so they only have to grow.
+  // Its epoch may move forward, by less than half the epoch range, when a
+  // broadcast misses it, and its age may change either way.
+  localparam int unsigned EPOCH_W = hs_pkg::EPOCH_W;
+  localparam logic [EPOCH_W-1:0] EPOCH_HALF = EPOCH_W'(1 << (EPOCH_W - 1));
+
   a_walk_ans_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_ans_valid && !o_walk_ans_ready |=> i_walk_ans_valid
       && $stable(
       i_walk_ans.entry
-  ) && $stable(
-      i_walk_ans.epoch
   ) && $stable(
       i_walk_ans.tag
   ) && $stable(
@@ -401,9 +405,30 @@ module hs_sched_resolve #(
       i_walk_ans.waiters.valid
   )) == $past(
       i_walk_ans.waiters.valid
-  )) && i_walk_ans.age >= $past(
-      i_walk_ans.age
-  ));
+  )) && i_walk_ans.epoch - $past(
+      i_walk_ans.epoch
+  ) < EPOCH_HALF);
+
+  // ANSWER WAIT
+  // An answer on offer is placed at the latest in the second usable slot of
+  // its home bank that it sees.
+  logic answer_slot_seen_r;  // the answer on offer let a usable slot pass
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_walk_ans_valid || place) answer_slot_seen_r <= 1'b0;
+    else if (bank_open[answer_bank]) answer_slot_seen_r <= 1'b1;
+  end
+
+  a_answer_second_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_ans_valid && bank_open[answer_bank] && answer_slot_seen_r |-> place);
+
+  // The slot kept for a lookup ends the hold of an urgent request
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_hold
+    a_hold_one_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_open[b] && answer_hold_r[b] |=> !answer_hold_r[b]);
+  end
 
   a_credit_with_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -96,6 +96,7 @@ module tb_sched;
   bit fill_write[BANKS];  // the bank writes a fill in this cycle's slot
   bit fill_last[BANKS];  // a fill was the last use of the bank
   bit answer_hold[BANKS];  // no walk answer is placed on the bank in this cycle
+  bit slot_kept[BANKS];  // a usable slot passed under the hold for an urgent lookup
 
   // STIMULUS STATE
   int credits[PORTS];
@@ -116,6 +117,9 @@ module tb_sched;
   longint latency_id;
   longint latency_seen;
   bit reset_burst;  // drive misses on every port after reset
+  int active_ports;  // only ports below this send misses
+  int answer_home;  // bank of every walk answer, or -1 for any
+  bit open_every_other;  // no bank closes its slot in two cycles in a row
 
   // RESULTS
   longint checks;
@@ -127,6 +131,12 @@ module tb_sched;
   longint fills_placed;
   longint write_slots_masked;  // open slots left empty for a fill's write
   longint answers_held;  // cycles a walk answer waits for an urgent lookup
+  longint answer_wait;  // cycles the answer on offer has waited
+  int answer_slots_seen;  // usable slots of its home bank the answer let pass
+  longint answer_worst_wait;
+  int answer_worst_slots;
+  longint urgent_cycles;  // cycles with an urgent request queued for the hot bank
+  longint hot_grants;
   bit fill_after[BANKS];
   longint requests_dropped_by_reset;
   longint hot_first[$];  // first queue cycle of each hot bank request
@@ -252,6 +262,7 @@ module tb_sched;
     if (answer_valid && slot_open[answer_bank] && answer_hold[answer_bank] && !fill_write[answer_bank]) begin
       answers_held++;
     end
+    for (int b = 0; b < BANKS; b++) slot_kept[b] = slot_open[b] && !fill_write[b] && answer_hold[b];
     for (int b = 0; b < BANKS; b++) begin
       enable[b]       = slot_open[b] && !fill_write[b] && !(match_place && answer_bank == b);
       match_lookup[b] = 1'b0;
@@ -298,7 +309,10 @@ module tb_sched;
       fill_write[b]    = 1'b0;
       fill_last[b]     = 1'b0;
       answer_hold[b]   = 1'b0;
+      slot_kept[b]     = 1'b0;
     end
+    answer_wait       = 0;
+    answer_slots_seen = 0;
     port_pointer      = 0;
     bank_pointer      = 0;
     bank_pointer_prev = 0;
@@ -339,7 +353,7 @@ module tb_sched;
     next_miss       = miss;
     for (int p = 0; p < PORTS; p++) begin
       bit send = reset_burst || pick_percent(miss_percent) || (!rst_n && directed_port == p);
-      if (next_rst_n && credits[p] > 0 && send) begin
+      if (next_rst_n && credits[p] > 0 && send && p < active_ports) begin
         int       bank;
         request_t request;
         if (hot_bank >= 0 && (hot_percent >= 100 || pick_percent(hot_percent))) bank = hot_bank;
@@ -366,7 +380,10 @@ module tb_sched;
     end
     if (next_rst_n) reset_burst = 1'b0;
 
-    for (int b = 0; b < BANKS; b++) next_open[b] = !pick_percent(close_percent);
+    for (int b = 0; b < BANKS; b++) begin
+      next_open[b] = !pick_percent(close_percent);
+      if (open_every_other && !slot_open[b]) next_open[b] = 1'b1;
+    end
 
     // Banks open every other cycle, as in the sweep after reset. The hot
     // bank's miss queue fills for a while and closes half of its open slots.
@@ -385,8 +402,10 @@ module tb_sched;
       walk_ans_valid <= 1'b0;
     end else if (!walk_ans_valid || walk_ans_ready || !rst_n) begin
       if (pick_percent(answer_percent)) begin
+        automatic hs_pkg::walk_ans_t answer = random_answer();
+        if (answer_home >= 0) answer.tag.vpn[BANK_W-1:0] = BANK_W'(answer_home);
         walk_ans_valid <= 1'b1;
-        walk_ans       <= random_answer();
+        walk_ans       <= answer;
       end else begin
         walk_ans_valid <= 1'b0;
       end
@@ -453,7 +472,8 @@ module tb_sched;
           if (expect_id[b] == latency_id) latency_seen = cycle - outstanding[expect_id[b]].driven;
           if (waited > worst_wait) worst_wait = waited;
           check(waited < BOUND, $sformatf("id %0d waited %0d cycles", expect_id[b], waited));
-          if (sweep && b == hot_bank && waited > hot_worst_wait) hot_worst_wait = waited;
+          if (b == hot_bank && waited > hot_worst_wait) hot_worst_wait = waited;
+          if (b == hot_bank) hot_grants++;
           outstanding.delete(expect_id[b]);
           grants++;
           window_grants++;
@@ -479,6 +499,24 @@ module tb_sched;
       end
       check(walk_ans_ready == match_place, $sformatf(
             "walk answer ready %0b, expected %0b", walk_ans_ready, match_place));
+
+      // ANSWER WAIT
+      // An answer on offer is placed at the latest in the second usable slot
+      // of its home bank that it sees.
+      if (walk_ans_valid) begin
+        automatic bit usable = slot_open[answer_bank] && !fill_write[answer_bank];
+        if (usable && !walk_ans_ready) answer_slots_seen++;
+        if (walk_ans_ready) begin
+          if (answer_wait > answer_worst_wait) answer_worst_wait = answer_wait;
+          if (answer_slots_seen > answer_worst_slots) answer_worst_slots = answer_slots_seen;
+          answer_wait       = 0;
+          answer_slots_seen = 0;
+        end else begin
+          answer_wait++;
+        end
+        check(answer_slots_seen <= 1, $sformatf(
+              "walk answer let %0d usable slots of bank %0d pass", answer_slots_seen, answer_bank));
+      end
       for (int b = 0; b < BANKS; b++) begin
         expect_lookup[b] = match_lookup[b];
         expect_port[b]   = match_port[b];
@@ -495,8 +533,8 @@ module tb_sched;
           && walk_ans.result.fault == hs_pkg::FAULT_NONE;
       end
 
-      // After a fill, a bank with an urgent request waiting takes a lookup
-      // before the next walk answer.
+      // After a fill, a bank with an urgent request waiting keeps one usable
+      // slot for a lookup before the next walk answer, taken or not.
       for (int b = 0; b < BANKS; b++) begin
         automatic bit urgent = 1'b0;
         for (int p = 0; p < PORTS; p++) begin
@@ -505,8 +543,9 @@ module tb_sched;
           end
         end
         if (match_place && answer_bank == b) fill_last[b] = 1'b1;
-        else if (match_lookup[b]) fill_last[b] = 1'b0;
+        else if (match_lookup[b] || slot_kept[b]) fill_last[b] = 1'b0;
         answer_hold[b] = fill_write[b] || (fill_last[b] && urgent);
+        if (urgent && b == hot_bank) urgent_cycles++;
       end
 
       // queues after the dequeue and enqueue at this edge
@@ -610,6 +649,45 @@ module tb_sched;
     drain();
   endtask
 
+  // Three ports send every miss to bank 0, so urgent requests wait for it
+  // without end, while walk answers for bank 0 are always on offer. The
+  // banks open at random but never close twice in a row, then strictly
+  // every other cycle.
+  task automatic run_hold();
+    longint held_before = answers_held;
+    hot_bank           = 0;
+    hot_percent        = 100;
+    active_ports       = 3;
+    answer_home        = 0;
+    open_every_other   = 1'b1;
+    prefetch_percent   = 20;
+    urgent_cycles      = 0;
+    hot_grants         = 0;
+    hot_worst_wait     = 0;
+    answer_worst_wait  = 0;
+    answer_worst_slots = 0;
+    miss_percent       = 100;
+    answer_percent     = 100;
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      close_percent = pattern == 0 ? 50 : 100;
+      run(3000);
+    end
+    $display("sched: hold, %0d grants at bank 0, worst wait %0d, urgent requests queued in %0d of 6000 cycles",
+             hot_grants, hot_worst_wait, urgent_cycles);
+    $display("sched: hold, %0d cycles an answer waited for a kept slot, worst answer wait %0d cycles, %0d usable slots passed",
+             answers_held - held_before, answer_worst_wait, answer_worst_slots);
+    check(urgent_cycles > 5000, "urgent requests for bank 0 did not last");
+    check(answers_held > held_before, "no walk answer waited for a kept slot");
+    check(hot_grants > 1000, "too few lookups at bank 0");
+    check(answer_worst_wait <= 4, $sformatf("walk answer waited %0d cycles", answer_worst_wait));
+    check(answer_worst_wait == 4, "the longest answer wait was not reached");
+    hot_bank         = -1;
+    active_ports     = PORTS;
+    answer_home      = -1;
+    open_every_other = 1'b0;
+    drain();
+  endtask
+
   task automatic drain();
     miss_percent   = 0;
     close_percent  = 0;
@@ -627,6 +705,16 @@ module tb_sched;
     fills_placed = 0;
     write_slots_masked = 0;
     answers_held = 0;
+    answer_wait = 0;
+    answer_slots_seen = 0;
+    answer_worst_wait = 0;
+    answer_worst_slots = 0;
+    urgent_cycles = 0;
+    hot_grants = 0;
+    hot_worst_wait = 0;
+    active_ports = PORTS;
+    answer_home = -1;
+    open_every_other = 1'b0;
     requests_dropped_by_reset = 0;
     next_id = 1;
     checking = 1'b0;
@@ -689,6 +777,9 @@ module tb_sched;
              fills_placed, write_slots_masked);
     check(write_slots_masked > 0, "no open slot masked for the write of a fill");
     drain();
+
+    // urgent requests at one bank without end, walk answers waiting for it
+    run_hold();
 
     // Saturating traffic with closed slots, and every port on one bank. The
     // grant bound is not guaranteed here, so these run only on request.

@@ -456,6 +456,60 @@ module hs_sched_formal
     end
   end
 
+  // QUEUE REGISTERS
+  // Each slot's age rank counts its older queued requests, the dequeue
+  // register holds the grant registered at the last edge, the slot
+  // priorities follow the waits, and the ports' tie values differ.
+  localparam int unsigned PRIO_W = 4;
+  localparam int unsigned URGENT_AT = 16;  // the scheduler's urgent wait
+
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_rank;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]                  queue_dequeued;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][PRIO_W-1:0]      queue_prio;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]                  queue_urgent;
+  logic [NUM_PORTS-1:0][PORT_W-1:0]                       port_tie;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_register_view
+    assign queue_rank[port]     = u_dut.g_queue[port].u_queue.rank;
+    assign queue_dequeued[port] = u_dut.g_queue[port].u_queue.dequeue_r;
+    assign queue_prio[port]     = u_dut.g_queue[port].u_queue.prio_r;
+    assign queue_urgent[port]   = u_dut.g_queue[port].u_queue.urgent_r;
+    assign port_tie[port]       = u_dut.tie_r[port];
+  end
+
+  function automatic logic [PRIO_W-1:0] slot_prio(logic [WAIT_W-1:0] wait_cycles, logic prefetch, logic instruction);
+    logic [PRIO_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < WAIT_W; b++) begin
+      if (wait_cycles[b]) length = PRIO_W'(b + 1);
+    end
+    if (wait_cycles >= WAIT_W'(URGENT_AT)) return '1;
+    return (prefetch ? PRIO_W'(0) : instruction ? PRIO_W'(2) : PRIO_W'(1)) + length;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r && past_rst_n_r) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          logic [QUEUE_DEPTH-1:0] counted;
+          counted = queue_valid[port][slot] ? QUEUE_DEPTH'(1) : '0;
+          for (int j = 0; j < QUEUE_DEPTH; j++) begin
+            if (queue_valid[port][j] && queue_older[port][slot][j]) counted = counted << 1;
+          end
+          assert (queue_rank[port][slot] == counted);
+          if (queue_valid[port][slot]) begin
+            assert (queue_prio[port][slot] == slot_prio(queue_wait[port][slot], marked_prefetch[port][slot], port % 2 == 1));
+            assert (queue_urgent[port][slot] == (queue_wait[port][slot] >= WAIT_W'(URGENT_AT)));
+          end
+        end
+        assert (queue_dequeued[port] == (grant_valid[port] ? QUEUE_DEPTH'(1) << grant_slot[port] : '0));
+        for (int other = port + 1; other < NUM_PORTS; other++) begin
+          assert (port_tie[port] != port_tie[other]);
+        end
+      end
+    end
+  end
+
   // OLDEST URGENT REQUEST
   // Under the condition of the grant bound, the followed request leaves its
   // queue within HEAD_LIMIT + 1 cycles of being urgent and strictly older

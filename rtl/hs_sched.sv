@@ -37,20 +37,15 @@ module hs_sched #(
   localparam int unsigned COUNT_W = $clog2(NUM_PORTS + 1);
 
   // PORT ROTATION
-  // Ties in priority and wait go to the port nearest after the rotating pointer.
-  logic [   PORT_W-1:0]             rotation_r;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] tie;
+  // Ties in priority and wait go to the port nearest after a pointer that
+  // moves one port every cycle. Each port's tie value is a register that
+  // passes to the next port, so the key compares start at registers.
+  logic [NUM_PORTS-1:0][PORT_W-1:0] tie_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rotation_r <= '0;
-    else if (rotation_r == PORT_W'(NUM_PORTS - 1)) rotation_r <= '0;
-    else rotation_r <= rotation_r + PORT_W'(1);
-  end
-
-  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (PORT_W'(p) >= rotation_r) tie[p] = ~(PORT_W'(p) - rotation_r);
-      else tie[p] = ~(PORT_W'(p) + PORT_W'(NUM_PORTS) - rotation_r);
+      if (!i_rst_n) tie_r[p] <= ~PORT_W'(p);
+      else tie_r[p] <= tie_r[(p+NUM_PORTS-1)%NUM_PORTS];
     end
   end
 
@@ -83,7 +78,7 @@ module hs_sched #(
         .i_rst_n               (i_rst_n),
         .i_miss_valid          (i_miss_valid[port]),
         .i_miss                (i_miss[port]),
-        .i_tie                 (tie[port]),
+        .i_tie                 (tie_r[port]),
         .i_dequeue             (dequeue[port]),
         .o_entry               (queue_entry[port]),
         .o_bank_request        (bank_request[port]),
@@ -224,6 +219,14 @@ module hs_sched #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fill_valid[b] && o_fill.result.fault == hs_pkg::FAULT_NONE |=> !o_lookup_valid[b]
         && !o_fill_valid[b]);
+  end
+
+  // Tie values are distinct, so keys of different ports never compare equal
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_tie
+    for (genvar q = p + 1; q < NUM_PORTS; q++) begin : g_other
+      a_tie_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) tie_r[p] != tie_r[q]);
+    end
   end
 
   // A nomination is marked taken exactly when it was granted at the last edge

@@ -32,7 +32,6 @@ module hs_sched_queue #(
     output logic [NOMINEES-1:0][KEY_W-1:0] o_nominee_key_nxt  // keys of the next nominees
 );
 
-  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
   // Class weights 4, 2 and 1, kept as exponents
@@ -55,8 +54,14 @@ module hs_sched_queue #(
   logic [QUEUE_DEPTH-1:0] valid_nxt;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_r;  // [s][j]: slot j entered before slot s
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_nxt;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rank_r;  // age place before the last dequeue
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rank_nxt;
   logic [QUEUE_DEPTH-1:0][WAIT_W-1:0] wait_r;
   logic [QUEUE_DEPTH-1:0][WAIT_W-1:0] wait_nxt;
+  logic [QUEUE_DEPTH-1:0][PRIO_W-1:0] prio_r;  // priority of the request in the slot
+  logic [QUEUE_DEPTH-1:0][PRIO_W-1:0] prio_nxt;
+  logic [QUEUE_DEPTH-1:0] urgent_r;
+  logic [QUEUE_DEPTH-1:0] urgent_nxt;
   hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] entry_r;
   hs_pkg::miss_req_t [QUEUE_DEPTH-1:0] entry_nxt;
 
@@ -90,15 +95,65 @@ module hs_sched_queue #(
     end
   end
 
+  // AGE RANK
+  // Each slot keeps its place in age order as a one-hot register, so the
+  // nomination reads it without counting. A request moves up one place when
+  // an older one leaves, and a new one goes behind every request that stays.
+  // The dequeue is registered and the move applied a cycle later, because
+  // the dequeue is the last signal of the resolution and must stay short.
+  logic [QUEUE_DEPTH-1:0] dequeue_r;  // slot granted at the last edge
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rank;  // [s][k]: k older requests queued
+  logic [QUEUE_DEPTH:0] occupancy;  // one-hot count of queued requests
+
+  always_comb begin
+    occupancy = (QUEUE_DEPTH + 1)'(1);
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (valid_r[s]) occupancy = occupancy << 1;
+    end
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (!valid_r[s]) rank[s] = '0;
+      else if (|(dequeue_r & older_r[s])) rank[s] = rank_r[s] >> 1;
+      else rank[s] = rank_r[s];
+      if (enqueue[s]) rank_nxt[s] = occupancy[QUEUE_DEPTH-1:0];
+      else rank_nxt[s] = rank[s];
+    end
+  end
+
+  // SLOT PRIORITY
+  // The weight doubles each time the wait sets a new high bit, so in the log
+  // domain it is the class exponent plus the bit length of the wait. A
+  // request that has waited URGENT_WAIT cycles takes the top priority, which
+  // no class weight reaches, so urgent requests go first and oldest first.
+  // It is computed for the next wait of every slot and registered, which
+  // leaves only a select and a compare between the registers and the ranking.
+  always_comb begin
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      if (entry_nxt[s].prefetch) prio_nxt[s] = EXP_PREFETCH;
+      else if (INSTRUCTION) prio_nxt[s] = EXP_INSTRUCTION;
+      else prio_nxt[s] = EXP_DATA;
+      prio_nxt[s]   = prio_nxt[s] + bit_length(wait_nxt[s]);
+      urgent_nxt[s] = wait_nxt[s] >= WAIT_W'(URGENT_WAIT);
+      if (urgent_nxt[s]) prio_nxt[s] = PRIO_URGENT;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      older_r <= '0;
-      wait_r  <= '0;
+      valid_r  <= '0;
+      older_r  <= '0;
+      rank_r    <= '0;
+      dequeue_r <= '0;
+      wait_r   <= '0;
+      prio_r   <= '0;
+      urgent_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
-      older_r <= older_nxt;
-      wait_r  <= wait_nxt;
+      valid_r  <= valid_nxt;
+      older_r  <= older_nxt;
+      rank_r    <= rank_nxt;
+      dequeue_r <= i_dequeue;
+      wait_r   <= wait_nxt;
+      prio_r   <= prio_nxt;
+      urgent_r <= urgent_nxt;
     end
   end
 
@@ -109,90 +164,58 @@ module hs_sched_queue #(
   // QUEUED PAYLOADS
   assign o_entry = entry_r;
 
-  // AGE RANK
-  logic [QUEUE_DEPTH-1:0][COUNT_W-1:0] ahead;
-
-  always_comb begin
-    for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      ahead[s] = '0;
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        ahead[s] = ahead[s] + COUNT_W'(valid_r[j] && older_r[s][j]);
-      end
-    end
-  end
-
-  // NOMINATION
-  logic [   NOMINEES-1:0]             nominee_valid_nxt;
-  logic [   NOMINEES-1:0][SLOT_W-1:0] nominee_slot_nxt;
-  logic [   NOMINEES-1:0][BANK_W-1:0] nominee_bank_nxt;
-  logic [   NOMINEES-1:0][WAIT_W-1:0] nominee_wait;
-  logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_length;
-  logic [   NOMINEES-1:0]             nominee_prefetch;
-  logic [   NOMINEES-1:0]             nominee_urgent;
-  logic [   NOMINEES-1:0][PRIO_W-1:0] nominee_prio;
-
-  // The bit length of every wait is found before the nominees are selected,
-  // which keeps the priority encoder off the path into the key compares.
-  logic [QUEUE_DEPTH-1:0][PRIO_W-1:0] wait_length;
-
-  always_comb begin
-    for (int s = 0; s < QUEUE_DEPTH; s++) wait_length[s] = bit_length(wait_r[s]);
-  end
-
   // URGENT REQUESTS
   // Waits grow with age, so the oldest request is urgent whenever any is.
   // Taking it from the OR keeps the age rank off the nomination's valid.
-  logic [QUEUE_DEPTH-1:0] urgent;
-  logic                   oldest_urgent;
+  logic oldest_urgent;
 
   always_comb begin
     o_urgent_bank = '0;
     for (int s = 0; s < QUEUE_DEPTH; s++) begin
-      urgent[s] = wait_r[s] >= WAIT_W'(URGENT_WAIT);
-      if (valid_r[s] && urgent[s]) o_urgent_bank[entry_r[s].vpn[BANK_W-1:0]] = 1'b1;
+      if (valid_r[s] && urgent_r[s]) o_urgent_bank[entry_r[s].vpn[BANK_W-1:0]] = 1'b1;
     end
-    oldest_urgent = |(valid_r & urgent);
+    oldest_urgent = |(valid_r & urgent_r);
   end
+
+  // NOMINATION
+  // Every field of a nominee is a one-hot select of slot registers by the
+  // age rank.
+  logic [NOMINEES-1:0][QUEUE_DEPTH-1:0] nominee_at;
+  logic [NOMINEES-1:0]                  nominee_valid_nxt;
+  logic [NOMINEES-1:0][     SLOT_W-1:0] nominee_slot_nxt;
+  logic [NOMINEES-1:0][     BANK_W-1:0] nominee_bank_nxt;
+  logic [NOMINEES-1:0][     WAIT_W-1:0] nominee_wait;
+  logic [NOMINEES-1:0][     PRIO_W-1:0] nominee_prio;
+  logic [NOMINEES-1:0]                  nominee_urgent;
 
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
-      nominee_valid_nxt[n] = 1'b0;
-      nominee_slot_nxt[n]  = '0;
-      nominee_bank_nxt[n]  = '0;
-      nominee_wait[n]      = '0;
-      nominee_length[n]    = '0;
-      nominee_prefetch[n]  = 1'b0;
-      nominee_urgent[n]    = 1'b0;
+      nominee_slot_nxt[n] = '0;
+      nominee_bank_nxt[n] = '0;
+      nominee_wait[n]     = '0;
+      nominee_prio[n]     = '0;
+      nominee_urgent[n]   = 1'b0;
       for (int s = 0; s < QUEUE_DEPTH; s++) begin
-        if (valid_r[s] && ahead[s] == COUNT_W'(n)) begin
-          nominee_valid_nxt[n] = 1'b1;
-          nominee_slot_nxt[n]  = nominee_slot_nxt[n] | SLOT_W'(s);
-          nominee_bank_nxt[n]  = nominee_bank_nxt[n] | entry_r[s].vpn[BANK_W-1:0];
-          nominee_wait[n]      = nominee_wait[n] | wait_r[s];
-          nominee_length[n]    = nominee_length[n] | wait_length[s];
-          nominee_prefetch[n]  = nominee_prefetch[n] | entry_r[s].prefetch;
-          nominee_urgent[n]    = nominee_urgent[n] | urgent[s];
+        nominee_at[n][s] = rank[s][n];
+        if (rank[s][n]) begin
+          nominee_slot_nxt[n] = nominee_slot_nxt[n] | SLOT_W'(s);
+          nominee_bank_nxt[n] = nominee_bank_nxt[n] | entry_r[s].vpn[BANK_W-1:0];
+          nominee_wait[n]     = nominee_wait[n] | wait_r[s];
+          nominee_prio[n]     = nominee_prio[n] | prio_r[s];
+          nominee_urgent[n]   = nominee_urgent[n] | urgent_r[s];
         end
       end
+      nominee_valid_nxt[n] = |nominee_at[n];
     end
 
     // An urgent oldest request is nominated alone, because a younger
     // nominee could otherwise take the port at another bank every cycle.
-    if (oldest_urgent) nominee_valid_nxt[NOMINEES-1:1] = '0;
-  end
+    if (oldest_urgent) begin
+      nominee_valid_nxt[NOMINEES-1:1] = '0;
+      nominee_at[NOMINEES-1:1] = '0;
+    end
 
-  // PRIORITY
-  // The weight doubles each time the wait sets a new high bit, so in the log
-  // domain it is the class exponent plus the bit length of the wait. A
-  // request that has waited URGENT_WAIT cycles takes the top priority, which
-  // no class weight reaches, so urgent requests go first and oldest first.
-  always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
-      if (nominee_prefetch[n]) nominee_prio[n] = EXP_PREFETCH;
-      else if (INSTRUCTION) nominee_prio[n] = EXP_INSTRUCTION;
-      else nominee_prio[n] = EXP_DATA;
-      nominee_prio[n] = nominee_prio[n] + nominee_length[n];
-      if (nominee_urgent[n]) nominee_prio[n] = PRIO_URGENT;
       o_nominee_key_nxt[n] = {nominee_prio[n], nominee_wait[n], i_tie};
     end
   end
@@ -201,15 +224,11 @@ module hs_sched_queue #(
   // A nominee granted in this cycle is still named by the nomination
   // registers in the next, so it is marked here on the dequeue. The two
   // nominees are also ranked here, the older winning a tie.
-  logic [NOMINEES-1:0][QUEUE_DEPTH-1:0] nominee_at;
-  logic [NOMINEES-1:0]                  nominee_taken_nxt;
-  logic [NOMINEES-1:0][   NOMINEES-1:0] nominee_over_nxt;
+  logic [NOMINEES-1:0]               nominee_taken_nxt;
+  logic [NOMINEES-1:0][NOMINEES-1:0] nominee_over_nxt;
 
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
-      for (int s = 0; s < QUEUE_DEPTH; s++) begin
-        nominee_at[n][s] = nominee_valid_nxt[n] && valid_r[s] && ahead[s] == COUNT_W'(n);
-      end
       nominee_taken_nxt[n] = |(nominee_at[n] & i_dequeue);
       for (int m = 0; m < NOMINEES; m++) begin
         nominee_over_nxt[n][m] = o_nominee_key_nxt[n] > o_nominee_key_nxt[m]
@@ -322,6 +341,34 @@ module hs_sched_queue #(
 
   a_oldest_urgent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) oldest_urgent == nominee_urgent[0]);
+
+  // The rank registers count the older queued requests, and the slot
+  // priorities follow the waits.
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rank_counted;
+  logic [QUEUE_DEPTH-1:0][     PRIO_W-1:0] prio_counted;
+
+  always_comb begin
+    for (int s = 0; s < QUEUE_DEPTH; s++) begin
+      rank_counted[s] = valid_r[s] ? QUEUE_DEPTH'(1) : '0;
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        if (valid_r[j] && older_r[s][j]) rank_counted[s] = rank_counted[s] << 1;
+      end
+      if (entry_r[s].prefetch) prio_counted[s] = EXP_PREFETCH;
+      else if (INSTRUCTION) prio_counted[s] = EXP_INSTRUCTION;
+      else prio_counted[s] = EXP_DATA;
+      prio_counted[s] = prio_counted[s] + bit_length(wait_r[s]);
+      if (wait_r[s] >= WAIT_W'(URGENT_WAIT)) prio_counted[s] = PRIO_URGENT;
+    end
+  end
+
+  a_rank_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rank == rank_counted);
+
+  for (genvar s = 0; s < QUEUE_DEPTH; s++) begin : g_assert_priority
+    a_slot_priority :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[s] |-> prio_r[s] == prio_counted[s] && urgent_r[s] == (wait_r[s] >= WAIT_W'(URGENT_WAIT)));
+  end
 
   a_nominee_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

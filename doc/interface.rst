@@ -594,6 +594,11 @@ broadcast that covers it is removed by that broadcast.
        bank, one usable slot is kept for a lookup. The hold ends after that
        slot whether or not a lookup took it, so an answer on offer is placed
        at the latest in the second usable slot of its home bank that it sees.
+       While the home bank opens its slot at least every other cycle, an
+       answer waits at most four cycles on offer and is taken in its fifth,
+       after the write slot of the fill before it, a closed cycle, the slot
+       kept for a lookup and another closed cycle (``make test``,
+       ``sched:1``).
        Waiters can join an answer on offer, so ``waiters`` may grow while
        valid is high and ready low. The tracker compares every broadcast with
        the answers it holds, on offer or not, under the coverage rules of the

@@ -164,10 +164,19 @@ module hs_sched_formal
   end
 
   // CONDITION OF THE GRANT BOUND
+  // The grant bound task assumes exactly these inputs, which a proof of the
+  // whole block has to discharge. Reset is asserted in the first cycle and
+  // may return at any later cycle. An L1 sends a miss only while it holds
+  // one of its QUEUE_DEPTH credits. The tracker keeps an offered answer
+  // until it is taken, with its bank unchanged and its waiters only growing.
   // No bank closes its slot in two cycles in a row, and no walk answer is
   // offered in the ANSWER_GAP - 1 cycles after one is placed. While the
   // followed request waits, at most QUEUE_DEPTH - 1 placed walk answers name
   // its port, one for each other request that its L1 can have outstanding.
+  // Only the bank bits, the mark and the prefetch hint of a miss and the
+  // bank and waiters of an answer are free, the other fields are zero. The
+  // task also assumes that other queued requests met the bound, which is no
+  // condition on the block (see OTHER REQUESTS WITHIN THE BOUND).
   localparam int unsigned ANSWER_GAP = 8;
 
   logic [NUM_BANKS-1:0] slot_open_r;
@@ -352,6 +361,9 @@ module hs_sched_formal
           if (queue_marked[port][slot] && queue_wait[port][slot] < WAIT_MAX) begin
             assert (32'(watch_age_r) == 32'(queue_wait[port][slot]) + 1);
           end
+          if (queue_marked[port][slot] && queue_wait[port][slot] == WAIT_MAX) begin
+            assert (watch_age_r == '1);
+          end
         end
       end
     end
@@ -420,7 +432,7 @@ module hs_sched_formal
           for (int j = 0; j < QUEUE_DEPTH; j++) begin
             if (i != j && queue_valid[port][i] && queue_valid[port][j]) begin
               assert (queue_older[port][i][j] != queue_older[port][j][i]);
-              if (queue_older[port][i][j]) assert (queue_wait[port][j] > queue_wait[port][i] || queue_wait[port][i] == WAIT_MAX);
+              if (queue_older[port][i][j]) assert (queue_wait[port][j] > queue_wait[port][i] || queue_wait[port][j] == WAIT_MAX);
               for (int k = 0; k < QUEUE_DEPTH; k++) begin
                 if (k != i && k != j && queue_valid[port][k] && queue_older[port][i][j] && queue_older[port][j][k]) begin
                   assert (queue_older[port][i][k]);
@@ -551,6 +563,110 @@ module hs_sched_formal
   always @(posedge i_clk) begin
     if (CHECK == 3 && i_rst_n) begin
       a_oldest_granted : assert (oldest_cycles_r <= 4'(HEAD_LIMIT));
+    end
+  end
+
+  // REQUESTS AHEAD OF THE FOLLOWED REQUEST
+  // Once the followed request is urgent, only requests at least as old can
+  // pass it: those of its own port, those of other ports for its bank, and
+  // those of other ports for the other bank that stand before one for its
+  // bank in their port or are as old as one of its own port there. Each of
+  // them is served within a bounded share of the slots, which the score
+  // weighs against the followed request's age.
+  localparam int unsigned AHEAD_W = 6;
+  localparam int unsigned SCORE_W = 10;
+  localparam int unsigned AGE_WEIGHT = 3;
+  localparam int unsigned PORT_WEIGHT = 12;
+  localparam int unsigned BANK_WEIGHT = 10;
+  localparam int unsigned OTHER_WEIGHT = 10;
+  localparam int unsigned FRONT_LIMIT = 7;  // cycles with nothing ahead
+  localparam int unsigned SCORE_LIMIT = AGE_WEIGHT * (BOUND - FRONT_LIMIT - 1);
+
+  logic [AHEAD_W-1:0] ahead_port;
+  logic [AHEAD_W-1:0] ahead_bank;
+  logic [AHEAD_W-1:0] ahead_other;
+  logic [SCORE_W-1:0] ahead_score;
+  logic               watch_front;  // urgent, with nothing ahead
+  logic [3:0]         front_cycles_r;
+
+  always_comb begin
+    logic [WAIT_W-1:0] watch_wait;
+    logic [WAIT_W-1:0] port_wait;  // youngest wait of its own port's older requests for the other bank
+    logic              port_other;
+    logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] senior;
+    logic              counted;
+    watch_wait  = '0;
+    port_wait   = '1;
+    port_other  = 1'b0;
+    ahead_port  = '0;
+    ahead_bank  = '0;
+    ahead_other = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (queue_marked[port][slot]) watch_wait = queue_wait[port][slot];
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        senior[port][slot] = |queue_marked && queue_valid[port][slot] && !queue_marked[port][slot]
+                             && queue_wait[port][slot] >= watch_wait;
+        if (senior[port][slot] && PORT_W'(port) == watch_port_r && queue_bank[port][slot] != watch_bank_r) begin
+          port_other = 1'b1;
+          if (queue_wait[port][slot] < port_wait) port_wait = queue_wait[port][slot];
+        end
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (senior[port][slot]) begin
+          if (PORT_W'(port) == watch_port_r) begin
+            ahead_port = ahead_port + 1'b1;
+          end else if (queue_bank[port][slot] == watch_bank_r) begin
+            ahead_bank = ahead_bank + 1'b1;
+          end else begin
+            counted = port_other && queue_wait[port][slot] >= port_wait;
+            for (int later = 0; later < QUEUE_DEPTH; later++) begin
+              if (senior[port][later] && queue_older[port][later][slot] && queue_bank[port][later] == watch_bank_r) begin
+                counted = 1'b1;
+              end
+            end
+            if (counted) ahead_other = ahead_other + 1'b1;
+          end
+        end
+      end
+    end
+    watch_front = |queue_marked && watch_wait >= WAIT_W'(URGENT_AT) && ahead_port == '0 && ahead_bank == '0;
+    ahead_score = SCORE_W'(AGE_WEIGHT) * (SCORE_W'(watch_age_r) - SCORE_W'(front_cycles_r))
+                  + SCORE_W'(PORT_WEIGHT) * SCORE_W'(ahead_port) + SCORE_W'(BANK_WEIGHT) * SCORE_W'(ahead_bank)
+                  + SCORE_W'(OTHER_WEIGHT) * SCORE_W'(ahead_other);
+  end
+
+  // OTHER REQUESTS WITHIN THE BOUND
+  // Every other queued request is assumed to have waited at most one cycle
+  // past the bound asserted for the followed request. Any request can be the
+  // followed one, so at the first cycle in which some request breaks the
+  // bound every other request met it in the cycle before, the assumption
+  // holds up to that cycle, and the proof rules that cycle out. The
+  // assumption only removes states with requests far older than the bound.
+  always_comb begin
+    if (CHECK == 2 && i_rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          if (queue_valid[port][slot] && !queue_marked[port][slot]) assume (queue_wait[port][slot] <= WAIT_W'(BOUND));
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !watch_front) front_cycles_r <= '0;
+    else if (front_cycles_r != '1) front_cycles_r <= front_cycles_r + 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 2 && i_rst_n && watch_taken_r && !watch_granted_r) begin
+      a_front_granted : assert (front_cycles_r <= 4'(FRONT_LIMIT));
+      a_ahead_score : assert (ahead_score <= SCORE_W'(SCORE_LIMIT));
     end
   end
 

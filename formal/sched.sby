@@ -11,7 +11,7 @@ slots: depth 7
 credits: mode prove
 credits: depth 7
 bound: mode prove
-bound: depth 8
+bound: depth 16
 head: mode prove
 head: depth 14
 cover: mode cover
@@ -32,9 +32,10 @@ head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.s
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 prep -top hs_sched_formal
 # The harness invariants are proven by the credits task on every trace of
-# the harness, and this task only adds assumptions, so they are assumed
-# here. The solver then checks one property at each step.
+# the harness, and these tasks only add assumptions, so they are assumed
+# here. The solver then checks only the task's own properties at each step.
 head: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_oldest_granted %d
+bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_front_granted %u %u %d
 
 [files]
 rtl/hs_pkg.sv

@@ -152,31 +152,84 @@ offer, and for cycles in which a placed walk answer names its port. The
 bound therefore holds when the load that reaches one bank fits the slots
 that bank offers. We rely on these conditions:
 
-* Every bank opens its slot at least every other cycle. Sweeps and set reads
-  keep every other bank cycle for lookups.
-* Walk answers are rare next to lookups (the formal harness offers at most
-  one in eight cycles), and after a fill the bank takes an urgent lookup
-  before the next one, as above.
+* Every bank opens its slot at least every other cycle. Set reads keep every
+  other bank cycle for lookups, and a sweep reads only the sets that hold a
+  valid way.
+* Walk answers are rare next to lookups. After a fill, a bank that an urgent
+  request waits for keeps its next usable slot for a lookup. The hold ends
+  after that one slot, so an answer on offer is placed at the latest in the
+  second usable slot of its home bank and waits at most four cycles while
+  the bank opens every other cycle (``a_answer_second_slot`` in the
+  scheduler, and the hold phase of ``sched:1``).
 * The misses of the sixteen ports are spread over the banks, as with uniform
   random L2 hits.
 
-At four ports and two banks, with no bank closed in two cycles in a row, no
-walk answer offered within eight cycles of the last one placed, and at most
-three placed answers naming the port, a request that is urgent and older
-than every other queued request leaves its queue within 11 cycles (formal
-task ``sched-head``, k-induction, with the harness invariants assumed from
-the ``sched-credits`` proof). The 64-cycle bound itself is not decided at
-that size (formal task ``sched-bound``).
+The hold phase of the unit test sends every miss of three ports to one bank,
+so urgent requests wait for it without end, while walk answers for that bank
+are always on offer and the bank opens at random but never closes twice in
+a row. Every answer is placed within two usable slots, and every request
+still reaches the bank within the bound.
 
-After a reset the banks sweep their sets and open only every other cycle,
-and a full L2 miss queue closes more slots. Misses sent together after the
-reset can then exceed what one bank takes within the bound. A bank open
-every other cycle takes about 30 requests in 64 cycles, and each further
-closed slot costs two cycles. In ``top:corner_4``, 29 requests reach bank 0
-within five cycles and six of its slots close, so the last one is at the
-bank in its 69th cycle under any order. The unit case ``sched:sweep``
-repeats this and checks that the scheduler leaves no slot empty and reaches
-the least worst wait.
+The formal task ``sched-bound`` checks the bound at four ports, two banks
+and queues of four. It assumes exactly these conditions on the scheduler's
+inputs, which a proof of the whole block has to discharge:
+
+* Reset is asserted in the first cycle and may return in any later cycle.
+* Each L1 sends a miss only while it holds a credit, with four after reset.
+* No bank drives ``o_slot_open`` low in two cycles in a row.
+* The tracker holds an offered answer until it is taken, with the same bank,
+  and its waiters only grow.
+* No walk answer is offered in the seven cycles after one is placed.
+* While the followed request waits, at most three placed answers name its
+  port, one for each other miss that its L1 can have outstanding.
+
+The request that is followed is chosen freely, and its bank and the prefetch
+hint of every miss are free. The other fields of misses and answers are
+tied to zero, because no rule of the scheduler reads them. The task also
+assumes that every other queued request has waited at most 64 cycles. This
+is no condition on the block. Any request can be the followed one, so in the
+first cycle in which some request breaks the bound every other request met
+it in the cycle before, and the proof excludes that cycle. The assumption
+only removes states with requests far older than the bound, which the
+induction would otherwise start from.
+
+The task assumes the harness invariants that ``sched-credits`` proves
+without the conditions above, and asserts two more beside the bound. A
+followed request that is urgent, with nothing older queued in its port or
+for its bank, leaves its queue within seven cycles. A score stays within 168
+(three times 56). It is three per cycle of the request's age, less the
+cycles spent with nothing ahead, plus twelve per older request of its port,
+ten per older request of another port for its bank, and ten per older
+request of another port for the other bank that stands before one for its
+bank in its port or is as old as one of the request's own port there. The
+bound follows from both, since a request with nothing ahead is at most 56
+cycles old when its last rival leaves.
+
+The task is not decided. Within the 600 s limit its base case finds no
+violation from reset up to step 14, and the induction step at depth 16 does
+not end. In a longer run outside the limit the induction at depth 12 failed
+after 14 minutes on the score. There, the older requests of the
+followed request's own port leave at most every third cycle, and a closed
+slot or a fill between two of them costs more than the fixed weight of
+twelve allows. The score is therefore not yet inductive, and the task stays
+a listed known failure.
+
+A request that is urgent and older than every other queued request leaves
+its queue within 11 cycles under the same conditions (formal task
+``sched-head``, k-induction, with the harness invariants assumed from the
+``sched-credits`` proof).
+
+After a reset the banks' sweeps read only the sets that hold a valid way, so
+a sweep after reset costs almost nothing and the banks open every cycle.
+The misses that the sixteen ports send together after a reset then meet
+the first condition above, and ``top:corner_4`` is expected to pass. A full
+bank under a sweep still opens only every other cycle, and a full L2 miss
+queue closes more slots. A bank open every other cycle takes about 30
+requests in 64 cycles, and each further closed slot costs two cycles. The
+unit case ``sched:sweep`` scripts that slot pattern with 30 requests for one
+bank, where the last one is at the bank in its 79th cycle under any order.
+It stays a known failure and checks that the scheduler leaves no slot empty
+and reaches the least worst wait.
 
 With every port on one bank the bound cannot hold in general. Sixteen ports
 with four credits each keep 64 requests waiting for that bank, and a bank

@@ -480,14 +480,24 @@ Where requests meet
   invalidation fills nothing and is walked again, so its answer is the
   mapping in memory after the invalidation.
 * A walk against broadcasts that do not cover it: a miss is walked again
-  only after a broadcast that covers its page, ASID or VMID under the
-  coverage rules of the fill report. Broadcasts that cover nothing of it,
-  in any number and at any rate, never make it walk twice, and its answer
-  waits at the scheduler for at most two usable slots of its home bank.
-* Several misses on one page and context, in one cycle or while the page's
-  walk is in flight: exactly one walk starts for them, and every waiter gets
-  its answer. A later miss that arrives after that walk's answer has left
-  the tracker may start a new walk.
+  only after a broadcast that covers it under the coverage rules of the fill
+  report. A translation is covered by fences of its page, ASID or VMID, but a
+  fault is covered by every fence of its V, ASID and VMID, so an address
+  fence of another page of the same address space also sends a faulting miss
+  back to walk. Broadcasts that cover nothing of a miss, in any number and at
+  any rate, never make it walk twice, and its answer waits at the scheduler
+  for at most two usable slots of its home bank.
+* Several misses on one page and context: a miss that the tracker takes
+  from a bank while the page's walk is in flight joins that walk, and so do
+  misses that the tracker takes in one cycle. Exactly one walk starts for
+  them, and every waiter gets its answer. A miss taken after the walk is
+  done may join its answer on offer or start a new walk, and a miss taken
+  after the answer has left the tracker starts a new walk unless its bank
+  lookup hit the fill. Two misses that wait in the pending queue of a full
+  tracker, with other pages between them, may start a walk each.
+* A walk done and a broadcast in one cycle: the tracker judges the
+  broadcast against the answer, counts it in the answer's ``age`` and applies
+  it two cycles later like any other.
 * Fences from several cores and from the far end at once: each completes, in
   an order that is free. None is lost or merged with another core's.
 * Two fences from one core: they never overlap, because a core holds its

@@ -488,9 +488,11 @@ Where requests meet
   any rate, never make it walk twice, and its answer waits at the scheduler
   for at most two usable slots of its home bank.
 * Several misses on one page and context: a miss that the tracker takes
-  from a bank while the page's walk is in flight joins that walk, and so do
-  misses that the tracker takes in one cycle. Exactly one walk starts for
-  them, and every waiter gets its answer. A miss taken after the walk is
+  from a bank while the page's walk is in flight joins that walk, so
+  exactly one walk starts for the misses taken before and during it, and
+  every waiter gets its answer. The tracker takes one miss a cycle, so two
+  cores that miss on one page in one cycle reach it in turn and share the
+  walk when the second is taken before the walk is done. A miss taken after the walk is
   done may join its answer on offer or start a new walk, and a miss taken
   after the answer has left the tracker starts a new walk unless its bank
   lookup hit the fill. Two misses that wait in the pending queue of a full

@@ -22,6 +22,18 @@ acknowledges the first resync after the second reset. The budget of the
 combinational walk-answer ready was not reviewed, because its text is not
 written yet.
 
+The sweep of held sets only, the walk-answer hold of one slot, the epoch
+of an answer on offer and the rule of one walk per page were reviewed the
+same way, from the requirements, the specification and the architecture
+only, and added R18 to R24. We worked these cases and found them to hold:
+a sweep of one held set (read at B+3, acknowledge at B+5) and of every set
+(259 cycles, under the 400-cycle sync target), a fill checked in the
+broadcast cycle, back-to-back sweeps, the second usable slot with one
+offer channel, the ready budget of 500 ps in four gate levels, answers
+taken in the cycle before, of or after a broadcast, the L1's two-broadcast
+history, and an answer waiting on a closed bank with 32 entries and 32
+pending slots behind 64 MSHRs. R25 was found by reading the walker pool.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -320,4 +332,106 @@ written yet.
        rotating victim of a full array (assertion ``a_drop_clears_victim``).
      - L1 unit test (``directed_full_drop``: a full array and a covering
        fence in the fill's own cycle, with a check of the victim's valid
-       bit), ``top:corner_4``.
+       bit, and a content model that checks every hit), the top-level test
+       ``l1_dropped_install``. Both fail with the fix reverted on a copy.
+   * - R18
+     - A sweep that reads only the sets held at its broadcast misses a
+       covered 4 KiB fill that is written in the broadcast cycle, if the
+       held list is taken from the valid bits as they stand during that
+       cycle. The fill stays live after the fence completes.
+     - high
+     - The held list is taken from the valid bits at the end of the
+       broadcast cycle, a fill written in that cycle included, and the
+       bank writes no covered fill while its cleanup runs. Assertions check
+       that every held set is read before the acknowledge and that no other
+       set is read.
+     - Bank unit test (``tb_l2_bank_sweep``: an empty bank, three held
+       sets, fills in read, unread and unheld sets, one of them covered; a
+       copy whose held list left out the written fill failed 30 checks),
+       the top-level tests ``sweep_fill_collision``, ``corner_4`` and
+       ``measure_sync``.
+   * - R19
+     - A reset in the middle of a sweep: the text did not say that the
+       acknowledge is abandoned, so a late acknowledge could be counted
+       against the first broadcast after the reset.
+     - low
+     - Text only. A reset abandons a cleanup and its acknowledge, and the
+       engine is reset with the banks.
+     - The top-level tests ``reset_traffic`` and ``reset_fences``.
+   * - R20
+     - An answer on offer that a broadcast covers has its ``age`` set to
+       seven. If a later broadcast that misses it moved its ``epoch``
+       forward and took back its count, the answer would reach the bank as
+       current and be installed after the covering fence.
+     - high
+     - An answer at ``ANSWER_AGE_LIMIT`` no longer follows broadcasts, so
+       its epoch and age stay until it is taken, and the bank's age check
+       comes before its epoch check. The text now says both.
+     - Tracker unit test (a covering broadcast on offer causes exactly one
+       new walk), ``formal:miss_tracker-prove`` (an answer reaches the
+       limit only after a covering broadcast), the top-level test
+       ``epoch_age_storm``.
+   * - R21
+     - The walk-answer hold for an urgent lookup lasted until a lookup was
+       granted at the bank, with no stated length, so walk answers could
+       wait as long as urgent requests kept arriving.
+     - medium
+     - The hold ends after one usable slot whether or not a lookup took it,
+       so an answer on offer is placed by the second usable slot of its
+       home bank, within 4 cycles while the bank opens every other cycle.
+       The held slot is lost only to an answer or an older request, so the
+       urgent requests keep their bound.
+     - Scheduler unit test (hold phase in every seed: urgent requests at
+       one bank in 5,982 of 6,000 cycles, answers placed within 4 cycles,
+       grant waits of 53 and 56), assertions ``a_answer_second_slot`` and
+       ``a_hold_one_slot``, the top-level tests ``progress_storm`` to
+       ``progress_storm_sweeps``.
+   * - R22
+     - A fill taken in the slot before a planned set read writes there and
+       moves the read one slot on, so the bank gives two unusable cycles in
+       a row. The scheduler's grant-bound proofs assume a bank never closes
+       two cycles in a row.
+     - medium
+     - No fix. The condition is stated as one the block does not guarantee,
+       beside the bounded whole-block grant check.
+     - ``formal:l2_bank-bound`` (a slot closed at most three cycles in a
+       row), ``formal:tlb-grant`` (bounded, a known failure).
+   * - R23
+     - Two cores miss on one page in one cycle. The scheduler may grant the
+       second miss up to 63 cycles after the first, and if that lookup
+       reaches the tracker after the walk's answer has left, it walks
+       again. One walk for misses in one cycle cannot be promised.
+     - medium
+     - The one-walk rule is stated for misses that the tracker takes before
+       the walk is done. A miss taken later joins the answer on offer or
+       walks again.
+     - The walk monitor in ``coalesce``, ``coalesce_storm`` and
+       ``corner_1`` to ``corner_4``. The unit run
+       ``miss_tracker:coalesce_race`` shows two further races that the
+       tracker does not close yet (a known failure).
+   * - R24
+     - A faulting walk is covered by every fence of its V, ASID and VMID,
+       while the walker pool restarts on an invalid PTE only for a fence of
+       its page. A stream of address fences of other pages of the same
+       address space, each landing just after the walk ends, drops every
+       answer, so the lookup is never answered.
+     - high
+     - No fix in this release. A fault carries no size, so its coverage
+       cannot be narrowed to the level where the walk stopped without a
+       change of the answer format in every unit. The rule is stated in
+       the interface and the case is a known issue.
+     - No test.
+   * - R25
+     - A walk that ends in a global leaf is restarted by every SFENCE.VMA
+       or HFENCE.VVMA with its ASID and no address, which does not cover a
+       global translation, so a stream of such fences keeps it from ever
+       finishing. Found by reading the walker pool.
+     - high
+     - A walk that holds its first-stage leaf is judged by its global bit.
+       An ASID fence that arrives earlier marks the walk, and the step that
+       settles it restarts the walk only if the result is not global. A
+       global pointer makes every PTE below it global.
+     - Walker pool unit test (global leaf and global pointer under a
+       stream of ASID fences, V=0 and V=1, each finishing with no more reads
+       than a cold walk; a non-global leaf restarting and answering once),
+       the top-level tests ``fence_global`` and ``walk_fence_loop``.

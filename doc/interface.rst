@@ -331,13 +331,19 @@ address. A lookup accepted in a cycle after the one in which
 that the page tables in memory no longer give. One accepted in that same
 cycle may still return the old mapping. A change to a non-leaf PTE is
 covered only by a fence without an address, and an ASID reused with other
-page tables needs a fence, as the privileged specification says.
+page tables needs a fence, as the privileged specification says. So does a
+VMID whose G-stage mode changes: HFENCE.GVMA of that VMID (or of every VMID)
+must complete before a lookup under the new mode, because the walkers'
+G-stage TLB is tagged by VMID and not by mode.
 
 The engine takes one fence at a time, from the cores and the cross-cluster
 port in turn. After reset the turn starts at the cross-cluster port, then
 core 0 and upwards. A single-address fence completes within 40 cycles and an ASID-
 or VMID-wide fence within 400 when no other fence is queued ahead of it. Each
-fence queued ahead adds its own time.
+fence queued ahead adds its own time. Because the turn restarts at every
+reset, core ``c``'s held fence is served only if the block stays out of
+reset for ``c + 2`` broadcasts, so resets must be further apart than the
+time of ``NUM_CORES + 1`` fences for every core's fence to complete.
 
 Cross-cluster port
 ------------------

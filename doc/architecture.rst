@@ -381,6 +381,16 @@ leaf compares at the guest leaf size. Every HFENCE.GVMA overtakes every walk
 of its VMID, because the walk's own page-table reads depend on G-stage
 translations.
 
+A fence that names an ASID and no address does not cover a global
+translation, and a walk learns whether it is global only from its PTEs. The
+walk follows the G bit down the first stage, since a global pointer makes
+everything below it global. A walk that holds its first-stage leaf is judged
+by that bit. One still reading its first stage is only marked by such a
+fence, and the step that settles it (its first-stage leaf, or a fault)
+restarts the walk only if the result is not global. A restarted walk clears
+its global bit. Restarting on every such fence let a stream of them keep a
+global walk from ever finishing (design review row R25).
+
 A bank removes what a fence covers in one of three ways. SFENCE.VMA
 without address and ASID, HFENCE.VVMA without address, ASID and VMID, and
 HFENCE.GVMA without VMID clear through the flop copies and are acknowledged

@@ -108,7 +108,7 @@ module tb_top_props;
   // A usable slot follows a cycle with the home bank's slot open and no fill
   // without fault to it. Taking an answer in cycle N places it in the slot of
   // cycle N+1, so a cycle offers a usable slot when that slot is usable.
-  localparam int unsigned WALK_ANSWER_CYCLES = 8;  // on offer at most, while the home bank opens every other cycle
+  localparam int unsigned WALK_ANSWER_CYCLES = 5;  // taken by its fifth cycle on offer, while the home bank opens every other cycle
 
   logic                    answer_usable;
   logic [AGE_W-1:0]        answer_cycles;   // cycles on offer, this one included

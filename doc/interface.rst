@@ -502,7 +502,9 @@ Where requests meet
   done may join its answer on offer or start a new walk, and a miss taken
   after the answer has left the tracker starts a new walk unless its bank
   lookup hit the fill. Two misses that wait in the pending queue of a full
-  tracker, with other pages between them, may start a walk each.
+  tracker, with other pages between them, may start a walk each. An answer
+  whose fill is dropped is walked again from its own entry, beside any
+  entry that a later miss of the page has opened.
 * A walk done and a broadcast in one cycle: the tracker judges the
   broadcast against the answer, counts it in the answer's ``age`` and applies
   it two cycles later like any other.

@@ -1725,6 +1725,7 @@ package tb_env_pkg;
     walk_page_t      pages[longint unsigned];
     longint unsigned entry_key[TRACKER_ENTRIES];
     bit              entry_used[TRACKER_ENTRIES];
+    bit              entry_dropped[TRACKER_ENTRIES];  // its fill was dropped, so its next walk is excused
     int              busy;     // pages with a walk in flight or a miss waiting, at least the entries in use
     int              misses;
     int              walks;
@@ -1748,6 +1749,7 @@ package tb_env_pkg;
     function void abandon();
       pages.delete();
       foreach (entry_used[i]) entry_used[i] = 0;
+      foreach (entry_dropped[i]) entry_dropped[i] = 0;
       busy = 0;
     endfunction
 
@@ -1822,7 +1824,9 @@ package tb_env_pkg;
       was_busy = page_busy(key);
       walks++;
       pages[key].walks++;
-      if (pages[key].in_flight) begin
+      if (entry_dropped[entry]) begin
+        excused_walks++;
+      end else if (pages[key].in_flight) begin
         if (pages[key].excused) begin
           excused_walks++;
         end else begin
@@ -1850,10 +1854,11 @@ package tb_env_pkg;
       end
       pages[key].in_flight = 1;
       pages[key].waiting = 0;
-      pages[key].excused = 0;
+      if (!entry_dropped[entry]) pages[key].excused = 0;
       pages[key].walk_cycle = cycle;
       entry_key[entry] = key;
       entry_used[entry] = 1;
+      entry_dropped[entry] = 0;
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
@@ -1882,7 +1887,7 @@ package tb_env_pkg;
     function void fill_report(int entry, bit dropped);
       if (!dropped) return;
       dropped_fills++;
-      if (entry_used[entry] && pages.exists(entry_key[entry])) pages[entry_key[entry]].excused = 1;
+      if (entry_used[entry]) entry_dropped[entry] = 1;
     endfunction
 
     function void broadcast(fence_t fence);

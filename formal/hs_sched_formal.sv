@@ -470,8 +470,9 @@ module hs_sched_formal
 
   // QUEUE REGISTERS
   // Each slot's age rank counts its older queued requests, the dequeue
-  // register holds the grant registered at the last edge, the slot
-  // priorities follow the waits, and the ports' tie values differ.
+  // register holds the grant registered at the last edge, each nominee's
+  // one-hot slot matches its slot register, the slot priorities follow the
+  // waits, and the ports' tie values differ.
   localparam int unsigned PRIO_W = 4;
   localparam int unsigned URGENT_AT = 16;  // the scheduler's urgent wait
 
@@ -480,6 +481,7 @@ module hs_sched_formal
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0][PRIO_W-1:0]      queue_prio;
   logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]                  queue_urgent;
   logic [NUM_PORTS-1:0][PORT_W-1:0]                       port_tie;
+  logic [NUM_PORTS-1:0][1:0][QUEUE_DEPTH-1:0]             nominee_at;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_register_view
     assign queue_rank[port]     = u_dut.g_queue[port].u_queue.rank;
@@ -487,6 +489,7 @@ module hs_sched_formal
     assign queue_prio[port]     = u_dut.g_queue[port].u_queue.prio_r;
     assign queue_urgent[port]   = u_dut.g_queue[port].u_queue.urgent_r;
     assign port_tie[port]       = u_dut.tie_r[port];
+    assign nominee_at[port]     = u_dut.g_queue[port].u_queue.nominee_at_r;
   end
 
   function automatic logic [PRIO_W-1:0] slot_prio(logic [WAIT_W-1:0] wait_cycles, logic prefetch, logic instruction);
@@ -515,6 +518,9 @@ module hs_sched_formal
           end
         end
         assert (queue_dequeued[port] == (grant_valid[port] ? QUEUE_DEPTH'(1) << grant_slot[port] : '0));
+        for (int n = 0; n < 2; n++) begin
+          assert (nominee_at[port][n] == (nominee_valid[port][n] ? QUEUE_DEPTH'(1) << nominee_slot[port][n] : '0));
+        end
         for (int other = port + 1; other < NUM_PORTS; other++) begin
           assert (port_tie[port] != port_tie[other]);
         end

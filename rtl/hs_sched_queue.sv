@@ -220,16 +220,12 @@ module hs_sched_queue #(
     end
   end
 
-  // NOMINEES GRANTED NOW
-  // A nominee granted in this cycle is still named by the nomination
-  // registers in the next, so it is marked here on the dequeue. The two
-  // nominees are also ranked here, the older winning a tie.
-  logic [NOMINEES-1:0]               nominee_taken_nxt;
+  // NOMINEE RANKING
+  // The two nominees are ranked here, the older winning a tie.
   logic [NOMINEES-1:0][NOMINEES-1:0] nominee_over_nxt;
 
   always_comb begin
     for (int n = 0; n < NOMINEES; n++) begin
-      nominee_taken_nxt[n] = |(nominee_at[n] & i_dequeue);
       for (int m = 0; m < NOMINEES; m++) begin
         nominee_over_nxt[n][m] = o_nominee_key_nxt[n] > o_nominee_key_nxt[m]
           || (o_nominee_key_nxt[n] == o_nominee_key_nxt[m] && n < m);
@@ -245,13 +241,26 @@ module hs_sched_queue #(
   end
 
   // NOMINEE REGISTERS
+  logic [NOMINEES-1:0][QUEUE_DEPTH-1:0] nominee_at_r;  // slot of each nominee, one-hot
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_nominee_valid <= '0;
-      o_nominee_taken <= '0;
+      nominee_at_r    <= '0;
     end else begin
       o_nominee_valid <= nominee_valid_nxt;
-      o_nominee_taken <= nominee_taken_nxt;
+      nominee_at_r    <= nominee_at;
+    end
+  end
+
+  // NOMINEES GRANTED AT THE LAST EDGE
+  // A nominee granted in the cycle it was chosen is still named by the
+  // nomination registers in the next. The mark is taken from the registered
+  // dequeue after the edge, because the dequeue ends the resolution late in
+  // the cycle and the ranking has time to spare.
+  always_comb begin
+    for (int n = 0; n < NOMINEES; n++) begin
+      o_nominee_taken[n] = |(nominee_at_r[n] & dequeue_r);
     end
   end
 

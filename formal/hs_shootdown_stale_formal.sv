@@ -1,0 +1,91 @@
+// Epoch order of the shootdown engine's broadcasts, proved on the engine alone.
+module hs_shootdown_stale_formal
+  import hs_pkg::fence_t, hs_pkg::inv_t, hs_pkg::xc_req_t, hs_pkg::xc_ack_t, hs_pkg::EPOCH_W;
+#(
+    parameter  int unsigned NUM_CORES = 2,
+    parameter  int unsigned NUM_BANKS = 2,
+    localparam int unsigned NUM_PORTS = 2 * NUM_CORES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free inputs
+    input logic   [NUM_CORES-1:0] i_fence_valid,
+    input fence_t [NUM_CORES-1:0] i_fence,
+    input logic                   i_xc_enable,
+    input logic                   i_xc_ack_valid,
+    input xc_ack_t                i_xc_ack,
+    input logic                   i_xc_req_valid,
+    input xc_req_t                i_xc_req,
+    input logic   [NUM_PORTS-1:0] i_l1_inv_ack,
+    input logic   [NUM_BANKS-1:0] i_bank_inv_ack,
+    input logic                   i_walker_inv_ack
+);
+
+  logic [NUM_CORES-1:0] fence_done;
+  logic                 xc_req_valid;
+  xc_req_t              xc_req;
+  logic                 xc_ack_valid;
+  xc_ack_t              xc_ack;
+  logic                 inv_valid;
+  inv_t                 inv;
+
+  hs_shootdown #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_BANKS(NUM_BANKS)
+  ) u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fence_valid   (i_fence_valid),
+      .i_fence         (i_fence),
+      .o_fence_done    (fence_done),
+      .i_xc_enable     (i_xc_enable),
+      .o_xc_req_valid  (xc_req_valid),
+      .o_xc_req        (xc_req),
+      .i_xc_ack_valid  (i_xc_ack_valid),
+      .i_xc_ack        (i_xc_ack),
+      .i_xc_req_valid  (i_xc_req_valid),
+      .i_xc_req        (i_xc_req),
+      .o_xc_ack_valid  (xc_ack_valid),
+      .o_xc_ack        (xc_ack),
+      .o_inv_valid     (inv_valid),
+      .o_inv           (inv),
+      .i_l1_inv_ack    (i_l1_inv_ack),
+      .i_bank_inv_ack  (i_bank_inv_ack),
+      .i_walker_inv_ack(i_walker_inv_ack)
+  );
+
+  // RESET
+  // Reset is asserted in the first cycle and may return at any time. Every
+  // other input is free.
+  logic start_r = 1'b1;
+
+  always @(posedge i_clk) begin
+    start_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (start_r) assume (!i_rst_n);
+  end
+
+  // LAST EPOCH
+  logic [EPOCH_W-1:0] last_epoch_r;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) last_epoch_r <= '0;
+    else if (inv_valid) last_epoch_r <= inv.epoch;
+  end
+
+  // PROPERTY
+  // Every broadcast carries the epoch of the one before it plus one, and the
+  // first one after reset carries 1.
+  always @(posedge i_clk) begin
+    if (i_rst_n && inv_valid) a_epoch_step : assert (inv.epoch == last_epoch_r + 1'b1);
+  end
+
+`ifndef SYNTHESIS
+  p_epoch_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_valid |-> inv.epoch == last_epoch_r + 1'b1);
+`endif
+
+endmodule

@@ -1,6 +1,8 @@
 [tasks]
 l1 l1_model
 l1_cover l1_model
+bank bank_model
+bank_cover bank_model
 engine
 
 [options]
@@ -8,21 +10,30 @@ l1: mode prove
 l1: depth 6
 l1_cover: mode cover
 l1_cover: depth 16
+bank: mode prove
+bank: depth 8
+bank_cover: mode cover
+bank_cover: depth 20
 engine: mode prove
 
 [engines]
 l1: smtbmc yices
 l1_cover: smtbmc yices
+bank: smtbmc yices
+bank_cover: smtbmc yices
 engine: abc pdr
 
 [script]
 l1_model: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_stale_formal.sv --top hs_l1_stale_formal
 l1_model: prep -top hs_l1_stale_formal
+bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_miss_queue.sv hs_l2_inv_ctrl.sv hs_l2_bank.sv hs_l2_bank_stale_formal.sv --top hs_l2_bank_stale_formal
+bank_model: prep -top hs_l2_bank_stale_formal
 engine: read_slang hs_pkg.sv hs_shootdown.sv hs_shootdown_stale_formal.sv --top hs_shootdown_stale_formal
 engine: prep -top hs_shootdown_stale_formal
 
 [files]
 formal/hs_l1_stale_formal.sv
+formal/hs_l2_bank_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
@@ -33,6 +44,14 @@ rtl/hs_l1_history.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_tlb.sv
+rtl/hs_l2_bank.sv
+rtl/hs_l2_entry_match.sv
+rtl/hs_l2_fence_match.sv
+rtl/hs_l2_inv_ctrl.sv
+rtl/hs_l2_miss_queue.sv
+rtl/hs_l2_plru.sv
+rtl/hs_l2_superpages.sv
 rtl/hs_onehot_index.sv
 rtl/hs_pkg.sv
+rtl/hs_ram_1p.sv
 rtl/hs_shootdown.sv

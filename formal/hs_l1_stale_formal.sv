@@ -6,7 +6,6 @@ module hs_l1_stale_formal
     parameter int unsigned ENTRIES = 2,
     parameter int unsigned MSHRS   = 1,
     parameter int unsigned CREDITS = 2,
-    parameter int unsigned WINDOW  = 12,  // broadcasts after the watched one
     parameter bit          HELPERS = 1'b1  // invariants over the L1's registers
 ) (
     input logic i_clk,
@@ -194,7 +193,9 @@ module hs_l1_stale_formal
   logic               watch_now;
   logic               watched_r;
   logic               acked_r;
-  logic [EPOCH_W-1:0] since_r;  // broadcasts after the watched one
+  localparam logic [EPOCH_W-1:0] SINCE_MAX = EPOCH_W'(3);
+
+  logic [EPOCH_W-1:0] since_r;  // broadcasts after the watched one, saturating
   logic [EPOCH_W-1:0] fill_age;
 
   assign watch_now = i_watch && i_inv_valid && covers_page && !watched_r;
@@ -208,14 +209,13 @@ module hs_l1_stale_formal
     end else begin
       if (watch_now) watched_r <= 1'b1;
       if (watched_r && inv_ack) acked_r <= 1'b1;
-      if (watched_r && i_inv_valid) since_r <= since_r + 1'b1;
+      if (watched_r && i_inv_valid && since_r != SINCE_MAX) since_r <= since_r + 1'b1;
     end
   end
 
   always_comb begin
-    if (watched_r && since_r >= EPOCH_W'(WINDOW)) assume (!i_inv_valid);
     if (watched_r && i_fill_valid && fill_old) assume (fill_age > since_r);
-    if (i_fill_valid) assume (fill_age < EPOCH_W'(WINDOW + 2));
+    if (i_fill_valid) assume (fill_age <= 2);
   end
 
   // PROPERTY
@@ -278,6 +278,7 @@ module hs_l1_stale_formal
         assert (epoch_r == u_dut.u_miss.u_history.epoch_r);
         assert (owed_r == (u_dut.inv_valid_r || u_dut.ack_r));
         assert (32'(credits_owed_r) + 32'(u_dut.u_miss.credit_r) + 32'(miss_valid) == CREDITS);
+        assert (since_r <= SINCE_MAX);
         if (!watched_r) assert (since_r == '0);
         for (int entry = 0; entry < ENTRIES; entry++) begin
           if (u_dut.u_array.valid_r[entry]) begin

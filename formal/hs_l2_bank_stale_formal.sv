@@ -9,7 +9,6 @@ module hs_l2_bank_stale_formal
     parameter int unsigned WAYS       = 2,
     parameter int unsigned SUPERPAGES = 2,
     parameter int unsigned MISS_DEPTH = 2,
-    parameter int unsigned WINDOW     = 12,  // broadcasts after the watched one
     parameter bit          HELPERS    = 1'b1  // invariants over the bank's registers
 ) (
     input logic i_clk,
@@ -197,7 +196,9 @@ module hs_l2_bank_stale_formal
   // when it arrives.
   logic               watch_now;
   logic               watched_r;
-  logic [EPOCH_W-1:0] since_r;  // broadcasts after the watched one
+  localparam logic [EPOCH_W-1:0] SINCE_MAX = EPOCH_W'(4);
+
+  logic [EPOCH_W-1:0] since_r;  // broadcasts after the watched one, saturating
   logic [EPOCH_W-1:0] fill_distance;
   logic               fill_old;
 
@@ -211,12 +212,11 @@ module hs_l2_bank_stale_formal
       since_r   <= '0;
     end else begin
       if (watch_now) watched_r <= 1'b1;
-      if (watched_r && i_inv_valid) since_r <= since_r + 1'b1;
+      if (watched_r && i_inv_valid && since_r != SINCE_MAX) since_r <= since_r + 1'b1;
     end
   end
 
   always_comb begin
-    if (watched_r && since_r >= EPOCH_W'(WINDOW)) assume (!i_inv_valid);
     if (i_fill_valid && i_fill_age < ANSWER_AGE_W'(ANSWER_AGE_LIMIT)) begin
       assume (fill_distance <= 3);
       if (watched_r && fill_old) assume (fill_distance > since_r);
@@ -324,6 +324,7 @@ module hs_l2_bank_stale_formal
           assert (!u_dut.u_inv_ctrl.read_plan_r && !u_dut.u_inv_ctrl.read_r && !u_dut.u_inv_ctrl.compare_r);
         end
         if (u_dut.u_inv_ctrl.ack_r) assert (!u_dut.u_inv_ctrl.active_r);
+        assert (since_r <= SINCE_MAX);
         if (!watched_r) assert (since_r == '0 && !acked_r);
         if (watched_r && !acked_r) assert (since_r == '0 && owed_r);
         if (watched_r && since_r == '0) begin

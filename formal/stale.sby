@@ -4,6 +4,8 @@ l1_cover l1_model
 bank bank_model
 bank_cover bank_model
 engine
+compose compose_model
+compose_cover compose_model
 
 [options]
 l1: mode prove
@@ -15,6 +17,10 @@ bank: depth 8
 bank_cover: mode cover
 bank_cover: depth 20
 engine: mode prove
+compose: mode prove
+compose: depth 4
+compose_cover: mode cover
+compose_cover: depth 16
 
 [engines]
 l1: smtbmc yices
@@ -22,6 +28,8 @@ l1_cover: smtbmc yices
 bank: smtbmc yices
 bank_cover: smtbmc yices
 engine: abc pdr
+compose: smtbmc yices
+compose_cover: smtbmc yices
 
 [script]
 l1_model: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_stale_formal.sv --top hs_l1_stale_formal
@@ -30,11 +38,14 @@ bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv
 bank_model: prep -top hs_l2_bank_stale_formal
 engine: read_slang hs_pkg.sv hs_shootdown.sv hs_shootdown_stale_formal.sv --top hs_shootdown_stale_formal
 engine: prep -top hs_shootdown_stale_formal
+compose_model: read_slang hs_pkg.sv hs_tlb_compose_stale_formal.sv --top hs_tlb_compose_stale_formal
+compose_model: prep -top hs_tlb_compose_stale_formal
 
 [files]
 formal/hs_l1_stale_formal.sv
 formal/hs_l2_bank_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
+formal/hs_tlb_compose_stale_formal.sv
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
 rtl/hs_l1_answer.sv

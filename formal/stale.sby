@@ -3,6 +3,8 @@ l1 l1_model
 l1_cover l1_model
 bank bank_model
 bank_cover bank_model
+tracker tracker_model
+tracker_cover tracker_model
 engine
 compose compose_model
 compose_cover compose_model
@@ -16,6 +18,10 @@ bank: mode prove
 bank: depth 8
 bank_cover: mode cover
 bank_cover: depth 20
+tracker: mode prove
+tracker: depth 6
+tracker_cover: mode cover
+tracker_cover: depth 24
 engine: mode prove
 compose: mode prove
 compose: depth 4
@@ -27,6 +33,8 @@ l1: smtbmc yices
 l1_cover: smtbmc yices
 bank: smtbmc yices
 bank_cover: smtbmc yices
+tracker: smtbmc yices
+tracker_cover: smtbmc yices
 engine: abc pdr
 compose: smtbmc yices
 compose_cover: smtbmc yices
@@ -36,6 +44,8 @@ l1_model: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index
 l1_model: prep -top hs_l1_stale_formal
 bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_miss_queue.sv hs_l2_inv_ctrl.sv hs_l2_bank.sv hs_l2_bank_stale_formal.sv --top hs_l2_bank_stale_formal
 bank_model: prep -top hs_l2_bank_stale_formal
+tracker_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_stale_formal.sv --top hs_miss_tracker_stale_formal
+tracker_model: prep -top hs_miss_tracker_stale_formal
 engine: read_slang hs_pkg.sv hs_shootdown.sv hs_shootdown_stale_formal.sv --top hs_shootdown_stale_formal
 engine: prep -top hs_shootdown_stale_formal
 compose_model: read_slang hs_pkg.sv hs_tlb_compose_stale_formal.sv --top hs_tlb_compose_stale_formal
@@ -44,6 +54,7 @@ compose_model: prep -top hs_tlb_compose_stale_formal
 [files]
 formal/hs_l1_stale_formal.sv
 formal/hs_l2_bank_stale_formal.sv
+formal/hs_miss_tracker_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
 formal/hs_tlb_compose_stale_formal.sv
 rtl/hs_first_index.sv
@@ -62,7 +73,13 @@ rtl/hs_l2_inv_ctrl.sv
 rtl/hs_l2_miss_queue.sv
 rtl/hs_l2_plru.sv
 rtl/hs_l2_superpages.sv
+rtl/hs_miss_tracker.sv
 rtl/hs_onehot_index.sv
 rtl/hs_pkg.sv
 rtl/hs_ram_1p.sv
+rtl/hs_ram_2p.sv
 rtl/hs_shootdown.sv
+rtl/hs_tracker_age.sv
+rtl/hs_tracker_pending.sv
+rtl/hs_tracker_rr.sv
+rtl/hs_tracker_snoop.sv

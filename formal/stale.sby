@@ -5,6 +5,8 @@ bank bank_model
 bank_cover bank_model
 tracker tracker_model
 tracker_cover tracker_model
+walker walker_model
+walker_cover walker_model
 engine
 compose compose_model
 compose_cover compose_model
@@ -22,6 +24,10 @@ tracker: mode prove
 tracker: depth 6
 tracker_cover: mode cover
 tracker_cover: depth 24
+walker: mode prove
+walker: depth 10
+walker_cover: mode cover
+walker_cover: depth 30
 engine: mode prove
 compose: mode prove
 compose: depth 4
@@ -35,6 +41,8 @@ bank: smtbmc yices
 bank_cover: smtbmc yices
 tracker: smtbmc yices
 tracker_cover: smtbmc yices
+walker: smtbmc yices
+walker_cover: smtbmc yices
 engine: abc pdr
 compose: smtbmc yices
 compose_cover: smtbmc yices
@@ -46,6 +54,8 @@ bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv
 bank_model: prep -top hs_l2_bank_stale_formal
 tracker_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_miss_tracker.sv hs_miss_tracker_stale_formal.sv --top hs_miss_tracker_stale_formal
 tracker_model: prep -top hs_miss_tracker_stale_formal
+walker_model: read_slang hs_pkg.sv hs_walk_pkg.sv hs_ram_1p.sv hs_ram_2p.sv hs_first_index.sv hs_onehot_index.sv hs_walk_arbiter.sv hs_walk_pte_check.sv hs_walk_snoop.sv hs_walk_step.sv hs_pwc_plru.sv hs_pwc.sv hs_gtlb.sv hs_walker_pool.sv hs_walker_pool_stale_formal.sv --top hs_walker_pool_stale_formal
+walker_model: prep -top hs_walker_pool_stale_formal
 engine: read_slang hs_pkg.sv hs_shootdown.sv hs_shootdown_stale_formal.sv --top hs_shootdown_stale_formal
 engine: prep -top hs_shootdown_stale_formal
 compose_model: read_slang hs_pkg.sv hs_tlb_compose_stale_formal.sv --top hs_tlb_compose_stale_formal
@@ -57,8 +67,10 @@ formal/hs_l2_bank_stale_formal.sv
 formal/hs_miss_tracker_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
 formal/hs_tlb_compose_stale_formal.sv
+formal/hs_walker_pool_stale_formal.sv
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
+rtl/hs_gtlb.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_cover.sv
@@ -76,6 +88,8 @@ rtl/hs_l2_superpages.sv
 rtl/hs_miss_tracker.sv
 rtl/hs_onehot_index.sv
 rtl/hs_pkg.sv
+rtl/hs_pwc.sv
+rtl/hs_pwc_plru.sv
 rtl/hs_ram_1p.sv
 rtl/hs_ram_2p.sv
 rtl/hs_shootdown.sv
@@ -83,3 +97,9 @@ rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_snoop.sv
+rtl/hs_walk_arbiter.sv
+rtl/hs_walk_pkg.sv
+rtl/hs_walk_pte_check.sv
+rtl/hs_walk_snoop.sv
+rtl/hs_walk_step.sv
+rtl/hs_walker_pool.sv

@@ -641,6 +641,271 @@ bound of 64 cycles instead: its trace takes lookups on all four ports,
 answers lookups of three ports at steps 67 and 68 after their walks,
 while the lookup that breaks the bound is still waiting at step 68.
 
+Stale-answer proofs
+~~~~~~~~~~~~~~~~~~~
+
+The invariant is that no translation older than a completed sync is returned.
+Between a page-table write and the completion of the fence that covers it
+either mapping is legal, and afterwards only the new one. The whole-block
+search (``tlb-stale``) does not reach the depth this needs, so we prove it
+assume-guarantee instead. Each unit that holds or passes translations is
+proved alone against a contract, and a small composition model replaces every
+unit by its contract and proves the invariant from them. The harnesses are
+``formal/hs_<unit>_stale_formal.sv`` and the composition
+``formal/hs_tlb_compose_stale_formal.sv``, all run from ``formal/stale.sby``.
+
+The L1, bank, tracker and walker harnesses share these abstractions:
+
+* A symbolic page, chosen by the solver and held constant, and one other
+  page. The watched page fills with an old frame (1) or a new frame (2), the
+  other page always with frame 3. Frames are only carried, never computed
+  with, so an answer with frame 1 is an old translation and nothing else.
+* A watched broadcast B, chosen by the solver among the broadcasts that
+  cover the page. Broadcasts step the epoch by one and at most one is
+  outstanding, which is the engine's contract below.
+* Two counters describe every epoch the harness sees. The distance of an
+  epoch is the last broadcast's epoch minus it, modulo 16, and ``since`` is
+  the number of broadcasts after B, saturating at 3 or 4. An epoch is older
+  than B exactly when its distance exceeds ``since``. Because every contract
+  also bounds the distance (at most 1 to 3), an old translation can only be
+  judged while ``since`` is small, and the saturation loses nothing. The
+  contracts therefore hold for any number of broadcasts, epoch wrap included.
+* Data fields that no contract reads are tied to one value: one Sv39
+  context (ASID 0, S mode, loads), 4 KiB leaves with R, W, X, A and D set and
+  no fault, and fences of kind SFENCE.VMA with or without the address of one
+  of the pages and with or without ASID 0 or 1.
+* Reset is asserted in the first cycle only.
+
+The contracts, from the walker pool down to the L1, are these. Cycle counts
+refer to the cycle in which a value is on the unit's port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assumes
+     - Guarantees
+   * - Shootdown engine
+     - Any inputs, and reset in any cycle.
+     - Every broadcast carries the previous broadcast's epoch plus one, the
+       first after reset epoch 1. A fence is done only after every agent has
+       acknowledged a broadcast that carried it and was sent while the fence
+       was raised, and one broadcast is outstanding at a time
+       (``shootdown-prove``).
+   * - Walker pool
+     - Memory answers reads in order. A read accepted after the page-table
+       write sees the new leaf, one answered before it the old leaf, and one
+       in flight over it either. B follows the write.
+     - Every walk-done carries the last broadcast's epoch. From the cycle
+       after B no walk-done has the old leaf.
+   * - Miss tracker
+     - The pool's guarantee, with banks, scheduler and fill reports as in the
+       tracker's own harness.
+     - An answer on offer below the age limit is at most two broadcasts old.
+       From the cycle after B one with the old frame is offered only with an
+       epoch older than B.
+   * - L2 bank
+     - A fill below the age limit arrives at most three broadcasts old. From
+       the cycle after B one with the old frame arrives only with an epoch
+       older than B.
+     - Every answer is at most one broadcast old. From the cycle after B an
+       answer with the old frame carries an epoch older than B.
+   * - L1 TLB
+     - A fill arrives at most two broadcasts old. From the cycle after B one
+       with the old frame arrives only with an epoch older than B.
+     - From the cycle after its acknowledge of B no answer has the old
+       frame.
+
+The engine's epoch step is the new task ``stale-engine``. The rest of its
+contract is the existing ``shootdown-prove`` result, which was read for this
+and is not repeated. The response network's one-cycle stage with unchanged
+epoch and result is ``resp_net-prove``. The scheduler is modelled as the RTL
+places an answer (a taken answer reaches its home bank in the next cycle,
+unchanged). That copy is read from ``hs_sched_resolve``, not proved.
+
+Unit proofs
+^^^^^^^^^^^
+
+Each unit harness states the guarantee as assertions and adds invariants over
+the unit's registers until the guarantee is inductive. The invariants are
+proved with it.
+
+* L1 (``hs_l1_stale_formal.sv``, 2 entries, 1 MSHR, 2 credits): lookups are
+  held until taken, credits come back one per miss, a fill comes once per
+  miss sent, for that miss's page, at least a cycle later. The invariants tie
+  the harness's broadcast, credit and miss bookkeeping to the L1's
+  registers, state that every entry, held fill, install and stage-1 lookup
+  holds the harness's context and pages, that the L1's history keeps B while
+  it is among the last two broadcasts, and that once B is applied no valid
+  entry, held fill, install or answer register holds the old frame.
+* L2 bank (``hs_l2_bank_stale_formal.sv``, bank 0 of 2, 2 sets, 2 ways,
+  2 superpage entries, miss queue of 2): lookups and fills only in offered
+  slots, never both, nothing in the slot after a fill without fault. Fills
+  carry any age, so fills at the age limit are included. The address fences
+  name one of the two pages or a page of the other bank, so the home set
+  read, the remote cleanup, the sweep (ASID fences) and the V=0 clear can
+  all run. The invariants state that every valid way word and pending write is a
+  translation the harness can give, that the superpage array stays empty,
+  that the history holds B while it is among the last four broadcasts, and
+  that a valid way with the old frame exists after B only while B's cleanup
+  is active or its set clear is due in that cycle.
+* Miss tracker (``hs_miss_tracker_stale_formal.sv``, 2 banks, 2 entries,
+  2 pending slots, 4 ports with 2 MSHRs): the bank, walker and scheduler
+  environment of ``hs_miss_tracker_formal.sv`` (capacity, one walk-done per
+  walk, reports three cycles after a take, dropped or not), with broadcasts
+  at least two cycles apart. The pending RAM is not reset, so its words are
+  assumed to start as misses the banks could send, which changes nothing
+  because a word is read only after it is written. The invariants state the
+  entry states against the walk and report bookkeeping, that every stored
+  result is the walk's and an old one belongs to the page, and that a done
+  answer below the age limit is behind the broadcasts by exactly its age,
+  which equals the broadcasts the snoop has not yet applied.
+* Walker pool (``hs_walker_pool_stale_formal.sv``, 2 contexts, walk cache
+  and G-stage TLB of 4 entries): both pages lie in one 2 MiB region and
+  share the root, middle and last-level tables, and only the watched page's
+  leaf changes, once. The memory takes a read when it likes and returns its
+  beats in order after any delay. The invariants state that the old leaf can
+  sit only in a read accepted before the write, in the beat register of a
+  context reading the last level, or in the step pipeline, and that after B
+  such a context is marked overtaken or has the fence pending. Further
+  invariants tie the reads, statuses, addresses and walk-cache lines to the
+  page table.
+
+A deliberate test bug was applied to a copy of the RTL for each unit, to
+check that its harness can fail. Each one was found by a bounded run of the
+harness without its invariants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test bug (copy only)
+     - Found
+   * - L1 keeps every fill regardless of the history
+     - old answer after the acknowledge, step 6
+   * - L1 does not ask again for a held fill that the broadcast covers
+     - old answer after the acknowledge, step 8
+   * - bank keeps an older fill without checking the history for cover
+     - old answer with an epoch not older than B, step 6
+   * - bank hits on covered entries during cleanup
+     - old answer with an epoch not older than B, step 8
+   * - tracker treats a covering broadcast as one that misses
+     - old answer offered with an epoch not older than B, step 13
+   * - tracker does not count a broadcast in the walk-done cycle
+     - answer below the age limit offered more than two broadcasts old, step 12
+
+Composition
+^^^^^^^^^^^
+
+The composition model (``stale-compose``) has no RTL. Core 0 raises one
+fence after the page-table write and holds it until done, and B is the first
+broadcast that carries it. Each unit's outputs are free but for its
+guarantee, and the model asserts every unit's assumptions on what reaches it
+and the invariant itself: a lookup accepted at an L1 after the fence's done
+never gets the old frame. It models two L1s, two banks, the pool, the tracker
+and the response network, and follows one lookup.
+
+The offsets between units are what the composition checks. A bank answer of
+cycle t reaches the L1 in t+1, and a taken answer reaches the bank in t+1. A
+broadcast in cycle t raises distance and ``since`` alike in t+1, so a
+guarantee stated at the sender is the receiver's assumption one cycle later.
+When the broadcast in between is B itself, ``since`` is 0 at the receiver
+and the distance is at least 1, because the sender's epoch predates B. The
+tracker's bound of two becomes the bank's bound of three in this way, and
+the bank's bound of one the L1's bound of two. The L1's acknowledge of B
+comes before the engine's done, and the followed lookup is accepted after
+the done and answered at least a cycle later, so its answer falls in the
+L1's guarantee.
+
+Results of the stale-answer tasks
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Run times are wall-clock seconds from one run of each task, one at a time,
+beside another solver run on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Depth
+     - Time
+     - Result
+   * - ``stale-engine``
+     - pdr
+     - unbounded
+     - 1
+     - pass
+   * - ``stale-l1``
+     - k-induction, Yices
+     - 6
+     - 8
+     - pass
+   * - ``stale-bank``
+     - k-induction, Yices
+     - 8
+     - 65
+     - pass
+   * - ``stale-tracker``
+     - k-induction, Yices
+     - 6
+     - 10
+     - pass
+   * - ``stale-compose``
+     - k-induction, Yices
+     - 4
+     - 1
+     - pass
+   * - ``stale-walker``
+     - k-induction, Yices
+     - 10
+     - 585
+     - not decided: no violation in steps 0 to 9, induction step fails
+   * - ``stale-l1_cover``, ``stale-bank_cover``, ``stale-tracker_cover``,
+       ``stale-compose_cover``
+     - cover
+     - 16 to 24
+     - 8, 15, 13 and 1
+     - every cover point reached
+   * - ``stale-walker_cover``
+     - cover
+     - 30
+     - not run
+     - not run
+
+The cover points show that each environment lets the watched case through:
+an old answer before B and a new one after the acknowledge at the L1, an old
+fill arriving after B at the L1 and the bank, an old answer offered by the
+tracker after B, and a lookup answered after the done in the composition.
+
+What is not decided
+^^^^^^^^^^^^^^^^^^^
+
+The walker pool's contract is not proved, so the invariant rests on it. Its
+k-induction finds no violation from reset to step 9. A bounded run without
+the invariants, on the harness before the two pages were placed in one
+2 MiB region, found none to step 24 in about seven minutes. The last
+induction run fails on the invariant that ties a context's beat register to
+the page table, on a context whose PTE came from the walk cache, and it took
+585 s, beyond what a task may take. PDR on the pool without invariants was tried and is
+reported with the task. ``stale-walker`` is a known failure.
+
+Beyond the walker pool, the proofs leave out:
+
+* resets after the first cycle, faults, superpages and splintered entries,
+  global leaves, the G stage, V=1 contexts, HFENCE kinds, read errors and
+  prefetch hints,
+* changes of non-leaf PTEs, because only the leaf changes in the walker
+  harness, so walk-cache lines never hold a changed PTE,
+* the scheduler's copy of a taken answer, which is modelled from the RTL,
+* more than one watched page or sync at a time, and the far end.
+
+These tasks carry the stale-answer property in place of the whole-block
+search ``tlb-stale``. The simulator still checks the whole-block invariant
+in every top-level test
+(``dv/top/tb_top_props.sv``). The concurrent forms of the unit contracts
+are written in each harness under ```ifndef SYNTHESIS``, but no simulation
+reads the harnesses.
+
 Coverage
 --------
 

@@ -272,7 +272,8 @@ module hs_walker_pool_stale_formal
 
   for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_fresh
     always @(posedge i_clk) begin
-      if (!rst_n || (rd_fire && rd.id == AXI_ID_W'(k))) fresh_r[k] <= 1'b0;
+      if (!rst_n || (rd_fire && rd.id == AXI_ID_W'(k)) || u_dut.g_context[k].wb_here || u_dut.g_context[k].dispatch_here
+          || !(u_dut.status_nxt[k] inside {STATUS_WAIT, STATUS_READY, STATUS_PIPE})) fresh_r[k] <= 1'b0;
       else if (i_beat_valid && i_beat_id == k && u_dut.g_context[k].slot_beat
                && u_dut.status_r[k] == STATUS_WAIT) fresh_r[k] <= 1'b1;
     end
@@ -281,7 +282,8 @@ module hs_walker_pool_stale_formal
   always_comb begin
     for (int k = 0; k < NUM_WALKERS; k++) begin
       marked[k] = u_dut.overtaken_r[k] || u_dut.pend_any_r[k] || u_dut.pend_asid_r[k];
-      risk[k]   = open_r[k] && !open_new_r[k] && open_addr_r[k][PA_W-1:6] == leaf_addr[PA_W-1:6];
+      risk[k]   = open_r[k] && !open_new_r[k]
+          && (open_line_r[k] ? open_addr_r[k][PA_W-1:6] == leaf_addr[PA_W-1:6] : open_addr_r[k] == leaf_addr);
       if ((u_dut.status_r[k] == STATUS_WAIT || u_dut.status_r[k] == STATUS_READY || u_dut.status_r[k] == STATUS_PIPE)
           && u_dut.state_r[k].phase == PHASE_S1 && u_dut.beat_r[k].data == OLD_PTE && fresh_r[k]
           && !u_dut.from_cache_r[k]) begin
@@ -383,21 +385,35 @@ module hs_walker_pool_stale_formal
         for (int k = 0; k < NUM_WALKERS; k++) begin
           if (watched_r && risk[k]) assert (marked[k]);
           if (open_r[k]) assert (u_dut.status_r[k] == STATUS_WAIT);
+          if (fresh_r[k]) begin
+            assert (u_dut.status_r[k] inside {STATUS_WAIT, STATUS_READY, STATUS_PIPE});
+            assert (!(u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)));
+          end
           if (u_dut.status_r[k] != STATUS_IDLE) begin
             assert (u_dut.state_r[k].ctx == ctx_normalize(walk_ctx));
             assert (u_dut.state_r[k].vpn == VPN_W'(page_r) || u_dut.state_r[k].vpn == VPN_W'(other_page_r));
             assert (u_dut.state_r[k].phase != PHASE_G);
+            assert (!u_dut.state_r[k].s1_leaf && !u_dut.state_r[k].is_global);
+            assert (u_dut.state_r[k].s1_level <= LEVEL_1G);
             if (u_dut.state_r[k].phase == PHASE_S1) begin
               assert (u_dut.state_r[k].s1_addr == GPA_W'(expected_addr(u_dut.state_r[k].vpn, u_dut.state_r[k].s1_level)));
               assert (u_dut.state_r[k].rd_addr == expected_addr(u_dut.state_r[k].vpn, u_dut.state_r[k].s1_level));
             end
           end
+          if (u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k) begin
+            assert (u_dut.cache_pte == pte_at(u_dut.state_r[k].rd_addr, 1'b0));
+          end
           if ((u_dut.status_r[k] == STATUS_READY || u_dut.status_r[k] == STATUS_PIPE)
-              && u_dut.state_r[k].phase == PHASE_S1) begin
+              && u_dut.state_r[k].phase == PHASE_S1 && !(u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k)) begin
             if (!u_dut.from_cache_r[k]) assert (fresh_r[k]);
             assert (u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b0)
                     || u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b1));
             assert (!u_dut.beat_r[k].error);
+          end
+          if (fresh_r[k]) begin
+            assert (u_dut.state_r[k].phase == PHASE_S1 && !u_dut.from_cache_r[k]);
+            assert (u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b0)
+                    || u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b1));
           end
           if (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) begin
             assert (u_dut.state_r[k].phase == PHASE_S1);
@@ -412,8 +428,10 @@ module hs_walker_pool_stale_formal
             assert (u_dut.rd_r.addr == (u_dut.rd_r.line ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0}
                                                         : u_dut.state_r[k].rd_addr));
             assert (u_dut.rd_r.line == u_dut.rd_line_r[k]);
+            assert (u_dut.beat_count_r[k] == '0 && u_dut.fill_ok_r[k]);
           end
           if (open_r[k]) assert (open_line_r[k] == u_dut.rd_line_r[k]);
+          if (open_r[k]) assert (fresh_r[k] == (open_line_r[k] && open_count_r[k] > u_dut.state_r[k].rd_addr[5:3]));
           if (open_r[k]) begin
             assert (open_addr_r[k] == (open_line_r[k] ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0} : u_dut.state_r[k].rd_addr));
             assert (u_dut.state_r[k].phase == PHASE_S1);
@@ -421,9 +439,7 @@ module hs_walker_pool_stale_formal
           if (u_dut.status_r[k] == STATUS_WAIT) begin
             assert (open_r[k] != (u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)));
           end
-          if (u_dut.status_r[k] == STATUS_READY && u_dut.state_r[k].phase == PHASE_S1 && !u_dut.from_cache_r[k]) begin
-            assert (fresh_r[k]);
-          end
+
           if (u_dut.status_r[k] == STATUS_PIPE) begin
             assert ((u_dut.check_valid_r && u_dut.check_index_r == k) || (u_dut.look_valid_r && u_dut.look_index_r == k)
                     || (u_dut.wb_valid_r && u_dut.wb_index_r == k));

@@ -25,9 +25,9 @@ tracker: depth 6
 tracker_cover: mode cover
 tracker_cover: depth 24
 walker: mode prove
-walker: depth 10
+walker: depth 8
 walker_cover: mode cover
-walker_cover: depth 30
+walker_cover: depth 36
 engine: mode prove
 compose: mode prove
 compose: depth 4

@@ -368,6 +368,14 @@ module hs_walker_pool_stale_formal
             assert (u_dut.state_r[k].s1_level != LEVEL_4K);
           end
           if (open_r[k] && open_line_r[k]) assert (32'(open_count_r[k]) == 32'(u_dut.beat_count_r[k]));
+          for (int j = 0; j < NUM_WALKERS; j++) begin
+            if (j != k && (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) && u_dut.rd_line_r[k]
+                && (u_dut.status_r[j] == STATUS_ISSUE || u_dut.status_r[j] == STATUS_WAIT) && u_dut.rd_line_r[j]) begin
+              assert (u_dut.fill_line_r[k] != u_dut.fill_line_r[j]);
+            end
+          end
+          if (open_r[k] && !open_line_r[k]) assert (open_count_r[k] == '0 && u_dut.beat_count_r[k] == '0);
+          if (open_r[k]) assert (u_dut.fill_ok_r[k]);
         end
       end
     end

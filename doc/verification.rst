@@ -768,8 +768,9 @@ proved with it.
   sit only in a read accepted before the write, in the beat register of a
   context reading the last level, or in the step pipeline, and that after B
   such a context is marked overtaken or has the fence pending. Further
-  invariants tie the reads, statuses, addresses and walk-cache lines to the
-  page table.
+  invariants tie the reads, statuses, addresses, beat registers and
+  walk-cache lines to the page table, and give each context that fills a
+  walk-cache line a line of its own.
 
 A deliberate test bug was applied to a copy of the RTL for each unit, to
 check that its harness can fail. Each one was found by a bounded run of the
@@ -819,8 +820,8 @@ L1's guarantee.
 Results of the stale-answer tasks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Run times are wall-clock seconds from one run of each task, one at a time,
-beside another solver run on the shared machine.
+Run times are wall-clock seconds from one run of each task on the shared
+machine, with at most one other solver run beside it.
 
 .. list-table::
    :header-rows: 1
@@ -857,9 +858,9 @@ beside another solver run on the shared machine.
      - pass
    * - ``stale-walker``
      - k-induction, Yices
-     - 10
-     - 585
-     - not decided: no violation in steps 0 to 9, induction step fails
+     - 8
+     - 264
+     - pass
    * - ``stale-l1_cover``, ``stale-bank_cover``, ``stale-tracker_cover``,
        ``stale-compose_cover``
      - cover
@@ -868,28 +869,30 @@ beside another solver run on the shared machine.
      - every cover point reached
    * - ``stale-walker_cover``
      - cover
-     - 30
-     - not run
-     - not run
+     - 36
+     - 945
+     - every cover point reached, beyond the time limit
 
 The cover points show that each environment lets the watched case through:
 an old answer before B and a new one after the acknowledge at the L1, an old
 fill arriving after B at the L1 and the bank, an old answer offered by the
 tracker after B, and a lookup answered after the done in the composition.
 
-What is not decided
+What is not covered
 ^^^^^^^^^^^^^^^^^^^
 
-The walker pool's contract is not proved, so the invariant rests on it. Its
-k-induction finds no violation from reset to step 9. A bounded run without
-the invariants, on the harness before the two pages were placed in one
-2 MiB region, found none to step 24 in about seven minutes. The last
-induction run fails on the invariant that ties a context's beat register to
-the page table, on a context whose PTE came from the walk cache, and it took
-585 s, beyond what a task may take. PDR on the pool without invariants was tried and is
-reported with the task. ``stale-walker`` is a known failure.
+Every contract above is proved, and so is their composition. The walker
+pool's induction closed only after about twenty runs, each adding the
+invariants that the failing induction trace showed missing (walk states and
+addresses, reads in flight, beat registers, walk-cache lines and reads, and
+one walk-cache line per context filling at a time). Its base case alone says
+little, because a walk from reset needs 36 steps to finish
+(``stale-walker_cover`` reaches the first walk-done at step 36, in 945 s,
+which is beyond the time limit, so that task is not for ``make formal``).
+PDR on the pool without the invariants ran for 25 minutes, reached frame 23
+with one of the two assertions proved, and was stopped.
 
-Beyond the walker pool, the proofs leave out:
+The proofs leave out:
 
 * resets after the first cycle, faults, superpages and splintered entries,
   global leaves, the G stage, V=1 contexts, HFENCE kinds, read errors and

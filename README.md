@@ -169,15 +169,12 @@ Each line names the problem and its reason. Tests listed in
   stage, ASID and address fences and parallel reads, as listed in
   `doc/verification.rst`. The three invariants also run as concurrent
   assertions in every top-level test (`dv/top/tb_top_props.sv`).
-- `formal:stale-walker` (known failure): the stale-answer invariant is now
-  proved unit by unit (`formal/stale.sby`). The engine, L1, bank and tracker
-  contracts and their composition pass by induction or PDR, but the walker
-  pool's contract is not decided. Its induction finds no violation from
-  reset to step 9 and fails its induction step, so the invariant rests on
-  that open contract, on the scheduler passing a taken answer unchanged
-  (read from the RTL, not proved) and on the cuts listed in
-  `doc/verification.rst` (one context, 4 KiB leaves without fault, SFENCE.VMA
-  only, only the leaf changes).
+- The stale-answer invariant is proved unit by unit and composed
+  (`formal/stale.sby`), not on the whole block. It rests on cuts that the
+  whole-block proof would not need: one context, 4 KiB leaves without fault,
+  SFENCE.VMA only, only a leaf PTE changes, reset only at the start, and the
+  scheduler passing a taken answer unchanged, which is read from the RTL and
+  not proved (`doc/verification.rst`).
 - The tracker's answer bound (`formal:miss_tracker-bound`) is proved at
   two entries, two banks and two pending slots only, with no broadcasts and
   no dropped fill reports. An entry sent to walk again has no proved bound.

@@ -769,8 +769,8 @@ proved with it.
   context reading the last level, or in the step pipeline, and that after B
   such a context is marked overtaken or has the fence pending. Further
   invariants tie the reads, statuses, addresses, beat registers and
-  walk-cache lines to the page table, and give each context that fills a
-  walk-cache line a line of its own.
+  walk-cache lines to the page table, and state that no two contexts fill
+  one walk-cache line.
 
 A deliberate test bug was applied to a copy of the RTL for each unit, to
 check that its harness can fail. Each one was found by a bounded run of the
@@ -885,7 +885,7 @@ Every contract above is proved, and so is their composition. The walker
 pool's induction closed only after about twenty runs, each adding the
 invariants that the failing induction trace showed missing (walk states and
 addresses, reads in flight, beat registers, walk-cache lines and reads, and
-one walk-cache line per context filling at a time). Its base case alone says
+no two contexts filling one walk-cache line). Its base case alone says
 little, because a walk from reset needs 36 steps to finish
 (``stale-walker_cover`` reaches the first walk-done at step 36, in 945 s,
 which is beyond the time limit, so that task is not for ``make formal``).
@@ -904,8 +904,7 @@ The proofs leave out:
 
 These tasks carry the stale-answer property in place of the whole-block
 search ``tlb-stale``. The simulator still checks the whole-block invariant
-in every top-level test
-(``dv/top/tb_top_props.sv``). The concurrent forms of the unit contracts
+in every top-level test (``dv/top/tb_top_props.sv``). The concurrent forms of the unit contracts
 are written in each harness under ```ifndef SYNTHESIS``, but no simulation
 reads the harnesses.
 

@@ -820,8 +820,10 @@ L1's guarantee.
 Results of the stale-answer tasks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Run times are wall-clock seconds from one run of each task on the shared
-machine, with at most one other solver run beside it.
+Run times are the wall-clock seconds that ``make test-one
+TEST=formal:stale-<task>`` recorded, one task at a time on the shared
+machine, with two other solver runs beside it. The cover tasks were run
+with ``sby`` directly.
 
 .. list-table::
    :header-rows: 1
@@ -834,32 +836,32 @@ machine, with at most one other solver run beside it.
    * - ``stale-engine``
      - pdr
      - unbounded
-     - 1
+     - 0
      - pass
    * - ``stale-l1``
      - k-induction, Yices
      - 6
-     - 8
+     - 5
      - pass
    * - ``stale-bank``
      - k-induction, Yices
      - 8
-     - 65
+     - 43
      - pass
    * - ``stale-tracker``
      - k-induction, Yices
      - 6
-     - 10
+     - 5
      - pass
    * - ``stale-compose``
      - k-induction, Yices
      - 4
-     - 1
+     - 0
      - pass
    * - ``stale-walker``
      - k-induction, Yices
      - 8
-     - 264
+     - 287
      - pass
    * - ``stale-l1_cover``, ``stale-bank_cover``, ``stale-tracker_cover``,
        ``stale-compose_cover``

@@ -794,6 +794,13 @@ harness without its invariants:
    * - tracker does not count a broadcast in the walk-done cycle
      - answer below the age limit offered more than two broadcasts old, step 12
 
+The walker pool's test bug (a fence without an address does not overtake a
+walk) was not found this way. The bounded run reached step 27 in 17 minutes
+and was stopped, while a walk needs 36 steps from reset. With its
+invariants the proof of that copy fails its induction step, on the
+invariant that a context which may hold the old leaf after B is marked, but
+no trace of an old walk-done was produced.
+
 Composition
 ^^^^^^^^^^^
 

@@ -27,7 +27,7 @@ tracker_cover: depth 24
 walker: mode prove
 walker: depth 8
 walker_cover: mode cover
-walker_cover: depth 36
+walker_cover: depth 40
 engine: mode prove
 compose: mode prove
 compose: depth 4

@@ -878,9 +878,9 @@ with ``sby`` directly.
      - every cover point reached
    * - ``stale-walker_cover``
      - cover
-     - 36
-     - 945
-     - every cover point reached, beyond the time limit
+     - 40
+     - 757
+     - every cover point reached (step 36), beyond the time limit
 
 The cover points show that each environment lets the watched case through:
 an old answer before B and a new one after the acknowledge at the L1, an old
@@ -896,7 +896,7 @@ invariants that the failing induction trace showed missing (walk states and
 addresses, reads in flight, beat registers, walk-cache lines and reads, and
 no two contexts filling one walk-cache line). Its base case alone says
 little, because a walk from reset needs 36 steps to finish
-(``stale-walker_cover`` reaches the first walk-done at step 36, in 945 s,
+(``stale-walker_cover`` reaches the first walk-done at step 36, in 757 s,
 which is beyond the time limit, so that task is not for ``make formal``).
 PDR on the pool without the invariants ran for 25 minutes, reached frame 23
 with one of the two assertions proved, and was stopped.

@@ -3,7 +3,9 @@
 # It passes only when SymbiYosys ends in PASS. A failed property, an
 # undecided induction, an error and the time limit all fail it.
 FORMAL_PROOFS := \
-  tlb-stale tlb-grant tlb-bound \
+  tlb-grant tlb-bound \
+  stale-engine stale-l1 stale-bank stale-tracker stale-walker stale-compose \
+  stale-l1_cover stale-bank_cover stale-tracker_cover stale-compose_cover \
   tlb_compose-prove tlb_compose-named tlb_compose-cover \
   l1_tlb-prove l1_tlb-mshrs l1_tlb-bound l1_tlb-cover \
   l2_bank-prove l2_bank-bound l2_bank-cover \

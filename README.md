@@ -191,6 +191,13 @@ Each line names the problem and its reason. Tests listed in
   The walker pool's walk contract (`formal:walker_pool-prove`, known
   failure) is not decided, so the composition's correct-value half rests
   on it.
+  assertions in every top-level test (`dv/top/tb_top_props.sv`).
+- The stale-answer invariant is proved unit by unit and composed
+  (`formal/stale.sby`), not on the whole block. It rests on cuts that the
+  whole-block proof would not need: one context, 4 KiB leaves without fault,
+  SFENCE.VMA only, only a leaf PTE changes, reset only at the start, and the
+  scheduler passing a taken answer unchanged, which is read from the RTL and
+  not proved (`doc/verification.rst`).
 - The tracker's answer bound (`formal:miss_tracker-bound`) is proved at
   two entries, two banks and two pending slots only, with no broadcasts and
   no dropped fill reports. An entry sent to walk again has no proved bound.

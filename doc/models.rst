@@ -171,8 +171,16 @@ that run. ``bank`` took 333 seconds and ``bank_sweep`` 394, so under that
 load ``make model`` with its limit of 300 seconds fails both for giving no
 verdict in time. We put this down to the load and not to the model,
 because the bank model before the change took 457 seconds under the same
-load. Neither has been run at the earlier load, and the epoch
-configurations were not run again.
+load. Neither has been run at the earlier load.
+
+The last full ``make model`` on the release tree ran beside layout,
+synthesis and the test suite, at a load average of 15 to 27. It passed 15
+of the 19 configurations and failed four for giving no verdict within 300
+seconds: ``bank``, ``bank_sweep``, ``epoch_gvma`` and ``epoch_leaf``.
+``bank`` was run again alone on four verifier threads at the same load and
+again gave no verdict in time. The other passing runs matched their rows
+below. So ``make model`` is not a pass on this tree, and the four runs are
+not decided at the 300-second limit.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,7 @@ RISC-V server cluster. It has sixteen non-blocking L1 TLBs, a
 Candidate-Conflict request scheduler, a four-bank 2,048-entry L2 TLB, a
 coalescing miss tracker, sixteen two-stage page walkers with walk caches, a
 broadcast shootdown engine with epochs, and an AXI4 read master. It is
-written in SystemVerilog for 600 MHz on ASAP7.
+written in SystemVerilog for 600 MHz on ASAP7. This is release 1.0.
 
 ```
  core lookups x16        fences x8       cross-cluster req/ack
@@ -29,11 +29,16 @@ written in SystemVerilog for 600 MHz on ASAP7.
   acceptance, with four misses outstanding and hits under them.
 - Request scheduler with port queues, shift-based aging and a three-stage
   Candidate-Conflict matcher over the four L2 banks. A request that has
-  waited 16 cycles is served ahead of the class weights, oldest first.
+  waited 16 cycles is served ahead of the class weights, oldest first. A
+  walk answer is placed by the second usable slot of its home bank.
 - Four L2 banks of 512 4 KiB entries (4-way, in RAM) and 32 superpage entries
-  each, holding combined guest-virtual to host-physical translations.
+  each, holding combined guest-virtual to host-physical translations. ASID-
+  and VMID-wide fences sweep only the sets that hold entries, one every
+  other cycle.
 - Miss tracker with 32 entries and a 32-deep pending queue, coalescing misses
-  from every port onto one walk.
+  from every port onto one walk. An answer waiting for its bank follows
+  broadcasts that do not cover it, so only a covering fence makes a miss
+  walk again.
 - Sixteen concurrent walk contexts for Sv39 and Sv48, and every mix of Bare,
   Sv39 or Sv48 VS stage over Bare, Sv39x4 or Sv48x4 G stage, with the
   hypervisor extension's fault reporting. A 64-line VS-stage walk cache and a
@@ -83,8 +88,8 @@ The tool flow and the tool behind each step are described in
 | reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.3 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 | at most 400 cycles | 268 (mean 262.9) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 267 (mean 262.2) | `make test` (top:measure_sync) |
+| ASID-wide sync, worst of 100 under the walk workload | at most 400 cycles | 41 (mean 19.7) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 42 (mean 19.7) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -204.7 ps and -17.7 ps in two runs on nearly equal RTL, both in the tracker's answer round robin | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +13 ps and +38 ps in the same two runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the RTL before the scheduler's aging cap and the L1 and walk-cache changes; not run on the current RTL | `make pnr` |

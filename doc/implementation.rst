@@ -34,9 +34,9 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-``make synth`` measured these figures on the RTL as it stands. They are
-pre-layout estimates. The layout of the units and of the small top is
-described below under Layout.
+``make synth`` was run twice on the release RTL and gave the same netlist and
+the same figures both times. They are pre-layout estimates. The layout of
+the units and of the small top is described below under Layout.
 
 .. list-table::
    :header-rows: 1
@@ -51,11 +51,11 @@ described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,186,131
+     - 1,194,496
      - none
      - ``make synth``
    * - Flip-flops
-     - 234,638
+     - 235,422
      - none
      - ``make synth``
    * - Macros
@@ -63,43 +63,45 @@ described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 176,109 um\ :sup:`2`
+     - 176,740 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -204.7 ps
+     - -36.2 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -9.7 ns
+     - -785.6 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +13 ps
+     - +31 ps
      - 0 ps or more
      - ``make synth``
 
 The setup target is met by the layout estimate and missed by the netlist
-timing. Before repair, 5,505 nets exceed the slew limit and 184 the
-capacitance limit, because synthesis leaves the buffering of wide nets to
-layout. Of 239,434 endpoints, 395 are untimed. They are write-data pins of
-the macros that the wrappers tie to zero to pad a word to the macro width.
+timing, so ``make synth`` fails. Before repair, 5,157 nets exceed the slew
+limit and 196 the capacitance limit, because synthesis leaves the buffering
+of wide nets to layout. Of 240,218 endpoints, 395 are untimed. They are
+write-data pins of the macros that the wrappers tie to zero to pad a word to
+the macro width. Each run took 499 s and 909 s on three threads on a loaded
+machine.
 
-Runs of the whole block are not stable to better than about 190 ps in a
-unit's worst path. The synthesis trades spare time for area against its own
-estimate, and a small change of the text draws the cells anew, so a path that
-met in one run missed by 100 ps or more in the next with nearly the same
-RTL. The figures above are those of one run on the RTL as it stands. The run
-before it, on RTL that differed only in one select of the L1's valid bits,
-measured -17.7 ps (the same tracker path) and -17.7 ps in total in the
-netlist timing and +38 ps by the layout estimate, with the scheduler at
-+25.8 ps, a bank at +121.8 ps and the L1s at +68.3 ps. In the second run
-synthesis built the tracker's prefix OR of the requests above the last grant
-as a ripple chain of about twenty gates, where the RTL writes it in log
-depth, and then drove a select of 38 loads from it. Several fixes duplicate a register so
-that each copy drives fewer pins, and keep the copies apart with ``keep`` or
-``dont_touch`` attributes, because synthesis would otherwise merge equal
-registers again.
+Two rounds of RTL changes this release went into the paths that missed
+before. The tracker's answer round robin now searches in groups of four
+from one registered prefix, and moved from -204.7 ps to +136.7 ps for the
+tracker's worst path. The scheduler now nominates from registered ranks and
+marks granted nominees from the registered dequeue. Its worst path moved
+from -117.2 ps (a walk answer's tag through the matching into the
+nominee-taken mark) to -36.2 ps, which still misses. It runs from a bank's
+registered ``o_slot_open`` through the resolve stage into the registered
+grant marks. A bank misses by 17.1 ps on a path from its pseudo-LRU touch
+register to the valid-bit copies, which met by 25.3 ps in a run on nearly
+equal RTL. Whole-block runs are not stable to better than a few tens of
+picoseconds in a unit's worst path, because synthesis trades spare time for
+area against its own estimate. The L1's fan-out copies sit in a kept module
+(``hs_l1_copy``) instead of under ``dont_touch`` attributes, which made
+synthesis warn that it could not keep the copies apart.
 
 Paths by unit
 ~~~~~~~~~~~~~
@@ -116,48 +118,47 @@ index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_miss_tracker``
-     - -204.7
-     - ``u_miss_tracker.offerable_r``
-     - ``u_miss_tracker.u_answer_rr.g_registered.grant_above_r``
    * - ``hs_sched``
-     - -88.7
-     - ``u_sched.g_queue[13].u_queue.valid_r``
-     - ``u_sched.g_queue[13].u_queue.o_nominee_rival``
+     - -36.2
+     - ``g_bank[0].u_l2_bank.slot_open_r``
+     - ``u_sched.u_resolve.nominee_granted_r``
    * - ``hs_l2_bank``
-     - -8.3
-     - ``g_bank[1].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[1].u_l2_bank.set_v_copy_r``
+     - -17.1
+     - ``g_bank[3].u_l2_bank.u_plru.touch_set_r``
+     - ``g_bank[3].u_l2_bank.set_v_copy_r``
+   * - ``hs_l1_tlb``
+     - 28.1
+     - ``g_l1[14].u_l1_tlb.u_miss.vpn_r``
+     - ``g_l1[14].u_l1_tlb.u_miss.refetch_r``
+   * - ``hs_miss_tracker``
+     - 136.7
+     - ``u_miss_tracker.u_pending.head_valid_r``
+     - ``u_miss_tracker.answer_waiters_r``
    * - ``hs_walker_pool``
-     - 18.4
+     - 179.8
      - ``u_walker_pool.status_r``
      - ``u_walker_pool.check_beat_r``
-   * - ``hs_l1_tlb``
-     - 54.2
-     - ``g_l1[7].u_l1_tlb.u_miss.waiter_access_r``
-     - ``g_l1[7].u_l1_tlb.answer_r``
    * - output ports
-     - 426.7
-     - ``g_l1[7].u_l1_tlb.u_miss.install_valid_r``
-     - ``o_lookup_ready[7]``
+     - 433.3
+     - ``g_l1[15].u_l1_tlb.u_miss.u_free_copy.value_r``
+     - ``o_lookup_ready[15]``
    * - ``hs_shootdown``
-     - 441.0
+     - 461.0
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
    * - ``hs_axi_rd``
-     - 622.2
+     - 570.0
      - ``i_axi_rid``
      - ``u_axi_rd.busy_r``
    * - ``hs_resp_net``
-     - 728.7
+     - 746.7
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
-The layout estimate meets the clock with 13 ps to spare. No
-signal between units is combinational except the scheduler's walk-answer
-ready (see the interface specification, walk answer row), so the chain from
-the engine's broadcast through the banks' slot signals into the scheduler
-and the tracker that set the earlier layout estimate is gone.
+The scheduler's worst path that starts inside it is +12.1 ps. The layout estimate
+meets the clock with 31 ps to spare, on a tracker path. No signal between
+units is combinational except the scheduler's walk-answer ready (see the
+interface specification, walk answer row).
 
 L1 alone
 ~~~~~~~~

@@ -90,11 +90,11 @@ The tool flow and the tool behind each step are described in
 | single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 under the walk workload | at most 400 cycles | 41 (mean 19.7) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 42 (mean 19.7) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -204.7 ps and -17.7 ps in two runs on nearly equal RTL, both in the tracker's answer round robin | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +13 ps and +38 ps in the same two runs | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the RTL before the scheduler's aging cap and the L1 and walk-cache changes; not run on the current RTL | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 100.0 % of branches, 185 of 185 covergroup bins | `make coverage` |
-| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
 
@@ -102,31 +102,42 @@ The measurement tests fail when a figure misses its target.
 
 Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
+None of them returns a wrong or stale translation in simulation.
 
-- Timing: the whole-block synthesis misses setup in the netlist timing.
-  Two runs on RTL that differs only in one L1 valid-bit select gave
-  -17.7 ps and -204.7 ps, both in the tracker's answer round robin
-  (`offerable_r` to `u_answer_rr.grant_above_r`), with total negative slacks
-  of 17.7 ps and 9.7 ns. In the second run the scheduler's nomination
-  (-88.7 ps) and a bank's set-read copy (-8.3 ps) miss as well, where the
-  first run measured +25.8 ps and +121.8 ps. The layout estimate meets the
-  clock in both, by 38 ps and 13 ps (`make synth`). The netlist timing
-  takes wires by fan-out before buffering, and whole-block runs move by up
-  to 190 ps in a unit's worst path between runs of nearly equal RTL, so
-  neither figure is stable. The L1s split their probe into one copy per four
-  entries, which synthesis keeps because each copy also follows its own
-  entries' occupancy. A few earlier fixes still rely on `dont_touch`
-  attributes. A kept prefix tree in the tracker's round robin was returned
-  to the registered search, because the tracker's safety induction no
-  longer closed in time with it. Units alone: the scheduler and tracker
-  still miss on input-port paths at the block's port delays. Hold is not
-  timed before layout.
-- The last layout run (`make pnr`) predates the scheduler's aging cap, the
-  L1's split probe and the walk caches' fill rule and victim choice. On the
-  RTL before them it met setup and hold at both corners in every unit alone
-  and in the small top, but for the tracker's round robin, which has since
-  returned to the version that the run before laid out. The layouts were not
-  run again on the current RTL.
+- A faulting lookup has no forward progress under a stream of fences of its
+  address space. A fault carries no size, so every fence of its V, ASID and
+  VMID covers it, while the walker pool restarts only for a fence of the
+  faulting page. Address fences of other pages of the same ASID, each landing
+  just after the walk ends, drop every answer and the lookup is never
+  answered (design review row R24). Translations are not affected. The rule
+  is stated in `doc/interface.rst`. Narrowing it needs the level where the
+  walk stopped in every fault answer and in the coverage compares of the
+  L1s, banks and tracker, which this release does not have.
+- `miss_tracker:coalesce_race` (known failure): two races still start a
+  second walk for a page. A miss that arrives while its page's answer is on
+  offer walks again when the scheduler takes the answer one or two cycles
+  after the miss is taken, because the tracker decides a miss two cycles
+  after intake. Two misses on one page that wait in the pending queue of a
+  full tracker, with other pages between them, walk once each. Both answers
+  are correct. `doc/interface.rst` states which misses share one walk. A fix
+  that reopens a taken entry for late joiners passed the unit tests but
+  broke the induction of the tracker's 40-cycle answer bound, so it was left
+  out. The top-level walk monitor lets a miss taken within three cycles of
+  its page's answer leaving walk again, so it does not see the first race.
+- Timing: the whole-block synthesis of the release RTL misses setup in the
+  netlist timing by 36.2 ps (total -785.6 ps) and meets it by 31 ps in the
+  layout estimate, the same in both runs (`make synth`). The scheduler's
+  worst path runs from a bank's registered `o_slot_open` through the
+  resolve stage into its registered grant marks. Two rounds of changes
+  this release took the scheduler from -117.2 ps on its nomination and
+  taken-mark paths to this figure, and took the tracker's answer round
+  robin from -204.7 ps to +136.7 ps. A bank misses by 17.1 ps from its
+  pseudo-LRU touch register to its valid-bit copies, a path that met by
+  25.3 ps in a run on nearly equal RTL. The netlist timing takes wires by
+  fan-out before buffering, and the scheduler and bank meet setup at both
+  corners in their layouts below. Units alone still miss on input-port
+  paths at the block's port delays. Hold is not timed before layout.
+- Layout: {PNR}
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
@@ -136,97 +147,96 @@ Each line names the problem and its reason. Tests listed in
   routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
-- Hold margins at the fast corner are thin: 11.5 ps in the small top and the
-  tracker (`make pnr`).
 - The 64-cycle grant bound holds while every bank opens its slot at least
   every other cycle, walk answers are rare next to lookups and misses spread
   over the banks. A request that has waited 16 cycles is served ahead of the
   class weights, oldest first. With every port on one bank the bound holds
   only while that bank is open every cycle: 64 requests then reach the bank
-  in their 63rd cycle, and a bank closed every other cycle gives 127. The
-  walk-answer hold for urgent lookups can delay the tracker's answers for as
-  long as urgent requests keep arriving at a bank, and no bound on that delay
-  is proved. The stress test closes banks at random, outside the stated
-  condition, and passes on the seeds run, which is no guarantee.
-- `sched:sweep` and `top:corner_4` (known failures): after a reset the
-  banks sweep their sets and open every other cycle, and when about 30
-  misses reach one bank together its last request is at the bank after 64
-  cycles under any order (78 cycles in `sched:sweep`, 69 in `top:corner_4`).
-  The scheduler leaves no open slot empty there.
+  in their 63rd cycle, and a bank closed every other cycle gives 127. A
+  walk answer waits for at most two usable slots of its home bank, four
+  cycles while the bank opens every other cycle. The stress test closes
+  banks at random, outside the stated condition, and passes on the seeds
+  run, which is no guarantee.
+- `sched:sweep` (known failure): the unit test scripts the slot pattern of
+  a full bank under a sweep, which opens every other cycle, while about 30
+  misses reach that bank together. Its last request is at the bank after 78
+  cycles under any order. Since sweeps read only the sets that hold entries,
+  this no longer happens after a reset (`top:corner_4` passes), but it can
+  when an ASID-wide fence meets a full bank and a burst of misses to it.
 - `formal:sched-bound` (known failure): the 64-cycle grant bound at four
-  ports and two banks is not decided. The k-induction finds no violation
-  from reset to step 7, but its induction step fails, because no invariant
-  yet limits how many older requests wait for one bank. The supporting
-  lemma `formal:sched-head` (an urgent request older than every other queued
-  one leaves its queue within 11 cycles) is proved, with the harness
-  invariants assumed from the `sched-credits` proof, in 215 s beside one
-  other solver run. On a fully loaded machine it may come near the 600 s
-  limit.
-- `formal:tlb-stale` (known failure): the whole-block bounded search at two
-  cores, two banks and two walkers asks for 84 steps and reaches only about
-  50 within the 600 s limit, so the stale-answer property is not decided.
-  The single and correct answer property is proved instead from unit
-  contracts and their composition (`formal:tlb_compose-prove`), all but the
-  walker pool's contract (below), so the bounded `formal:tlb-answer` search
-  is no longer needed. That every lookup
-  is answered at all is still only checked bounded (`formal:tlb-bound`, to
-  step 83) and in simulation, because the scheduler's grant bound and a
-  walk-time bound are not proved.
-- `formal:tlb-grant` (known failure): the block's grant check now asks for
-  the specification's 64 cycles and reaches step 34 of the 68 it needs
-  within 600 s. The block does not meet two of the conditions under which
-  the scheduler's bound is proved: a bank can close its slot in two cycles
-  in a row (two lookups in a row that miss close it for three at the small
-  size, and a tracker that stops taking misses keeps it closed), and walk
-  answers can be offered in the cycle after one is placed. The third
-  condition (at most three placed answers naming the waiting port) holds at
-  one MSHR per port, and at four only without dropped fills and while a
-  port's requests are granted in queue order, which the scheduler does not
-  promise.
-- The whole-block formal model is reduced (one MSHR per L1, two L1 entries,
-  small banks, tracker and walk caches, one page table with fixed frames,
-  memory that answers within 9 cycles, registers that reset does not set
-  starting at zero) and leaves out later resets, faults, superpages, the G
-  stage, ASID and address fences and parallel reads, as listed in
-  `doc/verification.rst`. The three invariants also run as concurrent
-  assertions in every top-level test (`dv/top/tb_top_props.sv`), and so do
-  the unit answer contracts that the simulator can check without a model
-  (`dv/top/tb_contract_props.sv`). The unit contract proofs use one context,
-  4 KiB pages and page faults only, and no superpages or G stage.
-  The walker pool's walk contract (`formal:walker_pool-prove`, known
-  failure) is not decided, so the composition's correct-value half rests
-  on it.
-  assertions in every top-level test (`dv/top/tb_top_props.sv`).
+  ports and two banks is not decided. Under its harness conditions (no bank
+  closed two cycles in a row, no walk answer offered in the 7 cycles after
+  one is placed, at most three placed answers naming the followed port) the
+  task adds two lemmas: the followed request leaves within 7 cycles once
+  nothing older waits in its port or for its bank, and a score of its age
+  against the older requests ahead of it stays within 168. The base case
+  finds no violation to step 14 within 600 s, and the induction at depth 16
+  does not end in time. At depth 12 it failed after 14 minutes, because the
+  weight of an older request of the same port is too small when a closed
+  slot or a fill falls between two of them. The lemma `formal:sched-head`
+  (an urgent request older than every other queued one leaves its queue
+  within 11 cycles) is proved.
+- `formal:tlb-grant` (known failure): the block's grant check asks for the
+  specification's 64 cycles and reaches step 34 of the 68 it needs within
+  600 s. The block does not meet two of the conditions under which the
+  scheduler's bound is proved: a bank can close its slot in two cycles in a
+  row (two lookups in a row that miss close it for three at the small size,
+  a fill before a planned set read moves the read, and a tracker that stops
+  taking misses keeps it closed), and walk answers can be offered in the
+  cycle after one is placed. The third condition (at most three placed
+  answers naming the waiting port) holds at one MSHR per port, and at four
+  only without dropped fills and while a port's requests are granted in
+  queue order, which the scheduler does not promise.
 - The stale-answer invariant is proved unit by unit and composed
-  (`formal/stale.sby`), not on the whole block. It rests on cuts that the
-  whole-block proof would not need: one context, 4 KiB leaves without fault,
-  SFENCE.VMA only, only a leaf PTE changes, reset only at the start, and the
-  scheduler passing a taken answer unchanged, which is read from the RTL and
-  not proved (`doc/verification.rst`).
+  (`formal/stale.sby`: engine, L1, bank, tracker, walker pool and their
+  composition), not on the whole block. It rests on cuts that a whole-block
+  proof would not need: one context, 4 KiB leaves without fault, SFENCE.VMA
+  only, only a leaf PTE changes, reset only at the start, and the scheduler
+  passing a taken answer unchanged, which is read from the RTL and not
+  proved (`doc/verification.rst`). The whole-block bounded search of
+  `formal/tlb.sby` is no longer run. `formal:stale-walker` took 287 s and
+  may come near the 600 s limit on a loaded machine.
+- The single-answer property is proved from unit contracts and their
+  composition (`formal:tlb_compose-prove`). The correct-value half rests on
+  the walker pool's walk contract (`formal:walker_pool-prove`, known
+  failure, not decided), and the L1 contract at two MSHRs
+  (`formal:l1_tlb-mshrs`, known failure) is not decided either. That every
+  lookup is answered at all is only checked bounded (`formal:tlb-bound`, to
+  step 83) and in simulation, because the grant bound and a walk-time bound
+  are not proved. The unit contract proofs use one context, 4 KiB pages and
+  page faults only, and no superpages or G stage. The whole-block model is
+  reduced as listed in `doc/verification.rst`. The three invariants also
+  run as concurrent assertions in every top-level test
+  (`dv/top/tb_top_props.sv`), and so do the unit contracts that the
+  simulator can check without a model (`dv/top/tb_contract_props.sv`).
 - The tracker's answer bound (`formal:miss_tracker-bound`) is proved at
   two entries, two banks and two pending slots only, with no broadcasts and
   no dropped fill reports. An entry sent to walk again has no proved bound.
-- A walk answer that waits on offer through three broadcasts is still
-  dropped and walked again, because the offered answer keeps its epoch.
+- A walk that is not global is restarted by every covering fence, so a
+  stream of covering ASID fences can keep it from finishing, as the
+  privileged specification allows.
 - Walk-cache and G-stage TLB fills are dropped only for a broadcast that
   covers them (`age_dense_broadcasts`: 1.08 reads per walk under broadcasts
   two or three cycles apart). The walk caches choose their victim a cycle
   ahead, so an allocation just after an entry frees can evict a valid entry
   while a free one waits. A walk overtaken by a first-stage address fence can
   still fill walk-cache entries that the fence does not cover. The Murphi
-  model still drops these fills on any epoch change.
-- A home-bank address fence acknowledges after four cycles and a cacheable
+  model still drops these fills on any epoch change, and it does not follow
+  the tracker's epoch advance for answers on offer.
+- A home-bank address fence acknowledges after four cycles, and a cacheable
   fill placed just before a planned set read delays that read by one slot.
-  The bank's fill-age assertion sees the epoch distance modulo 16 only.
+  The bank's fill-age assertion sees the epoch distance modulo 16 only. A
+  sweep of a full bank still takes about 259 cycles (the ASID-wide sync
+  figure above is measured with few entries held).
 - The cross-cluster protocol is safe only if a request's valid and its
   acknowledge cross between the clusters, there and back, in less than a
   reset pulse, and if every far end leaves a withdrawn request unanswered.
   A far end that answers withdrawn requests can retire a fence on another
-  request's acknowledge after three near resets. The integrator must meet
-  both rules.
+  request's acknowledge after three near resets. Both are rules for the
+  integrator in `doc/interface.rst`.
 - After a reset the engine serves the incoming port first and then the
-  cores in order, so resets closer than `c + 2` broadcasts can starve core
-  `c`'s held fence.
+  cores in order, so a core's held fence completes only if resets are
+  further apart than `c + 2` broadcasts, as `doc/interface.rst` states.
 - An L1 holding a lookup for a free MSHR accepts no lookup until one frees,
   so hits stall behind it. A V=1 lookup with a G-stage-denied match holds
   ready low for a cycle while all four MSHRs are busy, a hit that is covered
@@ -234,21 +244,19 @@ Each line names the problem and its reason. Tests listed in
   which can delay a fill answer by one cycle, and ready drops for a cycle per
   fill install and per fill answer. Held fills answer before a new fill's
   waiters, so the 10-cycle L2 hit holds only while no held answer waits.
-- The L1 unit testbench's own scoreboard did not see the stale hits of the
-  dropped-install fault of design review row R17. Only the valid-bit check
-  of its directed case catches it, and on the current draws no top-level
-  test reproduces it.
 - The L1 judges an answer by its last two broadcasts and cannot see an
   answer sixteen or more broadcasts old, because the epoch wraps. It relies
-  on the bank stamping answers two cycles before the L1 sees them.
-- The G-stage TLB is not tagged by the G-stage mode, so one VMID used with
-  both Sv39x4 and Sv48x4 tables without HFENCE.GVMA between could mix
-  entries. The walk caches look up one level per pipeline pass.
-- The miss tracker's test cannot see whether a miss joined an open entry or
-  started a duplicate one. The AXI master's drop of a beat for an ID with
-  nothing outstanding is never exercised, because its assertion would fail
-  the test. The miss monitor of the top-level testbench matches misses to
-  grants by port and MSHR in order.
+  on the bank stamping answers two cycles before the L1 sees them, which the
+  fixed path from bank to L1 guarantees.
+- The G-stage TLB is not tagged by the G-stage mode, so a VMID whose mode
+  changes needs HFENCE.GVMA first, as the privileged specification requires
+  and `doc/interface.rst` states. The walk caches look up one level per
+  pipeline pass.
+- The AXI master's drop of a beat for an ID with nothing outstanding is
+  never exercised, because its assertion would fail the test. The miss
+  monitor of the top-level testbench matches misses to grants by port and
+  MSHR in order. The instruction-side L1 array (32 entries) was not run with
+  the dropped-install fix reverted.
 - Coverage counts statement blocks and branch arms, not expressions. Empty
   covergroup bins do not fail the target.
 - The older top-level tests still draw their stimulus procedurally. The
@@ -258,10 +266,11 @@ Each line names the problem and its reason. Tests listed in
 - Rows 11 and 15 of the mutant table are caught by the elaboration check
   (they make latches), not by a test. Row 10 is caught by the tracker test's
   check that control outputs are known after reset.
-- The Murphi models are cut to finish within five minutes: the bank model
-  runs at a history of two broadcasts and an age limit of two, sweeps and
-  V=0 fences never meet V=1 fences in one run, and faults and the L1's own
-  history are not modelled. `doc/models.rst` lists what the models leave
-  out. Runs close to 200 s can miss the limit on a loaded machine.
-- The shootdown engine's grant loop does not use the shared select helpers,
-  because its formal run reads that file alone.
+- `make model` is not a pass on the release tree. Run beside layout and
+  the test suite at a load average of 15 to 27, it passed 15 of its 19
+  configurations, and `bank`, `bank_sweep`, `epoch_gvma` and `epoch_leaf`
+  gave no verdict within the 300-second limit. The models are cut to
+  finish within five minutes on a quiet machine: the bank model runs at a
+  history of two broadcasts and an age limit of two, sweeps and V=0 fences
+  never meet V=1 fences in one run, and faults and the L1's own history are
+  not modelled. `doc/models.rst` lists what the models leave out.

@@ -324,6 +324,10 @@ module hs_l2_bank_stale_formal
           assert (!u_dut.u_inv_ctrl.read_plan_r && !u_dut.u_inv_ctrl.read_r && !u_dut.u_inv_ctrl.compare_r);
         end
         if (u_dut.u_inv_ctrl.ack_r) assert (!u_dut.u_inv_ctrl.active_r);
+        if (u_dut.u_inv_ctrl.sweep_begin_r) begin
+          assert (u_dut.u_inv_ctrl.active_r && u_dut.u_inv_ctrl.cleanup_r == 3'd3);
+          assert (!u_dut.u_inv_ctrl.read_plan_r && !u_dut.u_inv_ctrl.read_r && !u_dut.u_inv_ctrl.compare_r);
+        end
         assert (since_r <= SINCE_MAX);
         if (!watched_r) assert (since_r == '0 && !acked_r);
         if (watched_r && !acked_r) assert (since_r == '0 && owed_r);
@@ -350,6 +354,13 @@ module hs_l2_bank_stale_formal
                 assert (!acked_r);
                 assert (u_dut.u_inv_ctrl.active_r
                         || (u_dut.clear_r && u_dut.clear_set_r == SET_W'(set) && u_dut.clear_ways_r[way]));
+                if (u_dut.u_inv_ctrl.active_r && u_dut.u_inv_ctrl.cleanup_r == 3'd3) begin
+                  assert (u_dut.u_inv_ctrl.sweep_sets_r[set]
+                          || ((u_dut.u_inv_ctrl.read_plan_r || u_dut.u_inv_ctrl.read_r)
+                              && u_dut.u_inv_ctrl.read_set_r == SET_W'(set))
+                          || (u_dut.u_inv_ctrl.compare_r && u_dut.u_inv_ctrl.compare_set_r == SET_W'(set))
+                          || (u_dut.clear_r && u_dut.clear_set_r == SET_W'(set) && u_dut.clear_ways_r[way]));
+                end
               end
             end
           end

@@ -377,7 +377,7 @@ module hs_miss_tracker_stale_formal
         if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.u_ram.o_rdata)));
 
         if (walk_req_valid) assert (32'(walk_req.entry) < ENTRIES);
-        if (walk_req_valid) assert (u_dut.walk_req_key_r == u_dut.key_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
+        if (walk_req_valid) assert (u_dut.walk_req_key == u_dut.key_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
         assert ((u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
         assert ((u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);
         if (u_dut.answer_valid_r) assert (u_dut.answer_onehot_r == ENTRIES'(1) << u_dut.answer_entry_r);
@@ -411,8 +411,8 @@ module hs_miss_tracker_stale_formal
           assert (!watch_fence_r.has_addr || watch_fence_r.addr[12+:PAGE_W] == page_r);
           assert (watch_fence_r.addr[11:0] == '0 && (!watch_fence_r.has_asid || watch_fence_r.asid == '0));
         end
-        assert (inv_q == u_dut.u_snoop.inv_valid_r);
-        if (inv_q) assert (u_dut.u_snoop.inv_r.epoch == epoch_r);
+        assert (inv_q == u_dut.u_answer_age.u_snoop.inv_valid_r);
+        if (inv_q) assert (u_dut.u_answer_age.u_snoop.inv_r.epoch == epoch_r);
         for (int entry = 0; entry < ENTRIES; entry++) begin
           assert (u_dut.state_r[entry] <= 3'd6);
           assert ((u_dut.state_r[entry] == 3'd3) == walking_r[entry]);
@@ -432,18 +432,18 @@ module hs_miss_tracker_stale_formal
           end
           if (walking_r[entry]) assert (walk_page_r[entry] == u_dut.key_r[entry].vpn[PAGE_W-1:0]);
           if (u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) begin
-            assert (!u_dut.u_snoop.fault_r[entry] && !u_dut.u_snoop.global_r[entry]);
-            assert (u_dut.u_snoop.level_r[entry] == LEVEL_4K && u_dut.u_snoop.guest_level_r[entry] == LEVEL_4K);
+            assert (!u_dut.u_answer_age.u_snoop.fault_r[entry] && !u_dut.u_answer_age.u_snoop.global_r[entry]);
+            assert (u_dut.u_answer_age.u_snoop.level_r[entry] == LEVEL_4K && u_dut.u_answer_age.u_snoop.guest_level_r[entry] == LEVEL_4K);
             if (old_r[entry]) assert (u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r);
             assert (u_dut.u_results.g_flops.mem_r[entry][0+:$bits(walk_result_t)]
                     == {FAULT_NONE, 1'b0, 1'b0, GPA_W'(0), LEVEL_4K, LEVEL_4K, 1'b0,
                         old_r[entry] ? OLD_FRAME : u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r ? NEW_FRAME : OTHER_FRAME,
                         4'b1110, 4'b1111});
           end
-          if (u_dut.state_r[entry] == 3'd4 && u_dut.age_r[entry] < AGE_LIMIT) begin
-            assert (epoch_r - u_dut.u_snoop.epoch_r[entry] == EPOCH_W'(u_dut.age_r[entry]));
-            assert (32'(u_dut.age_r[entry]) == 32'(u_dut.u_snoop.inv_valid_r) + 32'(u_dut.u_snoop.hit_r[entry]));
-            if (watched_r && old_r[entry]) assert (epoch_r - u_dut.u_snoop.epoch_r[entry] > since_r);
+          if ((u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) && u_dut.age_r[entry] < AGE_LIMIT) begin
+            assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] == EPOCH_W'(u_dut.age_r[entry]));
+            assert (32'(u_dut.age_r[entry]) == 32'(u_dut.u_answer_age.u_snoop.inv_valid_r) + 32'(u_dut.u_answer_age.u_snoop.hit_r[entry]));
+            if (watched_r && old_r[entry]) assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] > since_r);
           end
         end
         if (u_dut.answer_valid_r) begin

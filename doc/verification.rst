@@ -1310,7 +1310,9 @@ proved with it.
   translation the harness can give, that the superpage array stays empty,
   that the history holds B while it is among the last four broadcasts, and
   that a valid way with the old frame exists after B only while B's cleanup
-  is active or its set clear is due in that cycle.
+  is active or its set clear is due in that cycle. A sweep reads only the
+  sets held at its broadcast, so during a sweep such a way must lie in a set
+  still held, planned or being read, compared or cleared.
 * Miss tracker (``hs_miss_tracker_stale_formal.sv``, 2 banks, 2 entries,
   2 pending slots, 4 ports with 2 MSHRs): the bank, walker and scheduler
   environment of ``hs_miss_tracker_formal.sv`` (capacity, one walk-done per
@@ -1320,8 +1322,8 @@ proved with it.
   because a word is read only after it is written. The invariants state the
   entry states against the walk and report bookkeeping, that every stored
   result is the walk's and an old one belongs to the page, and that a done
-  answer below the age limit is behind the broadcasts by exactly its age,
-  which equals the broadcasts the snoop has not yet applied.
+  or offered answer below the age limit is behind the broadcasts by exactly
+  its age, which equals the broadcasts the snoop has not yet applied.
 * Walker pool (``hs_walker_pool_stale_formal.sv``, 2 contexts, walk cache
   and G-stage TLB of 4 entries): both pages lie in one 2 MiB region and
   share the root, middle and last-level tables, and only the watched page's

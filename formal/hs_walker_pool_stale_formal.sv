@@ -281,7 +281,8 @@ module hs_walker_pool_stale_formal
 
   always_comb begin
     for (int k = 0; k < NUM_WALKERS; k++) begin
-      marked[k] = u_dut.overtaken_r[k] || u_dut.pend_any_r[k] || u_dut.pend_asid_r[k];
+      marked[k] = u_dut.overtaken_r[k] || u_dut.pend_any_r[k] || u_dut.pend_asid_r[k]
+                  || u_dut.pend_space_r[k];
       risk[k]   = open_r[k] && !open_new_r[k]
           && (open_line_r[k] ? open_addr_r[k][PA_W-1:6] == leaf_addr[PA_W-1:6] : open_addr_r[k] == leaf_addr);
       if ((u_dut.status_r[k] == STATUS_WAIT || u_dut.status_r[k] == STATUS_READY || u_dut.status_r[k] == STATUS_PIPE)

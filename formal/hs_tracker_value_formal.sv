@@ -236,7 +236,7 @@ module hs_tracker_value_formal
         end
         assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && u_dut.walk_req_entry_r == TRACKER_W'(entry)));
         assert ((u_dut.state_r[entry] == 3'd5) == (u_dut.answer_valid_r && u_dut.answer_entry_r == TRACKER_W'(entry)));
-        if (u_dut.state_r[entry] == 3'd2) assert (u_dut.walk_req_key_r == u_dut.key_r[entry]);
+        if (u_dut.state_r[entry] == 3'd2) assert (u_dut.u_walk_pick.o_key == u_dut.key_r[entry]);
       end
       assert ((u_dut.walk_pick_r & ~u_dut.queued) == '0 && (u_dut.walk_pick_r & (u_dut.walk_pick_r - 1'b1)) == '0);
       assert ((u_dut.free_pick_r & ~u_dut.free) == '0 && (u_dut.free_pick_r & (u_dut.free_pick_r - 1'b1)) == '0);

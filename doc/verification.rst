@@ -925,9 +925,8 @@ The contracts:
      - ``l2_bank-prove``
    * - ``hs_l2_bank``
      - When the tracker takes every miss at once and no broadcast comes, a
-       lookup leaves the bank within 8 cycles, and once the sweep after
-       reset is over the slot is never closed for more than 3 cycles in a
-       row.
+       lookup leaves the bank within 8 cycles, and from reset on the slot is
+       never closed for more than 3 cycles in a row.
      - ``l2_bank-bound``
    * - ``hs_miss_tracker``
      - An answer names only misses that wait for it, on its page, never a

@@ -244,8 +244,7 @@ module hs_l2_bank_formal
   end
 
   // PAST VALUES
-  // The sweep after reset reads every set in every other cycle, which is
-  // over after SETTLE cycles at this size.
+  // The covers start SETTLE cycles after reset
   localparam int unsigned SETTLE = 4 * SETS + 4;
 
   logic                                 miss_valid_q;
@@ -303,9 +302,9 @@ module hs_l2_bank_formal
             && rsp.result.xlate.level == LEVEL_4K && rsp.result.gpa == '0 && !rsp.result.implicit);
       end
       if (miss_hold_q) a_miss_hold : assert (miss_valid && miss == miss_payload_q);
-      // once the sweep after reset is over, a bank whose misses are taken
-      // at once is closed for at most CLOSED_RUN cycles in a row
-      if (BOUNDED && 32'(settle_r) == SETTLE) a_closed_run : assert (closed_r <= 3'(CLOSED_RUN));
+      // a bank whose misses are taken at once is closed for at most
+      // CLOSED_RUN cycles in a row
+      if (BOUNDED) a_closed_run : assert (closed_r <= 3'(CLOSED_RUN));
       if (miss_valid) begin
         a_miss_port : assert (32'(miss.port) < NUM_PORTS && state_r[miss.port[PORT_BITS-1:0]] == PORT_AT_BANK);
         a_miss_page : assert (miss.miss.vpn == page_vpn(page_r[miss.port[PORT_BITS-1:0]])

@@ -981,6 +981,7 @@ Environment of each new harness:
   0 of each VPN field, so of the eight pages two have leaves and six fault
   at some level. Memory is the table of the whole-block harness with one
   read open at a time, and the address and every beat may wait. Broadcasts
+  (SFENCE.VMA of every page or of one page, for every ASID or for ASID 0)
   wait for the acknowledge of the one before.
 * ``hs_miss_tracker`` for the value (2 banks, 2 entries, 2 pending slots, 4
   ports of 1 MSHR, 4 pages): banks hold a miss until taken and a port has at

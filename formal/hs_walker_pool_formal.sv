@@ -24,6 +24,7 @@ module hs_walker_pool_formal
     input logic                  i_beat_go,
     input logic                  i_inv_valid,
     input logic                  i_inv_has_addr,
+    input logic                  i_inv_has_asid,
     input logic [INDEX_BITS-1:0] i_inv_vpn
 );
 
@@ -197,8 +198,8 @@ module hs_walker_pool_formal
 
   // BROADCASTS
   // A broadcast waits for the acknowledge of the one before. SFENCE.VMA for
-  // every page or for one page. The table never changes, so a broadcast only
-  // empties the walk caches and restarts walks.
+  // every page or for one page, of every ASID or of ASID 0. The table never
+  // changes, so a broadcast only empties the walk caches and restarts walks.
   logic [EPOCH_W-1:0] epoch_r;
   logic               ack_owed_r;
 
@@ -207,6 +208,7 @@ module hs_walker_pool_formal
     inv.epoch          = epoch_r + 1'b1;
     inv.fence.kind     = FENCE_SFENCE_VMA;
     inv.fence.has_addr = i_inv_has_addr;
+    inv.fence.has_asid = i_inv_has_asid;
     inv.fence.addr     = 64'(full_vpn(i_inv_vpn)) << PAGE_OFFSET_W;
     if (!BROADCASTS || ack_owed_r) assume (!i_inv_valid);
   end

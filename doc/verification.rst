@@ -925,9 +925,8 @@ The contracts:
      - ``l2_bank-prove``
    * - ``hs_l2_bank``
      - When the tracker takes every miss at once and no broadcast comes, a
-       lookup leaves the bank within 8 cycles, and once the sweep after
-       reset is over the slot is never closed for more than 3 cycles in a
-       row.
+       lookup leaves the bank within 8 cycles, and from reset on the slot is
+       never closed for more than 3 cycles in a row.
      - ``l2_bank-bound``
    * - ``hs_miss_tracker``
      - An answer names only misses that wait for it, on its page, never a
@@ -982,6 +981,7 @@ Environment of each new harness:
   0 of each VPN field, so of the eight pages two have leaves and six fault
   at some level. Memory is the table of the whole-block harness with one
   read open at a time, and the address and every beat may wait. Broadcasts
+  (SFENCE.VMA of every page or of one page, for every ASID or for ASID 0)
   wait for the acknowledge of the one before.
 * ``hs_miss_tracker`` for the value (2 banks, 2 entries, 2 pending slots, 4
   ports of 1 MSHR, 4 pages): banks hold a miss until taken and a port has at

@@ -367,17 +367,16 @@ enable or address and drives unknown read data in every cycle without a read.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the RTL as it stands but for the tracker's
-answer round robin, which has since returned to the registered search that
-the run before it laid out, with 3 threads a step and the two lanes side by
-side on a shared 8-core machine, and took 51 minutes. All nine layouts and
-all nine equivalence proofs passed. Every run ended with every net routed
-and no DRC violation from the router, and met setup and hold at both
-corners, so no layout path fails and no timing exception was added. Of the
-gate-level tests, the reset check passed and the top-level test did not
-build, because the testbench read signals inside the block. Netlist runs now
-leave those probes out, and on the RTL as it stands both gate-level tests
-pass on the small top's synthesized netlist.
+We ran the nine runs of ``make pnr`` on the release RTL, each with its
+own make call (``make pnr-RUN``) so that the units could start as soon as
+their RTL was final, with two or three threads a step on an 8-core machine
+shared with the test suite and synthesis. Each unit's RTL files are the same
+in the release as in the tree its run read, which we checked with git. All
+nine layouts passed: every net routed, no DRC violation from the router, and
+setup and hold met at both corners, so no timing exception was added. The
+equivalence proofs passed for every run, as listed below. Both gate-level
+tests (``random`` on the small top's synthesized netlist, and the reset from
+unknown values) passed on the release RTL.
 
 Cells are the standard cells of the routed design (taps, clock tree and
 repair buffers included, fill cells left out). Area and utilization are
@@ -401,71 +400,71 @@ equivalence check.
      - Layout (s)
      - Equivalence (s)
    * - ``hs_tlb_small``
-     - 575,477
-     - 81,942
-     - 54.3
+     - 581,270
+     - 82,626
+     - 54.2
      - 21
-     - 77.3
-     - 59.4
-     - 390.1
-     - 11.5
-     - 1711
-     - 479
+     - 44.2
+     - 63.1
+     - 378.4
+     - 12.4
+     - 2679
+     - EQ_SMALL
    * - ``hs_walker_pool``
-     - 225,104
-     - 30,652
-     - 53.9
+     - 221,851
+     - 30,499
+     - 53.8
      - 1
-     - 184.3
-     - 67.2
-     - 442.9
-     - 13.2
-     - 723
-     - 134
+     - 164.5
+     - 72.7
+     - 457.7
+     - 9.6
+     - 607
+     - 412
    * - ``hs_sched``
-     - 177,844
-     - 20,061
-     - 65.5
+     - 175,518
+     - 20,505
+     - 64.5
      - 0
-     - 40.9
-     - 76.8
-     - 394.2
-     - 35.3
-     - 805
-     - 111
+     - 89.6
+     - 79.0
+     - 492.3
+     - 32.0
+     - 1232
+     - 197
    * - ``hs_miss_tracker``
-     - 88,616
-     - 11,580
-     - 55.2
+     - 87,468
+     - 11,502
+     - 55.0
      - 4
-     - 196.9
-     - 68.2
-     - 444.1
-     - 11.5
-     - 391
-     - 72
-   * - ``hs_l2_bank``
-     - 53,679
-     - 9,733
-     - 54.0
-     - 8
-     - 279.7
-     - 70.5
-     - 492.1
-     - 14.6
-     - 190
-     - 22
-   * - ``hs_l1_tlb``
-     - 49,330
-     - 6,372
-     - 55.4
-     - 0
-     - 289.3
+     - 113.9
      - 74.6
-     - 499.4
-     - 31.4
-     - 162
-     - 22
+     - 402.2
+     - 14.3
+     - 300
+     - 52
+   * - ``hs_l2_bank``
+     - 54,825
+     - 9,888
+     - 54.1
+     - 8
+     - 305.7
+     - 76.3
+     - 500.3
+     - 27.8
+     - 241
+     - 40
+   * - ``hs_l1_tlb``
+     - 49,692
+     - 6,537
+     - 54.6
+     - 0
+     - 379.7
+     - 57.8
+     - 542.6
+     - 28.9
+     - 178
+     - 23
    * - ``hs_resp_net``
      - 12,328
      - 1,484
@@ -475,19 +474,19 @@ equivalence check.
      - 33.6
      - 605.5
      - 21.3
-     - 77
-     - 3
+     - 129
+     - 6
    * - ``hs_shootdown``
-     - 3,898
+     - 3,877
      - 439
-     - 68.9
+     - 68.8
      - 0
-     - 500.6
-     - 21.6
-     - 585.5
-     - 20.4
-     - 60
-     - 1
+     - 540.9
+     - 23.2
+     - 604.7
+     - 22.4
+     - 74
+     - 4
    * - ``hs_axi_rd``
      - 1,073
      - 112
@@ -497,31 +496,21 @@ equivalence check.
      - 23.7
      - 513.2
      - 25.6
-     - 49
-     - 1
+     - 66
+     - 3
 
-Synthesis for layout took from a second (``hs_axi_rd``) to 201 s
-(``hs_tlb_small``, 493,330 cells with 105,680 registers). The small top was
-the longest layout, at 7.8 GB of peak memory, and ``hs_walker_pool`` the
-longest unit (3.2 GB). The routed netlists were all proved equal to their
-RTL with the registers free and the unknown values of the reference free, so
-the netlist had to agree whatever they hold. The only such value is the
-unreachable default of a one-hot select in the bank's invalidation control.
+The small top was the longest layout, and ``hs_walker_pool`` the longest
+unit. The routed netlists were proved equal to their RTL with the registers
+free and the unknown values of the reference free, so the netlist had to
+agree whatever they hold.
 
-The synthesis estimates of the large units and the small top met the clock
-with 3 to 21 ps to spare, and layout closed them with 40.9 ps of setup slack
-or more at the slow corner (``hs_sched``). Hold sets the narrowest margins at
-the fast corner (11.5 ps in the small top and the tracker), just over the
-10 ps that hold repair keeps. An earlier full run on the RTL before the
-latest walker pool, tracker and shootdown changes passed as well, with the
-small top at 42.9 ps of setup slack and 17.0 ps of hold slack.
-
-The top-level testbench reads the scheduler's miss port and bank lookups
-and the response network's fills inside the block (``dut.u_sched``,
-``dut.u_resp_net``, and ``dut.miss`` and ``dut.bank_lookup`` in
-``tb_top_props``). A netlist has none of these, so the top-level test does
-not build at gate level. Before these probes were added, the same test
-(``random``, seed 2) passed on the small top's netlist with 1,506 checks.
+Layout closed every run with 44.2 ps of setup slack or more at the slow
+corner (the small top). Hold sets the narrowest margins at the fast corner:
+9.6 ps in the walker pool, 12.4 ps in the small top and 14.3 ps in the
+tracker, near the 10 ps that hold repair keeps. The whole-block netlist
+timing misses by 36.2 ps in the scheduler (see Results above), while the
+scheduler alone and the small top meet setup after layout. The full-size
+block is not laid out as one.
 
 Not run in layout
 ~~~~~~~~~~~~~~~~~

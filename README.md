@@ -92,7 +92,7 @@ The tool flow and the tool behind each step are described in
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 42 (mean 19.7) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all met in the last run (nine layouts, nine equivalence proofs), on the RTL before the scheduler's aging cap and the L1 and walk-cache changes; not run on the current RTL | `make pnr` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps); PNR_EQ | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 100.0 % of branches, 185 of 185 covergroup bins | `make coverage` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
@@ -137,14 +137,19 @@ None of them returns a wrong or stale translation in simulation.
   fan-out before buffering, and the scheduler and bank meet setup at both
   corners in their layouts below. Units alone still miss on input-port
   paths at the block's port delays. Hold is not timed before layout.
-- Layout: {PNR}
+- Layout: every run of `make pnr` on the release RTL (the small top and
+  each unit alone) routed with no router DRC violation and met setup and
+  hold at both corners, but fast-corner hold margins are thin: 9.6 ps in
+  the walker pool, 12.4 ps in the small top and 14.3 ps in the tracker.
+  The runs were started one by one (`make pnr-RUN`) as each unit's RTL
+  became final, on a shared machine. EQ_LINE
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
   the small size. A unit alone takes the block's port delays, or 15 % of the
   period on inputs driven by a register of another unit.
-- The gate-level tests run on the small top's synthesized netlist, not on a
-  routed one, and the top-level test among them is `random`, because
+- The gate-level tests (both pass on the release RTL) run on the small
+  top's synthesized netlist, not on a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
 - The 64-cycle grant bound holds while every bank opens its slot at least

@@ -63,8 +63,8 @@ make lint        # Verilator -Wall and slang on the full and the formal size
 make test        # unit and top-level tests on fixed seeds, with the measurements
 make elab        # synthesis lint: latches, loops, undriven and multiply driven nets
 make mutants     # the mutant table (deliberate test bugs) against its tests
-make formal      # SymbiYosys proofs of the scheduler, response network,
-                 # tracker, shootdown engine, AXI read master and small block
+make formal      # SymbiYosys proofs of each unit, the unit contracts of the
+                 # three invariants and their composition, and small-block checks
 make coverage    # Verilator line and branch coverage of every testbench
 make model       # Murphi models of the invalidation protocol and the bank pipeline
 make synth       # full-size synthesis and timing (outside CI)

@@ -409,7 +409,7 @@ equivalence check.
      - 378.4
      - 12.4
      - 2679
-     - EQ_SMALL
+     - 329
    * - ``hs_walker_pool``
      - 221,851
      - 30,499

@@ -92,7 +92,7 @@ The tool flow and the tool behind each step are described in
 | HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 42 (mean 19.7) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps); PNR_EQ | `make pnr` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 35 of 41 in the last runs; `shootdown-bound` and `miss_tracker-prove` ran out of time beside layout and synthesis (both passed earlier this round), and `sched-bound`, `tlb-grant`, `walker_pool-prove` and `l1_tlb-mshrs` are listed known failures | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
@@ -143,7 +143,8 @@ None of them returns a wrong or stale translation in simulation.
   hold at both corners, but fast-corner hold margins are thin: 9.6 ps in
   the walker pool, 12.4 ps in the small top and 14.3 ps in the tracker.
   The runs were started one by one (`make pnr-RUN`) as each unit's RTL
-  became final, on a shared machine. EQ_LINE
+  became final, on a shared machine. All nine routed netlists were
+  proved equal to their RTL.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at

@@ -94,7 +94,7 @@ The tool flow and the tool behind each step are described in
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 35 of 41 in the last runs; `shootdown-bound` and `miss_tracker-prove` ran out of time beside layout and synthesis (both passed earlier this round), and `sched-bound`, `tlb-grant`, `walker_pool-prove` and `l1_tlb-mshrs` are listed known failures | `make formal` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 37 of 41 in the last runs; `sched-bound`, `tlb-grant`, `walker_pool-prove` and `l1_tlb-mshrs` are listed known failures | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
@@ -272,9 +272,9 @@ None of them returns a wrong or stale translation in simulation.
   current draws.
 - In the last full `make ci` run, with layout and synthesis running beside
   it, `formal:shootdown-bound` and `formal:miss_tracker-prove` gave no
-  result within the 600 s limit. Run with less beside them this round they
-  passed in 566 s and in 171 to 352 s, so both can miss the limit on a
-  loaded machine.
+  result within the 600 s limit. Run again on the release tree with less
+  beside them, they passed in 192 s and 280 s, so both can miss the limit
+  on a loaded machine.
 - The older top-level tests still draw their stimulus procedurally. The
   constrained-random scenario tests run on three seeds, and in Verilator a
   weighted choice is drawn through weight variables, so the draws are not

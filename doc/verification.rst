@@ -1543,18 +1543,21 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 100.0 % of lines and 100.0 % of branches in
-``rtl/``, from 66 of 67 runs, on the RTL before the tracker's split, the
-shared victim choice and the sweep of held sets. It has not been run on the
-current RTL or with the new tests. The run without data is
-the known failure ``sched:sweep``, which stops on the grant bound by design
-of the case. Four files have no point: the two packages,
+``make coverage`` measured 100.0 % of lines and 99.8 % of branches (936 of
+938) in ``rtl/`` on the release RTL, from 72 of 74 runs, in the last full
+``make ci``. The runs without data are the known failures ``sched:sweep``,
+which stops on the grant bound by design of the case, and
+``miss_tracker:coalesce_race``. The two branch arms never taken are the
+hold arm of ``hs_l1_copy``, whose free-slot copy loads in every cycle, and
+one arm of the kept-line compare in ``hs_victim_choice``. Four files have no point: the two packages,
 ``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
 and instances.
 
 The top-level covergroups, with the corner-case covergroups
 (``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
-``cg_burst``), have 185 bins, and the run hit all of them. One of them, an
+``cg_burst``), have 185 bins. The release run hit 184 of them. The empty
+bin is a guest 512 GiB page over a host 1 GiB page (``cg_answer.cp_levels``),
+which the random draws reached in the run before and not in this one. One of them, an
 HLVX lookup answered with an access fault on the final G-stage read, was
 empty in the run before, because no test aimed at it and the random tests
 reached it or not by chance. ``access_fault_final`` now sends an HLVX

@@ -21,10 +21,10 @@ bound: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
-mshrs: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G MSHRS=2
-bound: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G BOUNDED=1
-cover: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
+prove: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
+mshrs: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G MSHRS=2
+bound: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G BOUNDED=1
+cover: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
 prep -top hs_l1_tlb_formal
 memory_map
 setundef -zero -init
@@ -34,7 +34,7 @@ rtl/hs_pkg.sv
 rtl/hs_first_one.sv
 rtl/hs_first_index.sv
 rtl/hs_onehot_index.sv
-rtl/hs_l1_cover.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_history.sv

@@ -18,9 +18,9 @@ bound: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
-bound: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal -G BOUNDED=1
-cover: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
+prove: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_fence_cover.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
+bound: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_fence_cover.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal -G BOUNDED=1
+cover: read_slang hs_pkg.sv hs_ram_1p.sv hs_first_one.sv hs_onehot_index.sv hs_l2_entry_match.sv hs_fence_cover.sv hs_l2_inv_ctrl.sv hs_l2_miss_queue.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_bank.sv hs_l2_bank_formal.sv --top hs_l2_bank_formal
 prep -top hs_l2_bank_formal
 memory_map
 setundef -zero -init
@@ -31,7 +31,7 @@ rtl/hs_ram_1p.sv
 rtl/hs_first_one.sv
 rtl/hs_onehot_index.sv
 rtl/hs_l2_entry_match.sv
-rtl/hs_l2_fence_match.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l2_inv_ctrl.sv
 rtl/hs_l2_miss_queue.sv
 rtl/hs_l2_plru.sv

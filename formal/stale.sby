@@ -48,11 +48,11 @@ compose: smtbmc yices
 compose_cover: smtbmc yices
 
 [script]
-l1_model: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_l1_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_stale_formal.sv --top hs_l1_stale_formal
+l1_model: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_stale_formal.sv --top hs_l1_stale_formal
 l1_model: prep -top hs_l1_stale_formal
-bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv hs_l2_entry_match.sv hs_l2_fence_match.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_miss_queue.sv hs_l2_inv_ctrl.sv hs_l2_bank.sv hs_l2_bank_stale_formal.sv --top hs_l2_bank_stale_formal
+bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv hs_l2_entry_match.sv hs_fence_cover.sv hs_l2_plru.sv hs_l2_superpages.sv hs_l2_miss_queue.sv hs_l2_inv_ctrl.sv hs_l2_bank.sv hs_l2_bank_stale_formal.sv --top hs_l2_bank_stale_formal
 bank_model: prep -top hs_l2_bank_stale_formal
-tracker_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_tracker_answer_age.sv hs_tracker_walk_pick.sv hs_miss_tracker.sv hs_miss_tracker_stale_formal.sv --top hs_miss_tracker_stale_formal
+tracker_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_fence_cover.sv hs_tracker_snoop.sv hs_tracker_answer_age.sv hs_tracker_walk_pick.sv hs_miss_tracker.sv hs_miss_tracker_stale_formal.sv --top hs_miss_tracker_stale_formal
 tracker_model: prep -top hs_miss_tracker_stale_formal
 walker_model: read_slang hs_pkg.sv hs_walk_pkg.sv hs_ram_1p.sv hs_ram_2p.sv hs_first_index.sv hs_onehot_index.sv hs_walk_arbiter.sv hs_walk_pte_check.sv hs_walk_snoop.sv hs_walk_step.sv hs_pwc_plru.sv hs_victim_choice.sv hs_pwc.sv hs_gtlb.sv hs_walker_pool.sv hs_walker_pool_stale_formal.sv --top hs_walker_pool_stale_formal
 walker_model: prep -top hs_walker_pool_stale_formal
@@ -74,14 +74,13 @@ rtl/hs_gtlb.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_copy.sv
-rtl/hs_l1_cover.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l1_history.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_tlb.sv
 rtl/hs_l2_bank.sv
 rtl/hs_l2_entry_match.sv
-rtl/hs_l2_fence_match.sv
 rtl/hs_l2_inv_ctrl.sv
 rtl/hs_l2_miss_queue.sv
 rtl/hs_l2_plru.sv

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_l2_fence_match.sv hs_tracker_snoop.sv hs_tracker_walk_pick.sv hs_tracker_answer_age.sv hs_miss_tracker.sv hs_tracker_value_formal.sv --top hs_tracker_value_formal
+read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_fence_cover.sv hs_tracker_snoop.sv hs_tracker_walk_pick.sv hs_tracker_answer_age.sv hs_miss_tracker.sv hs_tracker_value_formal.sv --top hs_tracker_value_formal
 prep -top hs_tracker_value_formal
 memory_map
 setundef -zero -init
@@ -26,7 +26,7 @@ rtl/hs_ram_2p.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv
-rtl/hs_l2_fence_match.sv
+rtl/hs_fence_cover.sv
 rtl/hs_tracker_snoop.sv
 rtl/hs_tracker_walk_pick.sv
 rtl/hs_tracker_answer_age.sv

@@ -16,6 +16,10 @@ module hs_l1_answer
   logic [PPN_W-1:0] low_mask;
   logic [GPA_W-1:0] access_gpa;
 
+  // Where a fault stopped matters only to fence coverage
+  logic unused_fault_stop;
+  assign unused_fault_stop = ^{i_result.fault_g_stage, i_result.fault_level};
+
   assign low_mask   = PPN_W'(~level_vpn_mask(i_result.xlate.level));
   assign access_gpa = {i_result.gpa[GPA_W-1:PAGE_OFFSET_W], i_offset};
 

@@ -76,7 +76,7 @@ module hs_l1_array
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_cover
 
-    hs_l1_cover u_cover (
+    hs_fence_cover u_cover (
         .i_fence      (i_inv_fence),
         .i_vpn        (tag_r[entry].vpn),
         .i_v          (tag_r[entry].v),
@@ -85,11 +85,13 @@ module hs_l1_array
         .i_level      (xlate_r[entry].level),
         .i_guest_level(xlate_r[entry].guest_level),
         .i_global     (xlate_r[entry].is_global),
+        .i_fault      (1'b0),
+        .i_fault_level(LEVEL_4K),
         .o_covered    (hit[entry])
     );
   end
 
-  hs_l1_cover u_install_cover (
+  hs_fence_cover u_install_cover (
       .i_fence      (i_inv_fence),
       .i_vpn        (i_install_tag.vpn),
       .i_v          (i_install_tag.v),
@@ -98,6 +100,8 @@ module hs_l1_array
       .i_level      (i_install_xlate.level),
       .i_guest_level(i_install_xlate.guest_level),
       .i_global     (i_install_xlate.is_global),
+      .i_fault      (1'b0),
+      .i_fault_level(LEVEL_4K),
       .o_covered    (install_hit)
   );
 

@@ -92,7 +92,7 @@ module hs_l1_history
       logic                  context_covered;
 
       for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
-        hs_l1_cover u_translation (
+        hs_fence_cover u_translation (
             .i_fence      (history_fence_r[slot]),
             .i_vpn        (i_vpn[mshr]),
             .i_v          (i_ctx[mshr].v),
@@ -101,11 +101,13 @@ module hs_l1_history
             .i_level      (level_e'(level)),
             .i_guest_level(level_e'(level)),
             .i_global     (i_fill_global),
+            .i_fault      (1'b0),
+            .i_fault_level(LEVEL_4K),
             .o_covered    (level_covered[level])
         );
       end
 
-      hs_l1_cover u_context (
+      hs_fence_cover u_context (
           .i_fence      (history_context[slot]),
           .i_vpn        (i_vpn[mshr]),
           .i_v          (i_ctx[mshr].v),
@@ -114,6 +116,8 @@ module hs_l1_history
           .i_level      (LEVEL_4K),
           .i_guest_level(LEVEL_4K),
           .i_global     (1'b0),
+          .i_fault      (1'b0),
+          .i_fault_level(LEVEL_4K),
           .o_covered    (context_covered)
       );
 

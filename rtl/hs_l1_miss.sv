@@ -451,7 +451,7 @@ module hs_l1_miss
 
   // Held keys are normalized, so ASID and VMID are already zero where unused.
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_cover
-    hs_l1_cover u_cover (
+    hs_fence_cover u_cover (
         .i_fence      (last_fence),
         .i_vpn        (vpn_r[mshr]),
         .i_v          (ctx_r[mshr].v),
@@ -460,6 +460,8 @@ module hs_l1_miss
         .i_level      (result_r[mshr].xlate.level),
         .i_guest_level(result_r[mshr].xlate.guest_level),
         .i_global     (result_r[mshr].xlate.is_global),
+        .i_fault      (1'b0),
+        .i_fault_level(LEVEL_4K),
         .o_covered    (held_covered[mshr])
     );
   end
@@ -736,7 +738,7 @@ module hs_l1_miss
   // it, so its install is checked when the broadcast is applied.
   logic install_covered;
 
-  hs_l1_cover u_install_cover (
+  hs_fence_cover u_install_cover (
       .i_fence      (last_fence),
       .i_vpn        (install_tag_r.vpn),
       .i_v          (install_tag_r.v),
@@ -745,6 +747,8 @@ module hs_l1_miss
       .i_level      (install_xlate_r.level),
       .i_guest_level(install_xlate_r.guest_level),
       .i_global     (install_xlate_r.is_global),
+      .i_fault      (1'b0),
+      .i_fault_level(LEVEL_4K),
       .o_covered    (install_covered)
   );
 

@@ -401,7 +401,7 @@ module hs_l2_bank
       .o_match (way_match[way])
     );
 
-    hs_l2_fence_match u_fence_match (
+    hs_fence_cover u_fence_match (
       .i_fence      (inv_fence),
       .i_vpn        (way_tag[way].vpn),
       .i_v          (way_tag[way].v),
@@ -410,6 +410,8 @@ module hs_l2_bank
       .i_level      (LEVEL_4K),
       .i_guest_level(way_entry[way].guest_level),
       .i_global     (way_entry[way].is_global),
+      .i_fault      (1'b0),
+      .i_fault_level(LEVEL_4K),
       .o_covered    (way_fence[way])
     );
   end

@@ -1,7 +1,7 @@
 // Invalidation control of one L2 bank: epoch, cleanup, set reads, acknowledge and fill history.
 module hs_l2_inv_ctrl
   import hs_pkg::EPOCH_W, hs_pkg::PAGE_OFFSET_W, hs_pkg::inv_t, hs_pkg::fence_t;
-  import hs_pkg::VPN_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::level_e;
+  import hs_pkg::VPN_W, hs_pkg::ASID_W, hs_pkg::VMID_W, hs_pkg::level_e, hs_pkg::LEVEL_4K;
   import hs_pkg::ANSWER_AGE_W, hs_pkg::ANSWER_AGE_LIMIT;
   import hs_pkg::FENCE_SFENCE_VMA, hs_pkg::FENCE_HFENCE_VVMA, hs_pkg::FENCE_HFENCE_GVMA;
 #(
@@ -318,7 +318,7 @@ module hs_l2_inv_ctrl
       history_fence[slot].has_addr = slot_fence.has_addr && !i_fill_fault;
     end
 
-    hs_l2_fence_match u_fence_match (
+    hs_fence_cover u_fence_match (
       .i_fence      (history_fence[slot]),
       .i_vpn        (i_fill_vpn),
       .i_v          (i_fill_v),
@@ -327,6 +327,8 @@ module hs_l2_inv_ctrl
       .i_level      (i_fill_level),
       .i_guest_level(i_fill_guest_level),
       .i_global     (fill_global),
+      .i_fault      (1'b0),
+      .i_fault_level(LEVEL_4K),
       .o_covered    (history_covered[slot])
     );
   end
@@ -375,7 +377,7 @@ module hs_l2_inv_ctrl
 
   assign check_global = i_check_global && !i_check_fault;
 
-  hs_l2_fence_match u_check_match (
+  hs_fence_cover u_check_match (
     .i_fence      (check_fence),
     .i_vpn        (i_check_vpn),
     .i_v          (i_check_v),
@@ -384,6 +386,8 @@ module hs_l2_inv_ctrl
     .i_level      (i_check_level),
     .i_guest_level(i_check_guest_level),
     .i_global     (check_global),
+    .i_fault      (1'b0),
+    .i_fault_level(LEVEL_4K),
     .o_covered    (check_covered)
   );
 

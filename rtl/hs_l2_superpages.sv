@@ -81,7 +81,7 @@ module hs_l2_superpages
       .o_match (fill_match[entry])
     );
 
-    hs_l2_fence_match u_fence_match (
+    hs_fence_cover u_fence_match (
       .i_fence      (i_inv_new_fence),
       .i_vpn        (tags_r[entry].vpn),
       .i_v          (tags_r[entry].v),
@@ -90,6 +90,8 @@ module hs_l2_superpages
       .i_level      (xlates_r[entry].level),
       .i_guest_level(xlates_r[entry].guest_level),
       .i_global     (xlates_r[entry].is_global),
+      .i_fault      (1'b0),
+      .i_fault_level(LEVEL_4K),
       .o_covered    (covered_nxt[entry])
     );
   end

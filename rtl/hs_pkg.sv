@@ -132,6 +132,8 @@ package hs_pkg;
 
   typedef struct packed {
     fault_e           fault;
+    logic             fault_g_stage;  // the walk stopped on a G-stage PTE
+    level_e           fault_level;    // where the walk stopped, see cover_level
     logic             implicit;
     logic             s1_perm_valid;  // first-stage leaf permissions valid beside a fault
     logic [GPA_W-1:0] gpa;            // 4 KiB guest page, or the faulting address
@@ -284,6 +286,18 @@ package hs_pkg;
     mask = '1;
     mask = mask << (LEVEL_VPN_W * level);
     return mask;
+  endfunction
+
+  // Size at which a fence address is compared. A V=1 translation is compared at
+  // its guest leaf size, so every piece of a guest superpage goes with one
+  // fence. A fault is compared at the region that its stopping PTE maps,
+  // because software can turn that PTE into a leaf of that size.
+  function automatic level_e cover_level(logic v, level_e level, level_e guest_level, logic fault,
+                                         level_e fault_level);
+    if (fault) begin
+      return fault_level;
+    end
+    return v ? guest_level : level;
   endfunction
 
 endpackage

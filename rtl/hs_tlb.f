@@ -5,7 +5,7 @@ rtl/hs_ram_2p.sv
 rtl/hs_first_one.sv
 rtl/hs_first_index.sv
 rtl/hs_onehot_index.sv
-rtl/hs_l1_cover.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l1_perm.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_answer.sv
@@ -18,7 +18,6 @@ rtl/hs_sched_rank.sv
 rtl/hs_sched_resolve.sv
 rtl/hs_sched.sv
 rtl/hs_l2_entry_match.sv
-rtl/hs_l2_fence_match.sv
 rtl/hs_l2_inv_ctrl.sv
 rtl/hs_l2_miss_queue.sv
 rtl/hs_l2_plru.sv

@@ -1,7 +1,7 @@
 // Broadcast snoop of the walk answers held in the miss tracker.
 module hs_tracker_snoop
   import hs_pkg::EPOCH_W, hs_pkg::FAULT_NONE, hs_pkg::level_e, hs_pkg::entry_tag_t;
-  import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::walk_done_t;
+  import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::walk_done_t, hs_pkg::LEVEL_4K;
 #(
     parameter int unsigned ENTRIES = 32
 ) (
@@ -81,7 +81,7 @@ module hs_tracker_snoop
       fence.has_addr = inv_r.fence.has_addr && !fault_r[entry];
     end
 
-    hs_l2_fence_match u_fence_match (
+    hs_fence_cover u_fence_match (
         .i_fence      (fence),
         .i_vpn        (i_tag[entry].vpn),
         .i_v          (i_tag[entry].v),
@@ -90,6 +90,8 @@ module hs_tracker_snoop
         .i_level      (level_r[entry]),
         .i_guest_level(guest_level_r[entry]),
         .i_global     (global_r[entry] && !fault_r[entry]),
+        .i_fault      (1'b0),
+        .i_fault_level(LEVEL_4K),
         .o_covered    (covered[entry])
     );
   end

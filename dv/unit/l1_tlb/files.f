@@ -3,7 +3,7 @@ rtl/hs_first_one.sv
 rtl/hs_first_index.sv
 rtl/hs_onehot_index.sv
 rtl/hs_l1_perm.sv
-rtl/hs_l1_cover.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l1_answer.sv
 rtl/hs_l1_array.sv
 rtl/hs_l1_history.sv

@@ -4,7 +4,7 @@ rtl/hs_first_index.sv
 rtl/hs_first_one.sv
 rtl/hs_onehot_index.sv
 rtl/hs_l2_entry_match.sv
-rtl/hs_l2_fence_match.sv
+rtl/hs_fence_cover.sv
 rtl/hs_l2_miss_queue.sv
 rtl/hs_l2_superpages.sv
 rtl/hs_l2_inv_ctrl.sv

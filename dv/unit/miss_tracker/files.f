@@ -5,7 +5,7 @@ rtl/hs_onehot_index.sv
 rtl/hs_tracker_rr.sv
 rtl/hs_tracker_age.sv
 rtl/hs_tracker_pending.sv
-rtl/hs_l2_fence_match.sv
+rtl/hs_fence_cover.sv
 rtl/hs_tracker_snoop.sv
 rtl/hs_tracker_answer_age.sv
 rtl/hs_tracker_walk_pick.sv

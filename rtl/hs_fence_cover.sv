@@ -1,5 +1,5 @@
-// Whether an invalidation covers one cached translation.
-module hs_l1_cover
+// Whether an invalidation covers one translation or fault.
+module hs_fence_cover
   import hs_pkg::*;
 (
     input  fence_t              i_fence,
@@ -10,6 +10,8 @@ module hs_l1_cover
     input  level_e              i_level,
     input  level_e              i_guest_level,
     input  logic                i_global,
+    input  logic                i_fault,
+    input  level_e              i_fault_level,
     output logic                o_covered
 );
 
@@ -22,14 +24,14 @@ module hs_l1_cover
   logic               asid_hit;
   logic               vmid_hit;
 
-  // A guest superpage splits into smaller combined entries, so V=1 entries
-  // compare the address at the guest leaf size to drop every piece.
-  assign compare_level = i_v ? i_guest_level : i_level;
+  // A fault is never global, whatever its stopping PTE says
+  assign compare_level = cover_level(i_v, i_level, i_guest_level, i_fault, i_fault_level);
   assign fence_vpn     = i_fence.addr[VPN_MSB:VPN_LSB];
   assign addr_hit      = ((fence_vpn ^ i_vpn) & level_vpn_mask(compare_level)) == '0;
-  assign asid_hit      = !i_global && (i_fence.asid == i_asid);
+  assign asid_hit      = (!i_global || i_fault) && (i_fence.asid == i_asid);
   assign vmid_hit      = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
 
+  // An unknown kind covers everything, which is always safe
   always_comb begin
     case (i_fence.kind)
       FENCE_SFENCE_VMA: begin

@@ -21,6 +21,7 @@ module hs_l1_history
     input  logic   [ MSHR_W-1:0] i_fill_mshr,
     input  logic   [EPOCH_W-1:0] i_fill_epoch,
     input  fault_e               i_fill_fault,
+    input  level_e               i_fill_fault_level,
     input  level_e               i_fill_level,
     input  level_e               i_fill_guest_level,
     input  logic                 i_fill_global,
@@ -63,36 +64,30 @@ module hs_l1_history
   // A fill in the arrival cycle is judged by the history before the arriving
   // broadcast, which reaches its entry and its held answers when it is
   // applied in the next cycle.
-  logic   [EPOCH_W-1:0] age;
-  fence_t [HISTORY-1:0] history_context;  // the same fences without their address
+  logic [EPOCH_W-1:0] age;
+  logic               fill_fault;
 
-  assign age = epoch_r - i_fill_epoch;
-
-  always_comb begin
-    for (int slot = 0; slot < HISTORY; slot++) begin
-      history_context[slot]          = history_fence_r[slot];
-      history_context[slot].has_addr = 1'b0;
-    end
-  end
+  assign age        = epoch_r - i_fill_epoch;
+  assign fill_fault = i_fill_fault != FAULT_NONE;
 
   // COVERAGE PER MSHR
   // Every MSHR and history entry is compared at each size from registers, so
-  // the fill's size and MSHR number only select among the results. A V=1
-  // translation is compared at its guest leaf size. A fault is covered by
-  // every fence of its context.
+  // the fill's size and MSHR number only select among the results. A fault
+  // is selected at the size of its stopping PTE. The fault flag reaches the
+  // compares only beside the global flag, where it clears the global match.
   logic [MSHRS-1:0][HISTORY-1:0] safe;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
     level_e compare_level;
 
-    assign compare_level = i_ctx[mshr].v ? i_fill_guest_level : i_fill_level;
+    assign compare_level = cover_level(i_ctx[mshr].v, i_fill_level, i_fill_guest_level, fill_fault,
+                                       i_fill_fault_level);
 
     for (genvar slot = 0; slot < HISTORY; slot++) begin : g_slot
       logic [NUM_LEVELS-1:0] level_covered;
-      logic                  context_covered;
 
       for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
-        hs_fence_cover u_translation (
+        hs_fence_cover u_cover (
             .i_fence      (history_fence_r[slot]),
             .i_vpn        (i_vpn[mshr]),
             .i_v          (i_ctx[mshr].v),
@@ -101,28 +96,13 @@ module hs_l1_history
             .i_level      (level_e'(level)),
             .i_guest_level(level_e'(level)),
             .i_global     (i_fill_global),
-            .i_fault      (1'b0),
-            .i_fault_level(LEVEL_4K),
+            .i_fault      (fill_fault),
+            .i_fault_level(level_e'(level)),
             .o_covered    (level_covered[level])
         );
       end
 
-      hs_fence_cover u_context (
-          .i_fence      (history_context[slot]),
-          .i_vpn        (i_vpn[mshr]),
-          .i_v          (i_ctx[mshr].v),
-          .i_asid       (i_ctx[mshr].asid),
-          .i_vmid       (i_ctx[mshr].vmid),
-          .i_level      (LEVEL_4K),
-          .i_guest_level(LEVEL_4K),
-          .i_global     (1'b0),
-          .i_fault      (1'b0),
-          .i_fault_level(LEVEL_4K),
-          .o_covered    (context_covered)
-      );
-
-      assign safe[mshr][slot] = history_valid_r[slot] &&
-          !((i_fill_fault == FAULT_NONE) ? level_covered[compare_level] : context_covered);
+      assign safe[mshr][slot] = history_valid_r[slot] && !level_covered[compare_level];
     end
   end
 

@@ -218,6 +218,7 @@ module hs_l1_miss
       .i_fill_mshr       (i_fill.mshr),
       .i_fill_epoch      (i_fill.epoch),
       .i_fill_fault      (i_fill.result.fault),
+      .i_fill_fault_level(i_fill.result.fault_level),
       .i_fill_level      (i_fill.result.xlate.level),
       .i_fill_guest_level(i_fill.result.xlate.guest_level),
       .i_fill_global     (i_fill.result.xlate.is_global),
@@ -444,9 +445,9 @@ module hs_l1_miss
   end
 
   // INVALIDATION OF HELD FILLS
-  // A held translation that the invalidation covers, and any held fault, is
-  // asked for again, so that nothing older than the fence leaves after the
-  // acknowledge.
+  // A held answer that the invalidation covers is asked for again, so that
+  // nothing older than the fence leaves after the acknowledge. A held fault
+  // is covered through the region of its stopping PTE.
   logic [MSHRS-1:0] held_covered;
 
   // Held keys are normalized, so ASID and VMID are already zero where unused.
@@ -460,8 +461,8 @@ module hs_l1_miss
         .i_level      (result_r[mshr].xlate.level),
         .i_guest_level(result_r[mshr].xlate.guest_level),
         .i_global     (result_r[mshr].xlate.is_global),
-        .i_fault      (1'b0),
-        .i_fault_level(LEVEL_4K),
+        .i_fault      (result_r[mshr].fault != FAULT_NONE),
+        .i_fault_level(result_r[mshr].fault_level),
         .o_covered    (held_covered[mshr])
     );
   end
@@ -591,7 +592,7 @@ module hs_l1_miss
         end
 
         MSHR_DRAIN: begin
-          if (i_inv_valid && ((result_r[mshr].fault != FAULT_NONE) || held_covered[mshr])) begin
+          if (i_inv_valid && held_covered[mshr]) begin
             state_nxt[mshr]   = MSHR_SEND;
             refetch_nxt[mshr] = refetch_r[mshr] || mshr_flagged[mshr];
             flag_clear[mshr]  = 1'b1;
@@ -735,7 +736,8 @@ module hs_l1_miss
   end
 
   // A fill kept in the arrival cycle of a broadcast was not judged against
-  // it, so its install is checked when the broadcast is applied.
+  // it, so its install is checked when the broadcast is applied. A fault is
+  // never installed, so the compare takes no fault.
   logic install_covered;
 
   hs_fence_cover u_install_cover (

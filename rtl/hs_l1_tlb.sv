@@ -49,8 +49,8 @@ module hs_l1_tlb
   // INVALIDATION
   // The broadcast is compared in its arrival cycle and applied in the next:
   // entries and the install of that cycle are cleared, the lookup stage
-  // filters its hit, and held fills that it covers, and held faults, are
-  // asked for again. The acknowledge follows one cycle later.
+  // filters its hit, and held fills that it covers are asked for again. The
+  // acknowledge follows one cycle later.
   logic inv_valid_r;
   logic ack_r;
 

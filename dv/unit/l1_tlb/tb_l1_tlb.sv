@@ -81,6 +81,7 @@ module tb_l1_tlb
   // TRANSLATION MODEL
   typedef struct packed {
     fault_e           fault;
+    level_e           fault_level;  // level of the PTE where the walk stopped
     logic             implicit;
     logic             s1_perm_valid;
     logic [GPA_W-1:0] pte_gpa;
@@ -114,6 +115,7 @@ module tb_l1_tlb
   ctx_t    contexts[NUM_CTX];
   region_c regions[$];
   int      context_regions[NUM_CTX][$];
+  int      force_fault_level;  // stopping level of an unmapped page's fault, -1 random
 
   function automatic logic [VPN_W-1:0] size_mask(level_e level);
     logic [VPN_W-1:0] mask;
@@ -171,6 +173,13 @@ module tb_l1_tlb
     if (pick < 75 || highest == LEVEL_2M) return LEVEL_2M;
     if (pick < 92 || highest == LEVEL_1G) return LEVEL_1G;
     return LEVEL_512G;
+  endfunction
+
+  // A faulting region's stopping PTE maps no less than the region, because a
+  // fence anywhere in the region changes all of it.
+  function automatic level_e random_level_between(level_e lowest, level_e highest);
+    if (highest <= lowest) return lowest;
+    return level_e'(int'(lowest) + random_below(int'(highest) - int'(lowest) + 1));
   endfunction
 
   // A random page number that a context can reach, aligned to the given size.
@@ -237,6 +246,8 @@ module tb_l1_tlb
         content.implicit = (content.fault == FAULT_GUEST_PAGE) && chance(50);
         content.s1_perm_valid = (content.fault != FAULT_PAGE) && !content.implicit && chance(60);
       end
+      content.fault_level = random_level_between(region.guest_level,
+                                                 top_level(region.vs_bare ? region.g_mode : region.s1_mode));
     end
     return content;
   endfunction
@@ -463,6 +474,10 @@ module tb_l1_tlb
     result = {$urandom, $urandom, $urandom, $urandom};
     if (index < 0) begin
       result.fault         = (ctx.s1_mode == MODE_BARE) ? FAULT_GUEST_PAGE : FAULT_PAGE;
+      result.fault_g_stage = ctx.s1_mode == MODE_BARE;
+      result.fault_level   = (force_fault_level >= 0) ? level_e'(force_fault_level) :
+                             random_level_between(LEVEL_4K, top_level((ctx.s1_mode == MODE_BARE) ?
+                                                                      ctx.g_mode : ctx.s1_mode));
       result.implicit      = 1'b0;
       result.s1_perm_valid = 1'b0;
       result.gpa           = {vpn, 12'h000};
@@ -475,6 +490,8 @@ module tb_l1_tlb
     result.implicit      = content.implicit;
     result.s1_perm_valid = content.s1_perm_valid;
     if (content.fault != FAULT_NONE) begin
+      result.fault_level   = content.fault_level;
+      result.fault_g_stage = content.fault == FAULT_GUEST_PAGE;
       result.gpa = content.implicit ? content.pte_gpa : {gpa_page, 12'h000};
       result.xlate.s1_perm = content.s1_perm;
       return result;
@@ -576,6 +593,7 @@ module tb_l1_tlb
     entry_tag_t       tag;          // context of the miss, VPN zero
     logic             is_global;
     logic             fault;
+    level_e           fault_level;  // size of the region that a fault stands for
     bit               covered;      // by a broadcast not yet acknowledged
   } held_t;
 
@@ -601,9 +619,10 @@ module tb_l1_tlb
       if (!fence.has_vmid || fence.vmid != entry.tag.vmid || (entry.tag.vs_bare && !removing)) return 0;
     end
     if (fence.has_asid && (entry.is_global || fence.asid != entry.tag.asid)) return 0;
-    // a fault is covered by every fence of its context, an address fence by the guest leaf
-    if (fence.has_addr && !entry.fault &&
-        ((vpn_of(fence.addr) ^ entry.vpn) & size_mask(entry.guest_level)) != '0) begin
+    // an address fence covers a translation by its guest leaf, a fault by the region of its stopping PTE
+    if (fence.has_addr &&
+        ((vpn_of(fence.addr) ^ entry.vpn) & size_mask(entry.fault ? entry.fault_level : entry.guest_level))
+        != '0) begin
       return 0;
     end
     return 1;
@@ -631,6 +650,7 @@ module tb_l1_tlb
     entry.level       = entry.fault ? LEVEL_4K : arrived.result.xlate.level;
     entry.guest_level = entry.fault ? LEVEL_4K : arrived.result.xlate.guest_level;
     entry.is_global   = !entry.fault && arrived.result.xlate.is_global;
+    entry.fault_level = arrived.result.fault_level;
     entry.vpn         = fill_miss.vpn & size_mask(entry.level);
     entry.tag         = ctx_tag(fill_miss.ctx, '0);
     entry.covered     = 0;
@@ -643,7 +663,7 @@ module tb_l1_tlb
       for (int index = 0; index < held[region].size(); index++) begin
         if (!held[region][index].covered && held[region][index].version == entry.version &&
             held[region][index].vpn == entry.vpn && held[region][index].level == entry.level &&
-            held[region][index].tag == entry.tag) begin
+            held[region][index].tag == entry.tag && held[region][index].fault_level == entry.fault_level) begin
           return;
         end
       end
@@ -1774,8 +1794,10 @@ module tb_l1_tlb
     history_case("guest page, GVMA of another VMID", guest,
                  '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, other_vmid)}, 1);
     history_case("guest page, SFENCE", guest, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 0, 0, 0, 0)}, 1);
-    history_case("fault, address of another page", fault,
-                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0)}, 0);
+    force_fault_level = LEVEL_4K;
+    history_case("4 KiB fault, address of another page", fault,
+                 '{make_fence(FENCE_SFENCE_VMA, 1, away, 1, asid, 0, 0)}, 1);
+    force_fault_level = -1;
     history_case("fault, other ASID", fault, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
     history_case("fault, guest fence", fault, '{make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, vmid)}, 1);
 
@@ -1801,6 +1823,137 @@ module tb_l1_tlb
     random_stale = stale_before;
   endtask
 
+  // FAULT REGION CASES
+  // A fault stands for the region that its stopping PTE maps. An older fault
+  // answer is dropped after an address fence inside that region or a fence of
+  // its address space without address, and kept after an address fence of a
+  // page outside the region. The expected outcome is the content model's.
+  function automatic held_t fault_entry(lookup_req_t request, level_e level);
+    held_t entry;
+    entry             = '{default: '0};
+    entry.version     = 0;
+    entry.fault       = 1'b1;
+    entry.fault_level = level;
+    entry.vpn         = vpn_of(request.vaddr);
+    entry.tag         = ctx_tag(ctx_normalize(request.ctx), '0);
+    return entry;
+  endfunction
+
+  // An address inside the region of the given level, on another page where
+  // the region has more than one, or on a page just outside it.
+  function automatic logic [XLEN-1:0] region_address(lookup_req_t request, level_e level, bit in_region);
+    logic [VPN_W-1:0] vpn;
+    int unsigned      flip;
+    vpn = vpn_of(request.vaddr);
+    if (in_region) begin
+      if (level != LEVEL_4K) vpn[random_below(LEVEL_VPN_W * int'(level))] ^= 1'b1;
+    end else begin
+      flip = LEVEL_VPN_W * int'(level) + random_below(LEVEL_VPN_W);
+      vpn[flip] ^= 1'b1;
+    end
+    return vaddr_of(request.ctx, vpn, 12'($urandom));
+  endfunction
+
+  function automatic fence_t fault_fence(lookup_req_t request, bit has_addr, logic [XLEN-1:0] addr);
+    if (request.ctx.v) begin
+      return make_fence(FENCE_HFENCE_VVMA, has_addr, addr, 1, request.ctx.asid, 1, request.ctx.vmid);
+    end
+    return make_fence(FENCE_SFENCE_VMA, has_addr, addr, 1, request.ctx.asid, 0, 0);
+  endfunction
+
+  int unsigned fault_region_cases;
+
+  task automatic fault_region_case(string label, lookup_req_t request, level_e level, fence_t fence,
+                                   bit intended_keep);
+    bit expect_keep;
+    expect_keep = !held_covered(fence, fault_entry(request, level), 0);
+    check(expect_keep == intended_keep,
+          $sformatf("fault region case %s: the model %s the answer", label, expect_keep ? "keeps" : "drops"));
+    force_fault_level = int'(level);
+    history_case(label, request, '{fence}, expect_keep);
+    force_fault_level = -1;
+    fault_region_cases++;
+  endtask
+
+  task automatic directed_fault_region();
+    localparam int HOST_OWNER  = 2;  // V=0, Sv48, ASID 0x22
+    localparam int GUEST_OWNER = 6;  // V=1, Sv48 in both stages, VMID 6, ASID 0x11
+    int          owner;
+    lookup_req_t fault;
+    string       label;
+    bit          stale_before;
+
+    stale_before = random_stale;
+    random_stale = 0;
+    for (int virtualized = 0; virtualized < 2; virtualized++) begin
+      owner = virtualized ? GUEST_OWNER : HOST_OWNER;
+      for (int level = 0; level < 4; level++) begin
+        if (!unmapped_load(owner, fault)) begin
+          check(0, $sformatf("no unmapped page for the fault region cases (V=%0d)", virtualized));
+          continue;
+        end
+        label = $sformatf("V=%0d fault at level %0d", virtualized, level);
+        fault_region_case({label, ", address inside its region"}, fault, level_e'(level),
+                          fault_fence(fault, 1, region_address(fault, level_e'(level), 1)), 0);
+        fault_region_case({label, ", address outside its region"}, fault, level_e'(level),
+                          fault_fence(fault, 1, region_address(fault, level_e'(level), 0)), 1);
+        fault_region_case({label, ", own ASID"}, fault, level_e'(level), fault_fence(fault, 0, 0), 0);
+      end
+    end
+    random_stale = stale_before;
+  endtask
+
+  // Several lookups wait on one faulting miss, and an address fence lands
+  // while the fault is answered. A fence outside the fault's region leaves
+  // the held fault answering, and one inside sends the miss again.
+  task automatic directed_fault_drain();
+    localparam int HOST_OWNER  = 2;
+    localparam int GUEST_OWNER = 6;
+    lookup_req_t fault;
+    fence_t      fence;
+    int unsigned misses;
+    int unsigned answers;
+    bit          stale_before;
+    bit          in_region;
+    level_e      level;
+
+    stale_before = random_stale;
+    random_stale = 0;
+    for (int round = 0; round < 16; round++) begin
+      in_region = round[0];
+      level  = level_e'(round[2:1]);
+      if (!unmapped_load(round[3] ? GUEST_OWNER : HOST_OWNER, fault)) begin
+        check(0, "no unmapped page for the fault drain case");
+        continue;
+      end
+      fence = fault_fence(fault, 1, region_address(fault, level, in_region));
+      check(held_covered(fence, fault_entry(fault, level), 1) == in_region,
+            $sformatf("fault drain round %0d: the model disagrees with the case", round));
+      wait_idle(3000);
+      flush_all();
+      force_fault_level   = int'(level);
+      fill_delay_min      = 30;
+      fill_delay_max      = 30;
+      queued_target       = -1;
+      queued_fence        = fence;
+      fence_on_fill       = 1;
+      fence_on_fill_delay = round % 3;
+      misses  = misses_seen;
+      answers = answered_later;
+      for (int count = 0; count < 6; count++) directed_queue.push_back(fault);
+      wait_idle(1000);
+      check(answered_later == answers + 6, $sformatf("fault drain round %0d: %0d of 6 lookups answered", round,
+                                                     answered_later - answers));
+      check(misses_seen == misses + (in_region ? 2 : 1),
+            $sformatf("fault drain round %0d (level %0d, fence %s its region): %0d misses, expected %0d", round,
+                      level, in_region ? "inside" : "outside", misses_seen - misses, in_region ? 2 : 1));
+      force_fault_level = -1;
+      fill_delay_min    = 2;
+      fill_delay_max    = 30;
+    end
+    random_stale = stale_before;
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -1819,6 +1972,7 @@ module tb_l1_tlb
     force_from_walk   = -1;
     force_stale       = 0;
     force_snapshot    = 0;
+    force_fault_level = -1;
     exact_latency     = 0;
     random_stale      = 0;
     inv_pending       = 0;
@@ -1827,6 +1981,7 @@ module tb_l1_tlb
     in_reset          = 1;
     after_reset       = 0;
     history_cases     = 0;
+    fault_region_cases = 0;
     fill_region       = -1;
     fill_version      = 0;
     held_reset();
@@ -1889,6 +2044,8 @@ module tb_l1_tlb
     // after the random traffic, so that it draws nothing that the cases above use
     directed_asid_fence();
     directed_history();
+    directed_fault_region();
+    directed_fault_drain();
 
     $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);
@@ -1897,7 +2054,8 @@ module tb_l1_tlb
     $display("tb_l1_tlb: events: %0d hits, %0d parked, %0d cached refetches, %0d fill refetches, %0d filtered hits, %0d invalidations during fill answers, %0d same-size replacements",
              count_hit, count_park, count_cached_refetch, count_fill_refetch, count_filtered_hit,
              count_inv_in_drain, count_replaced);
-    $display("tb_l1_tlb: %0d epoch history cases", history_cases);
+    $display("tb_l1_tlb: %0d epoch history cases, %0d of them on fault regions", history_cases,
+             fault_region_cases);
     $display("tb_l1_tlb: content model: %0d fills kept, %0d dropped, %0d entries removed by broadcasts, %0d hits checked",
              held_fills, held_drops, held_removed, held_hits);
     $display("l1_tlb: %0d passed, %0d failed", passed, failed);

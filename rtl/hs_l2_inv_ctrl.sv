@@ -55,6 +55,7 @@ module hs_l2_inv_ctrl
   input  level_e                    i_fill_guest_level,
   input  logic                      i_fill_global,
   input  logic                      i_fill_fault,
+  input  level_e                    i_fill_fault_level,
   input  logic   [       VPN_W-1:0] i_check_vpn,          // fill in the compare stage
   input  logic                      i_check_v,
   input  logic   [      ASID_W-1:0] i_check_asid,
@@ -63,6 +64,7 @@ module hs_l2_inv_ctrl
   input  level_e                    i_check_guest_level,
   input  logic                      i_check_global,
   input  logic                      i_check_fault,
+  input  level_e                    i_check_fault_level,
   output logic                      o_fill_keep,          // no broadcast since its epoch covers it
   output logic                      o_fill_keep_stored,   // same, without this cycle's broadcast
   output logic                      o_fill_covered        // covered by the cleanup fence
@@ -117,12 +119,10 @@ module hs_l2_inv_ctrl
   logic [HISTORY-1:0] history_valid_r;
   logic [HISTORY-1:0] history_valid_nxt;
   fence_t history_fence_r[1:HISTORY-1];
-  fence_t history_fence[HISTORY+1];  // address ignored for a fault
   logic [HISTORY:0] history_covered;
   logic [HISTORY-1:0] next_covered;
   logic [HISTORY-1:0] history_needed;
   logic history_complete;
-  logic fill_global;
   logic [EPOCH_W-1:0] fill_age;
   logic fill_young;
   logic [HISTORY:0] history_covered_r;
@@ -131,8 +131,6 @@ module hs_l2_inv_ctrl
   logic history_complete_r;
   logic fill_fresh_r;  // of the epoch of the check cycle
   logic fill_young_r;
-  fence_t check_fence;  // address ignored for a fault
-  logic check_global;
   logic check_covered;
 
   // DECODE
@@ -297,11 +295,8 @@ module hs_l2_inv_ctrl
   end
 
   // FILL COMPARE AT THE INPUT
-  // A fault has no size, so every fence of its context covers it. Slot
-  // HISTORY is the broadcast of this cycle, which becomes slot 0 of the
+  // Slot HISTORY is the broadcast of this cycle, which becomes slot 0 of the
   // check cycle.
-  assign fill_global = i_fill_global && !i_fill_fault;
-
   for (genvar slot = 0; slot <= HISTORY; slot++) begin : g_history_match
     fence_t slot_fence;
 
@@ -313,22 +308,17 @@ module hs_l2_inv_ctrl
       assign slot_fence = history_fence_r[slot];
     end
 
-    always_comb begin
-      history_fence[slot]          = slot_fence;
-      history_fence[slot].has_addr = slot_fence.has_addr && !i_fill_fault;
-    end
-
     hs_fence_cover u_fence_match (
-      .i_fence      (history_fence[slot]),
+      .i_fence      (slot_fence),
       .i_vpn        (i_fill_vpn),
       .i_v          (i_fill_v),
       .i_asid       (i_fill_asid),
       .i_vmid       (i_fill_vmid),
       .i_level      (i_fill_level),
       .i_guest_level(i_fill_guest_level),
-      .i_global     (fill_global),
-      .i_fault      (1'b0),
-      .i_fault_level(LEVEL_4K),
+      .i_global     (i_fill_global),
+      .i_fault      (i_fill_fault),
+      .i_fault_level(i_fill_fault_level),
       .o_covered    (history_covered[slot])
     );
   end
@@ -370,24 +360,17 @@ module hs_l2_inv_ctrl
     end
   end
 
-  always_comb begin
-    check_fence          = i_inv.fence;
-    check_fence.has_addr = i_inv.fence.has_addr && !i_check_fault;
-  end
-
-  assign check_global = i_check_global && !i_check_fault;
-
   hs_fence_cover u_check_match (
-    .i_fence      (check_fence),
+    .i_fence      (i_inv.fence),
     .i_vpn        (i_check_vpn),
     .i_v          (i_check_v),
     .i_asid       (i_check_asid),
     .i_vmid       (i_check_vmid),
     .i_level      (i_check_level),
     .i_guest_level(i_check_guest_level),
-    .i_global     (check_global),
-    .i_fault      (1'b0),
-    .i_fault_level(LEVEL_4K),
+    .i_global     (i_check_global),
+    .i_fault      (i_check_fault),
+    .i_fault_level(i_check_fault_level),
     .o_covered    (check_covered)
   );
 

@@ -14,4 +14,5 @@ rtl/hs_resp_net.sv
 dv/unit/l2_bank/tb_l2_bank_env.sv
 dv/unit/l2_bank/tb_resp_net_env.sv
 dv/unit/l2_bank/tb_l2_bank_sweep.sv
+dv/unit/l2_bank/tb_l2_bank_fault.sv
 dv/unit/l2_bank/tb_l2_bank.sv

@@ -8,6 +8,7 @@ module tb_l2_bank;
   logic full_done;
   logic net_done;
   logic sweep_done;
+  logic fault_done;
   int   small_passed;
   int   small_failed;
   int   full_passed;
@@ -16,6 +17,8 @@ module tb_l2_bank;
   int   net_failed;
   int   sweep_passed;
   int   sweep_failed;
+  int   fault_passed;
+  int   fault_failed;
   int   cycles;
 
   initial begin
@@ -72,11 +75,21 @@ module tb_l2_bank;
     .o_failed(sweep_failed)
   );
 
+  tb_l2_bank_fault #(
+    .NAME("fault"),
+    .SETS(8)
+  ) u_fault (
+    .i_clk   (clk),
+    .o_done  (fault_done),
+    .o_passed(fault_passed),
+    .o_failed(fault_failed)
+  );
+
   // END AND WATCHDOG
   initial begin
     cycles = 0;
     while (!((small_done === 1'b1) && (full_done === 1'b1) && (net_done === 1'b1)
-        && (sweep_done === 1'b1))) begin
+        && (sweep_done === 1'b1) && (fault_done === 1'b1))) begin
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG_CYCLES) begin
@@ -85,9 +98,9 @@ module tb_l2_bank;
     end
     repeat (2) @(posedge clk);
     $display("l2_bank: %0d passed, %0d failed",
-             small_passed + full_passed + net_passed + sweep_passed,
-             small_failed + full_failed + net_failed + sweep_failed);
-    if (small_failed + full_failed + net_failed + sweep_failed != 0) begin
+             small_passed + full_passed + net_passed + sweep_passed + fault_passed,
+             small_failed + full_failed + net_failed + sweep_failed + fault_failed);
+    if (small_failed + full_failed + net_failed + sweep_failed + fault_failed != 0) begin
       $error("tb_l2_bank: checks failed");
     end
     $finish;

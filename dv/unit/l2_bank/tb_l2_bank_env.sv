@@ -82,8 +82,8 @@ module tb_l2_bank_env
   // acknowledge. A fill is checked in the cycle after it is taken. One of
   // the current epoch is kept. An older one is kept only when every broadcast
   // after its epoch is among the last HISTORY before this cycle, or is this
-  // cycle's own, and none of them covers it. A fault is covered by every
-  // fence of its context, whatever the address.
+  // cycle's own, and none of them covers it. A fault is never global, and an
+  // address fence covers it only inside the region of its stopping PTE.
   typedef struct {
     bit         valid;
     entry_tag_t tag;
@@ -258,16 +258,15 @@ module tb_l2_bank_env
   endfunction
 
   function automatic bit model_fill_covered(fence_t fence, walk_ans_t ans);
-    fence_t fault_fence;
     xlate_t fault_xlate;
     if (ans.result.fault == FAULT_NONE) begin
       return model_covers(fence, ans.tag, ans.result.xlate, 1'b0);
     end
-    fault_fence           = fence;
-    fault_fence.has_addr  = 1'b0;
-    fault_xlate           = ans.result.xlate;
-    fault_xlate.is_global = 1'b0;
-    return model_covers(fault_fence, ans.tag, fault_xlate, 1'b0);
+    fault_xlate             = ans.result.xlate;
+    fault_xlate.level       = ans.result.fault_level;
+    fault_xlate.guest_level = ans.result.fault_level;
+    fault_xlate.is_global   = 1'b0;
+    return model_covers(fence, ans.tag, fault_xlate, 1'b0);
   endfunction
 
   function automatic int fence_kind_index(fence_t fence);
@@ -548,6 +547,8 @@ module tb_l2_bank_env
     ans.result.implicit        = $urandom_range(1);
     ans.result.s1_perm_valid   = $urandom_range(1);
     ans.result.fault           = ($urandom_range(9) == 0) ? fault_e'($urandom_range(3, 1)) : FAULT_NONE;
+    ans.result.fault_level     = (ans.result.fault == FAULT_NONE) ? LEVEL_4K : level_e'($urandom_range(3));
+    ans.result.fault_g_stage   = (ans.result.fault == FAULT_GUEST_PAGE) && $urandom_range(1);
     // Mostly current, then one to five epochs old, then anything.
     pick = $urandom_range(15);
     distance  = (pick < 8) ? 0 : (pick < 15) ? pick % 5 + 1 : -1;

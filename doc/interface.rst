@@ -697,8 +697,10 @@ broadcast that covers it is removed by that broadcast.
        N+1. At most one fill per L1 per cycle, checked by an assertion. The
        L1 keeps a fill of an older epoch when its last ``L1_HISTORY``
        broadcasts hold every broadcast since that epoch and none covers the
-       fill, else drops it and sends the miss again. A fault counts as
-       covered by every fence of its V, ASID and VMID.
+       fill under the coverage rules of the fill report, else drops it and
+       sends the miss again. A fill still answering its waiters when a
+       broadcast is applied is asked for again when the broadcast covers it
+       under the same rules.
    * - bank miss, bank to tracker
      - ``o_miss_valid``, ``i_miss_ready``, ``o_miss`` (``bank_req_t``)
      - Valid and ready from a queue of ``BANK_MISS_DEPTH``. A refetch
@@ -713,8 +715,11 @@ broadcast that covers it is removed by that broadcast.
        epoch is the bank's is kept. An older fill is kept only when the
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
-       rules as the bank's entries; a fault is covered by every fence of its
-       V, ASID and VMID. A kept fill is answered with the epoch it was
+       rules as the bank's entries. A fault is never global. An address
+       fence covers it only when the address falls in the region that the
+       PTE where its walk stopped maps (2^(12+9L) bytes for a
+       ``fault_level`` of L), and a fence without address covers it by V,
+       ASID and VMID. A kept fill is answered with the epoch it was
        checked against, which in the broadcast cycle is the incoming one. A
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped whatever
        its epoch, and this check comes before the epoch check. This

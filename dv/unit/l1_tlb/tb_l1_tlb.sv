@@ -175,8 +175,6 @@ module tb_l1_tlb
     return LEVEL_512G;
   endfunction
 
-  // A faulting region's stopping PTE maps no less than the region, because a
-  // fence anywhere in the region changes all of it.
   function automatic level_e random_level_between(level_e lowest, level_e highest);
     if (highest <= lowest) return lowest;
     return level_e'(int'(lowest) + random_below(int'(highest) - int'(lowest) + 1));
@@ -246,6 +244,8 @@ module tb_l1_tlb
         content.implicit = (content.fault == FAULT_GUEST_PAGE) && chance(50);
         content.s1_perm_valid = (content.fault != FAULT_PAGE) && !content.implicit && chance(60);
       end
+      // The stopping PTE maps no less than the region, because a fence
+      // anywhere in the region changes all of it.
       content.fault_level = random_level_between(region.guest_level,
                                                  top_level(region.vs_bare ? region.g_mode : region.s1_mode));
     end

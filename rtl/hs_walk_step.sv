@@ -221,11 +221,30 @@ module hs_walk_step
   logic   s1_leaf;  // a first-stage leaf or invalid PTE
   logic   settles;
   level_e done_level;
+  level_e fault_level;
+  logic   fault_g_stage;
 
   assign s1_paged = (i_state.ctx.s1_mode != MODE_BARE);
   assign s1_leaf  = s1_checked && !s1_pointer;
   assign final_g  = g_start ? g_final : (g_check && i_state.g_final);
   assign settles  = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE) || s1_leaf);
+
+  // FAULT POSITION
+  // A paged first stage stops at the PTE of next.s1_level: the one read, the
+  // one whose address the G stage failed, or the leaf. A Bare first stage
+  // stops at the G-stage PTE read, or at the G-stage root when the address
+  // is out of range before any read.
+  assign fault_g_stage = g_check || (fault == FAULT_GUEST_PAGE);
+
+  always_comb begin
+    if (s1_paged) begin
+      fault_level = next.s1_level;
+    end else if (g_check) begin
+      fault_level = i_state.g_level;
+    end else begin
+      fault_level = mode_top_level(i_state.ctx.g_mode);
+    end
+  end
 
   always_comb begin
     if (!s1_paged) begin
@@ -241,9 +260,9 @@ module hs_walk_step
     o_step                = '0;
     o_step.state          = next;
     o_step.settles        = settles;
+    o_step.s1_global_leaf = s1_global_leaf;
     o_step.s1_checked     = s1_checked;
     o_step.s1_pointer     = s1_pointer;
-    o_step.s1_global_leaf = s1_global_leaf;
     o_step.g_entry        = g_check && !i_beat.error && !pte_fault;
     o_step.g_leaf         = !pte_pointer;
     o_step.g_level        = i_state.g_level;
@@ -252,6 +271,8 @@ module hs_walk_step
     if (fault != FAULT_NONE) begin
       o_step.finish               = 1'b1;
       o_step.result.fault         = fault;
+      o_step.result.fault_g_stage = fault_g_stage;
+      o_step.result.fault_level   = fault_level;
       o_step.result.implicit      = fault_implicit;
       o_step.result.gpa           = fault_gpa;
       o_step.result.s1_perm_valid = final_g;

@@ -75,6 +75,7 @@ package tb_walk_model_pkg;
     fault_e    fault;      // FAULT_NONE, FAULT_GUEST_PAGE or FAULT_ACCESS
     bit [55:0] pa;
     int        level;      // -1 when the G stage is Bare
+    int        stop_level; // level of the G-stage PTE where a fault stopped, the root before any read
     bit [3:0]  perm;
   } g_out_t;
 
@@ -132,6 +133,7 @@ package tb_walk_model_pkg;
       if (ctx.g_mode == MODE_BARE) return out;
       levels = (ctx.g_mode == MODE_SV39) ? 3 : 4;
       width  = (levels == 3) ? 41 : 50;
+      out.stop_level = levels - 1;
       if ((gpa >> width) != 0) begin
         out.fault = FAULT_GUEST_PAGE;
         return out;
@@ -143,6 +145,7 @@ package tb_walk_model_pkg;
         index = (i == levels - 1) ? 11'((gpa >> (12 + 9 * i)) & 56'h7ff)
                                   : 11'((gpa >> (12 + 9 * i)) & 56'h1ff);
         pte = load(a + 56'(index) * 8, gpa, 1'b1, final_gpa, i, error);
+        out.stop_level = i;
         if (error) begin
           out.fault = FAULT_ACCESS;
           return out;
@@ -195,6 +198,9 @@ package tb_walk_model_pkg;
       g_out_t       g;
       int           level;
 
+      // A fault names the level of the first-stage PTE where the walk
+      // stopped, or of the G-stage one with a Bare first stage, and whether
+      // the G stage failed.
       ctx    = ctx_normalize(ctx_in);
       seq    = snapshot;
       trace  = {};
@@ -214,6 +220,8 @@ package tb_walk_model_pkg;
         g = g_translate(ctx, {gpn, 12'h000}, 1'b1);
         if (g.fault != FAULT_NONE) begin
           result.fault         = g.fault;
+          result.fault_g_stage = 1'b1;
+          result.fault_level   = level_e'(g.stop_level);
           result.s1_perm_valid = 1'b1;
           result.gpa           = (g.fault == FAULT_GUEST_PAGE) ? {gpn, 12'h000} : 56'd0;
           return result;
@@ -239,14 +247,17 @@ package tb_walk_model_pkg;
         if (ctx.v) begin
           g = g_translate(ctx, pte_addr, 1'b0);
           if (g.fault != FAULT_NONE) begin
-            result.fault    = g.fault;
-            result.implicit = (g.fault == FAULT_GUEST_PAGE);
+            result.fault         = g.fault;
+            result.fault_g_stage = 1'b1;
+            result.fault_level   = level_e'(i);
+            result.implicit      = (g.fault == FAULT_GUEST_PAGE);
             result.gpa      = (g.fault == FAULT_GUEST_PAGE) ? pte_addr : 56'd0;
             return result;
           end
           pte_addr = g.pa;
         end
         pte = load(pte_addr, pte_gpa, 1'b0, 1'b0, i, error);
+        result.fault_level = level_e'(i);
         if (error) begin
           result.fault = FAULT_ACCESS;
           return result;
@@ -272,6 +283,7 @@ package tb_walk_model_pkg;
         result.fault = FAULT_PAGE;
         return result;
       end
+      result.fault_level = LEVEL_4K;
       gpn = ((pte_ppn(pte) >> (9 * i)) << (9 * i)) | (44'(vpn) & ((44'd1 << (9 * i)) - 1));
       result.xlate.s1_perm = pte_perm(pte);
       result.xlate.is_global = global_path;
@@ -290,6 +302,8 @@ package tb_walk_model_pkg;
         bit [3:0] s1_perm = result.xlate.s1_perm;
         result               = '0;
         result.fault         = fault_kind;
+        result.fault_g_stage = 1'b1;
+        result.fault_level   = level_e'(i);
         result.s1_perm_valid = 1'b1;
         result.xlate.s1_perm = s1_perm;
         result.gpa           = (fault_kind == FAULT_GUEST_PAGE) ? {gpn, 12'h000} : 56'd0;

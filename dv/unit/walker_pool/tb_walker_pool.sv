@@ -667,14 +667,19 @@ module tb_walker_pool
 
   // MONITOR
   function automatic string show(walk_result_t r);
-    return $sformatf("fault %0d implicit %0d s1pv %0d gpa %h level %0d guest %0d global %0d ppn %h s1 %b g %b",
-                     r.fault, r.implicit, r.s1_perm_valid, r.gpa, r.xlate.level,
+    return $sformatf("fault %0d at %0d%s implicit %0d s1pv %0d gpa %h level %0d guest %0d global %0d ppn %h s1 %b g %b",
+                     r.fault, r.fault_level, r.fault_g_stage ? " G" : "", r.implicit,
+                     r.s1_perm_valid, r.gpa, r.xlate.level,
                      r.xlate.guest_level, r.xlate.is_global, r.xlate.ppn, r.xlate.s1_perm,
                      r.xlate.g_perm);
   endfunction
 
   function automatic void cover_result(ctx_t ctx, walk_result_t r);
     note($sformatf("v%0d s1 %0d g %0d", ctx.v, ctx.s1_mode, ctx.v ? ctx.g_mode : 0));
+    if (r.fault != FAULT_NONE) begin
+      note($sformatf("fault %0d at level %0d%s", r.fault, r.fault_level,
+                     r.fault_g_stage ? " G stage" : ""));
+    end
     unique case (r.fault)
       FAULT_NONE: begin
         note($sformatf("level %0d guest %0d", r.xlate.level, r.xlate.guest_level));

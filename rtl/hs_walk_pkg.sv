@@ -56,8 +56,7 @@ package hs_walk_pkg;
     logic             finish;
     walk_result_t     result;
     logic             settles;         // a read PTE ends the walk or is its leaf
-    logic             s1_checked;      // a first-stage PTE was checked
-    logic             s1_pointer;      // and it was a valid non-leaf
+    logic             stops;           // a first-stage leaf or invalid PTE, or any fault
     logic             s1_global_leaf;  // and it was a valid global leaf
     logic             g_entry;         // a G-stage PTE passed every check
     logic             g_leaf;

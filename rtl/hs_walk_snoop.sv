@@ -22,65 +22,77 @@ module hs_walk_snoop
     output logic                o_pend_space      // ASID fence without address, decided at the leaf
 );
 
-  // SCOPE
-  logic vmid_match;
-  logic asid_match;
-  logic s1_paged;
-  logic s1_scope;
-  logic g_scope;
+  // REACHED PTE
+  // Until its first-stage leaf is known the walk is compared as a fault at
+  // the level it has reached, and afterwards as a translation of its leaf.
+  logic holds_leaf;
+  logic reads;
 
-  assign vmid_match = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
-  assign asid_match = !i_fence.has_asid || (i_fence.asid == i_asid);
-  assign s1_paged = (i_s1_mode != MODE_BARE);
-  assign g_scope = (i_fence.kind == FENCE_HFENCE_GVMA) && i_v && vmid_match;
-  assign s1_scope   = s1_paged && asid_match
-                   && (((i_fence.kind == FENCE_SFENCE_VMA) && !i_v)
-                    || ((i_fence.kind == FENCE_HFENCE_VVMA) && i_v && vmid_match));
+  assign holds_leaf = i_s1_leaf && (i_phase != PHASE_START);
+  assign reads      = (i_phase == PHASE_S1) || (i_phase == PHASE_G);
 
-  // ADDRESS COMPARE
+  // COVERAGE
   // Only the VPN bits of the walk's mode are compared, so a fence address
   // that is not canonical still matches conservatively.
-  logic [VPN_W-1:0] fence_vpn;
-  logic [VPN_W-1:0] mode_mask;
-  logic [VPN_W-1:0] differ;
-  logic             leaf_match;
-  logic             read_match;
+  logic   [VPN_W-1:0] mode_mask;
+  fence_t             fence_in_mode;
+  logic               covered;
 
-  assign fence_vpn = i_fence.addr[PAGE_OFFSET_W+:VPN_W];
-  assign mode_mask  = (i_s1_mode == MODE_SV48) ? VPN_W'((64'd1 << SV48_VPN_W) - 1)
-                                                         : VPN_W'((64'd1 << SV39_VPN_W) - 1);
-  assign differ = (fence_vpn ^ i_vpn) & mode_mask;
-  assign leaf_match = ~|(differ & level_vpn_mask(i_s1_leaf_level));
-  assign read_match = ~|(differ & level_vpn_mask(i_s1_level));
+  assign mode_mask = (i_s1_mode == MODE_SV48) ? VPN_W'((64'd1 << SV48_VPN_W) - 1)
+                                              : VPN_W'((64'd1 << SV39_VPN_W) - 1);
+
+  always_comb begin
+    fence_in_mode = i_fence;
+    fence_in_mode.addr[PAGE_OFFSET_W+:VPN_W] = i_fence.addr[PAGE_OFFSET_W+:VPN_W] & mode_mask;
+  end
+
+  hs_fence_cover u_cover (
+      .i_fence      (fence_in_mode),
+      .i_vpn        (i_vpn & mode_mask),
+      .i_v          (i_v),
+      .i_asid       (i_asid),
+      .i_vmid       (i_vmid),
+      .i_level      (i_s1_leaf_level),
+      .i_guest_level(i_s1_leaf_level),
+      .i_global     (i_is_global),
+      .i_fault      (!holds_leaf),
+      .i_fault_level(i_s1_level),
+      .o_covered    (covered)
+  );
 
   // DECISION
   logic active;
-  logic holds_leaf;
-  logic reads_s1;
+  logic first_stage_fence;
+  logic s1_paged;
 
-  assign active     = i_inv_valid && i_busy;
-  assign holds_leaf = i_s1_leaf && (i_phase != PHASE_START);
-  assign reads_s1   = (i_phase == PHASE_S1);
+  assign active            = i_inv_valid && i_busy;
+  assign first_stage_fence = (i_fence.kind == FENCE_SFENCE_VMA)
+                          || (i_fence.kind == FENCE_HFENCE_VVMA);
+  assign s1_paged          = (i_s1_mode != MODE_BARE);
 
-  // A fence that names the ASID covers no global translation, and a global
-  // pointer makes the whole walk global. Before the leaf is read the walk
-  // cannot tell, so such a fence without an address is only marked and the
-  // first-stage leaf check restarts the walk unless the leaf is global.
+  // HFENCE.GVMA overtakes every covered walk at once, because the walk's own
+  // table reads depend on G-stage translations. A fence that names the ASID
+  // covers no global translation, and a global pointer makes the whole walk
+  // global. Before the leaf is read the walk cannot tell, so such a fence
+  // without an address is only marked and the step that settles the walk
+  // restarts it unless the leaf is global. An address fence over a read in
+  // flight is marked too, and the step restarts the walk only when it stops
+  // there, because an address fence covers leaf PTEs only.
   always_comb begin
     o_overtake   = 1'b0;
     o_pend_any   = 1'b0;
     o_pend_asid  = 1'b0;
     o_pend_space = 1'b0;
-    if (active && g_scope) begin
-      o_overtake = 1'b1;
-    end else if (active && s1_scope && holds_leaf) begin
-      o_overtake = (!i_fence.has_addr || leaf_match) && !(i_fence.has_asid && i_is_global);
-    end else if (active && s1_scope && !i_fence.has_addr) begin
-      o_overtake   = !i_fence.has_asid;
-      o_pend_space = i_fence.has_asid && !i_is_global;
-    end else if (active && s1_scope && reads_s1) begin
-      o_pend_any  = read_match && !i_fence.has_asid;
-      o_pend_asid = read_match && i_fence.has_asid;
+    if (active && !first_stage_fence) begin
+      o_overtake = covered;
+    end else if (active && s1_paged && holds_leaf) begin
+      o_overtake = covered;
+    end else if (active && s1_paged && !i_fence.has_addr) begin
+      o_overtake   = covered && !i_fence.has_asid;
+      o_pend_space = covered && i_fence.has_asid && !i_is_global;
+    end else if (active && s1_paged && reads) begin
+      o_pend_any  = covered && !i_fence.has_asid;
+      o_pend_asid = covered && i_fence.has_asid;
     end
   end
 

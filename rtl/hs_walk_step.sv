@@ -261,8 +261,7 @@ module hs_walk_step
     o_step.state          = next;
     o_step.settles        = settles;
     o_step.s1_global_leaf = s1_global_leaf;
-    o_step.s1_checked     = s1_checked;
-    o_step.s1_pointer     = s1_pointer;
+    o_step.stops          = s1_leaf || (fault != FAULT_NONE);
     o_step.g_entry        = g_check && !i_beat.error && !pte_fault;
     o_step.g_leaf         = !pte_pointer;
     o_step.g_level        = i_state.g_level;

@@ -225,8 +225,8 @@ module hs_walker_pool
   assign wb_pend_asid = pend_asid_r[wb_index_r] || snoop_pend_asid[wb_index_r];
   assign wb_pend_space = pend_space_r[wb_index_r] || snoop_pend_space[wb_index_r];
   assign wb_overtaken = overtaken_r[wb_index_r] || snoop_overtake[wb_index_r]
-                     || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
-                      && (wb_pend_any || (wb_pend_asid && !wb_step_r.s1_global_leaf)))
+                     || (wb_step_r.stops && (wb_pend_any
+                      || (wb_pend_asid && !wb_step_r.s1_global_leaf)))
                      || (wb_step_r.settles && wb_pend_space && !wb_step_r.s1_global_leaf);
   assign wb_finish = wb_valid_r && !wb_overtaken && wb_step_r.finish;
 
@@ -252,8 +252,7 @@ module hs_walker_pool
   logic wb_fill_r;
 
   assign look_held = overtaken_r[look_index_r]
-                  || (look_step_r.s1_checked && !look_step_r.s1_pointer
-                   && (pend_any_r[look_index_r]
+                  || (look_step_r.stops && (pend_any_r[look_index_r]
                     || (pend_asid_r[look_index_r] && !look_step_r.s1_global_leaf)))
                   || (look_step_r.settles && pend_space_r[look_index_r]
                    && !look_step_r.s1_global_leaf);
@@ -566,7 +565,7 @@ module hs_walker_pool
     // The write-back context's own snoop decides its restart, which keeps the
     // context select off the path from the broadcast.
     assign overtaken_here = overtaken_r[k] || snoop_overtake[k]
-                         || (wb_step_r.s1_checked && !wb_step_r.s1_pointer
+                         || (wb_step_r.stops
                           && (pend_any_r[k] || snoop_pend_any[k]
                            || ((pend_asid_r[k] || snoop_pend_asid[k])
                             && !wb_step_r.s1_global_leaf)))

@@ -3,6 +3,7 @@ rtl/hs_walk_pkg.sv
 rtl/hs_first_index.sv
 rtl/hs_onehot_index.sv
 rtl/hs_walk_arbiter.sv
+rtl/hs_fence_cover.sv
 rtl/hs_walk_pte_check.sv
 rtl/hs_walk_step.sv
 rtl/hs_walk_snoop.sv

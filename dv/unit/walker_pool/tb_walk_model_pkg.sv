@@ -53,6 +53,10 @@ package tb_walk_model_pkg;
       errors[addr[55:3]] = 1'b1;
     endfunction
 
+    function void clear_error(bit [55:0] addr);
+      errors.delete(addr[55:3]);
+    endfunction
+
     function bit is_error(bit [55:0] addr);
       return errors.exists(addr[55:3]);
     endfunction

@@ -705,6 +705,7 @@ module tb_walker_pool
       if (dut.pwc_take) pwc_hits++;
       if (dut.gtlb_take) gtlb_hits++;
       if (dut.gtlb_fill) gtlb_fills++;
+      if (dut.wb_valid_r && dut.wb_overtaken) restarts++;
       if (dut.u_pwc.commit_here != '0) pwc_fills++;
     end
 
@@ -1568,6 +1569,263 @@ module tb_walker_pool
     stream_cases++;
   endtask
 
+  // FAULT POSITIONS
+  // Each PTE that a walk reads is made invalid, and then fails its read, one
+  // at a time, and a leaf at each level of each stage gets a fault of its
+  // own. The answer must name the stage and level where the walk stopped,
+  // which the case knows from where it changed the tables.
+  int position_cases;
+  int position_checks;
+  int restarts;
+
+  // Where a walk stops when its n-th load fails. G-stage tables are shared
+  // by the translations of every table page, so the walk stops at the first
+  // load of the same PTE.
+  function automatic void load_stop(ctx_t ctx, load_t loads[$], int first, output int level,
+                                     output bit g_stage);
+    int n = first;
+    for (int m = first - 1; m >= 0; m--) if (loads[m].pa == loads[first].pa) n = m;
+    g_stage = loads[n].g_stage;
+    level   = loads[n].level;
+    if (!loads[n].g_stage || ctx.s1_mode == MODE_BARE) return;
+    if (loads[n].final_gpa) begin
+      foreach (loads[m]) if (!loads[m].g_stage) level = loads[m].level;
+    end else begin
+      for (int m = loads.size() - 1; m > n; m--) if (!loads[m].g_stage) level = loads[m].level;
+    end
+  endfunction
+
+  // Maps a page with leaves of the given levels and makes every G-stage leaf
+  // over its tables readable, so that the walk translates.
+  function automatic bit clean_target(int c, bit [37:0] vpn, int s1_level, int g_level);
+    ctx_t         ctx = contexts[c];
+    walk_result_t r;
+    if (ctx.s1_mode != MODE_BARE) begin
+      map_page(c, 1'b0, 44'(vpn), s1_level,
+               make_leaf(random_frame(s1_level, ctx.v ? g_width(ctx) : 56, !ctx.v), 1'b0));
+    end
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      r = model.walk(ctx, vpn, NOW);
+      if (r.fault == FAULT_NONE) return 1'b1;
+      if (r.fault == FAULT_GUEST_PAGE && !r.implicit) begin
+        map_page(c, 1'b1, r.gpa[55:12], g_level,
+                 make_leaf(random_frame(g_level, 56, 1'b1), 1'b1));
+      end else if (model.trace[$].g_stage && !model.trace[$].pte[1]) begin
+        memory.write(model.trace[$].pa, model.trace[$].pte | 64'h2);
+      end else begin
+        return 1'b0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit fresh_target(int c, int s1_level, int g_level, output target_t target);
+    target.ctx_index = c;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      target.vpn = random_vpn(contexts[c]);
+      if (clean_target(c, target.vpn, s1_level, g_level)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_position(target_t target, fault_e fault, int level, bit g_stage,
+                                string what);
+    walk_result_t result;
+    int           reads;
+    walk_one(target, result, reads);
+    check(result.fault == fault && result.fault_level == level_e'(level)
+          && result.fault_g_stage == g_stage,
+          $sformatf("position: context %0d vpn %h, %s: got fault %0d at %0d stage G %0d, expected %0d at %0d stage G %0d",
+                    target.ctx_index, target.vpn, what, result.fault, result.fault_level,
+                    result.fault_g_stage, fault, level, g_stage));
+    note($sformatf("position fault %0d at level %0d%s", fault, level, g_stage ? " G stage" : ""));
+    position_checks++;
+  endtask
+
+  task automatic position_case(int c);
+    ctx_t         ctx = contexts[c];
+    target_t      target;
+    load_t        loads[$];
+    int           s1_count;
+    int           g_count;
+    int           level;
+    bit           g_stage;
+    if (!fresh_target(c, 0, 0, target)) begin
+      check(1'b0, $sformatf("position: context %0d found no page that translates", c));
+      return;
+    end
+    void'(model.walk(ctx, target.vpn, NOW));
+    loads = model.trace;
+    s1_count = 0;
+    g_count  = 0;
+    foreach (loads[n]) begin
+      if (!loads[n].g_stage) s1_count++;
+      else if (loads[n].final_gpa) g_count++;
+    end
+    check(s1_count == ((ctx.s1_mode == MODE_BARE) ? 0 : s1_levels(ctx))
+          && g_count == ((!ctx.v || ctx.g_mode == MODE_BARE) ? 0 : g_levels(ctx)),
+          $sformatf("position: context %0d walk does not read every level", c));
+
+    // every PTE read, invalid and then failing its read
+    foreach (loads[n]) begin
+      load_stop(ctx, loads, n, level, g_stage);
+      change_and_fence({loads[n].pa}, {loads[n].pte & ~64'h1}, flush_fence(ctx));
+      check_position(target, g_stage ? FAULT_GUEST_PAGE : FAULT_PAGE, level, g_stage,
+                     $sformatf("load %0d invalid", n));
+      change_and_fence({loads[n].pa}, {loads[n].pte}, flush_fence(ctx));
+      memory.set_error(loads[n].pa);
+      check_position(target, FAULT_ACCESS, level, g_stage, $sformatf("load %0d read error", n));
+      memory.clear_error(loads[n].pa);
+    end
+
+    // a leaf at each level of each stage
+    for (int stage = 0; stage < 2; stage++) begin
+      int levels;
+      if (stage == 0 && ctx.s1_mode == MODE_BARE) continue;
+      if (stage == 1 && (!ctx.v || ctx.g_mode == MODE_BARE)) continue;
+      levels = (stage == 0) ? s1_levels(ctx) : g_levels(ctx);
+      for (int leaf_level = 0; leaf_level < levels; leaf_level++) begin
+        load_t     leaf;
+        bit [63:0] pte;
+        int        s1_leaf_level;
+        if (!fresh_target(c, (stage == 0) ? leaf_level : 0, (stage == 1) ? leaf_level : 0,
+                          target)) begin
+          check(1'b0, $sformatf("position: context %0d found no page for a level %0d leaf", c,
+                                leaf_level));
+          continue;
+        end
+        void'(model.walk(ctx, target.vpn, NOW));
+        foreach (model.trace[n]) begin
+          if (!model.trace[n].g_stage) s1_leaf_level = model.trace[n].level;
+          if ((stage == 0) ? !model.trace[n].g_stage : model.trace[n].final_gpa) begin
+            leaf = model.trace[n];
+          end
+        end
+        pte = leaf.pte;
+        if (stage == 1) pte[4] = 1'b0;
+        else if (leaf.level > 0) pte[10] = 1'b1;
+        else pte[6] = 1'b0;
+        change_and_fence({leaf.pa}, {pte}, flush_fence(ctx));
+        check_position(target, (stage == 1) ? FAULT_GUEST_PAGE : FAULT_PAGE,
+                       (stage == 1 && ctx.s1_mode != MODE_BARE) ? s1_leaf_level : leaf.level,
+                       1'(stage), $sformatf("stage %0d leaf at level %0d", stage, leaf.level));
+        change_and_fence({leaf.pa}, {leaf.pte}, flush_fence(ctx));
+      end
+    end
+    position_cases++;
+  endtask
+
+  // RESTART BY REGION
+  // A walk waits for its level-2 PTE, which is invalid, or for the G-stage
+  // leaf of that PTE's table page, which is invalid, when an address fence
+  // lands. A fence inside the 1 GiB region of the level-2 PTE restarts the
+  // walk, and in the first-stage case the PTE becomes a 1 GiB leaf with it.
+  // A fence outside that region, in the same 512 GiB region, does not, and
+  // the walk faults at level 2.
+  localparam int REGION_LATENCY = 40;
+
+  int region_cases;
+
+  task automatic wait_pte_read(bit [55:0] addr, output bit seen);
+    seen = 1'b0;
+    for (int n = 0; n < READ_WAIT && !seen; n++) begin
+      @(posedge clk);
+      seen = rd_valid && rd_ready
+          && (rd.line ? (rd.addr[55:6] == addr[55:6]) : (rd.addr == addr));
+    end
+  endtask
+
+  task automatic region_case(bit v, bit g_read, bit in_region);
+    int           c;
+    ctx_t         ctx;
+    target_t      target;
+    load_t        loads[$];
+    load_t        level2;
+    load_t        stop;
+    walk_result_t result;
+    int           cold_reads;
+    int           start_restarts;
+    int           start_reads;
+    bit           seen;
+    bit [37:0]    fence_vpn;
+    action_t      action;
+    c = add_context(v, MODE_SV48, g_read ? MODE_SV48 : MODE_BARE, -1);
+    ctx = contexts[c];
+    // the guest table pool gets 4 KiB G-stage leaves, so one table page can fail alone
+    if (g_read) begin
+      for (int page = 0; page < 16; page++) begin
+        map_page(c, 1'b1, 44'h8_0000 + 44'(page), 0,
+                 make_leaf(random_frame(0, 56, 1'b1), 1'b1) | 64'h2);
+      end
+    end
+    if (!fresh_target(c, 0, 0, target)) begin
+      check(1'b0, $sformatf("region: context %0d found no page that translates", c));
+      return;
+    end
+    void'(model.walk(ctx, target.vpn, NOW));
+    loads = model.trace;
+    foreach (loads[n]) begin
+      if (!loads[n].g_stage && loads[n].level == 2) begin
+        level2 = loads[n];
+        stop   = loads[n];
+        if (g_read) stop = loads[n-1];
+      end
+    end
+    check(!g_read || (stop.g_stage && !stop.final_gpa && stop.level == 0),
+          "region: G-stage leaf of the level-2 table not found");
+    ready_percent = 100;
+    latency_min   = REGION_LATENCY;
+    latency_max   = REGION_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+
+    // cold walk to the fault
+    change_and_fence({stop.pa}, {stop.pte & ~64'h1}, flush_fence(ctx));
+    walk_one(target, result, cold_reads);
+    check(result.fault == (g_read ? FAULT_GUEST_PAGE : FAULT_PAGE)
+          && result.fault_level == LEVEL_1G && result.fault_g_stage == g_read,
+          $sformatf("region: context %0d cold walk does not fault at level 2", c));
+
+    // the same walk with an address fence while the read is in flight
+    send_fence(flush_fence(ctx));
+    wait_drain();
+    start_restarts = restarts;
+    start_reads    = ar_count;
+    offer_queue.push_back(target);
+    wait_pte_read(stop.pa, seen);
+    check(seen, $sformatf("region: read of %h not seen", stop.pa));
+    wait_cycles(3);
+    fence_vpn = in_region ? (target.vpn ^ 38'($urandom_range(1, (1 << 18) - 1)))
+                       : (target.vpn ^ (38'($urandom_range(1, 511)) << 18));
+    action.fence = s1_address_fence(c, fence_vpn);
+    action.addr  = {};
+    action.value = {};
+    if (in_region && !g_read) begin
+      action.addr  = {level2.pa};
+      action.value = {make_leaf(random_frame(2, 56, 1'b1), 1'b0)};
+    end
+    actions.push_back(action);
+    wait_drain();
+    result = last_result;
+    check(restarts - start_restarts == (in_region ? 1 : 0),
+          $sformatf("region: context %0d, fence %s the region of the level-2 PTE restarted the walk %0d times",
+                    c, in_region ? "inside" : "outside", restarts - start_restarts));
+    if (in_region && !g_read) begin
+      check(result.fault == FAULT_NONE && result.xlate.guest_level == LEVEL_1G,
+            "region: walk restarted for a new 1 GiB leaf did not translate by it");
+    end else begin
+      check(result.fault == (g_read ? FAULT_GUEST_PAGE : FAULT_PAGE)
+            && result.fault_level == LEVEL_1G && result.fault_g_stage == g_read,
+            $sformatf("region: context %0d walk under the fence does not fault at level 2", c));
+      check((ar_count - start_reads > cold_reads) == in_region,
+            $sformatf("region: context %0d read %0d PTEs under the fence, %0d cold", c,
+                      ar_count - start_reads, cold_reads));
+    end
+    note($sformatf("region v%0d %s %s", v, g_read ? "G-stage read" : "first-stage read",
+                   in_region ? "inside" : "outside"));
+    region_cases++;
+  endtask
+
   // WALK WORKLOAD
   // A 1 GiB guest footprint of 4 KiB pages over a random permutation of a
   // 1 GiB guest physical region, guest tables in their own pool, and 2 MiB
@@ -1758,6 +2016,30 @@ module tb_walker_pool
     foreach (g_contexts[n]) g_case(g_contexts[n]);
     $display("walker_pool: directed walk cache cases done at cycle %0d", cycle);
 
+    // FAULT POSITIONS AND RESTARTS BY REGION
+    begin
+      int position_contexts[$];
+      position_contexts = {add_context(1'b0, MODE_SV39, MODE_BARE, -1),
+                           add_context(1'b0, MODE_SV48, MODE_BARE, -1),
+                           add_context(1'b1, MODE_SV39, MODE_BARE, -1),
+                           add_context(1'b1, MODE_SV48, MODE_BARE, -1),
+                           add_context(1'b1, MODE_BARE, MODE_SV39, -1),
+                           add_context(1'b1, MODE_BARE, MODE_SV48, -1),
+                           add_context(1'b1, MODE_SV39, MODE_SV39, -1),
+                           add_context(1'b1, MODE_SV39, MODE_SV48, -1),
+                           add_context(1'b1, MODE_SV48, MODE_SV39, -1),
+                           add_context(1'b1, MODE_SV48, MODE_SV48, -1)};
+      foreach (position_contexts[n]) position_case(position_contexts[n]);
+      check(position_cases == position_contexts.size(), "fault position cases missing");
+    end
+    for (int v = 0; v < 2; v++) begin
+      for (int in_region = 0; in_region < 2; in_region++) region_case(1'(v), 1'b0, 1'(in_region));
+    end
+    for (int in_region = 0; in_region < 2; in_region++) region_case(1'b1, 1'b1, 1'(in_region));
+    check(region_cases == 6, "restart by region cases missing");
+    $display("walker_pool: %0d fault positions checked, restart by region cases done at cycle %0d",
+             position_checks, cycle);
+
     // WALK CACHES UNDER DENSE UNRELATED BROADCASTS
     dense_case(1'b0);
     dense_case(1'b1);
@@ -1868,6 +2150,15 @@ module tb_walker_pool
           end
         end
       end
+    end
+    for (int level = 0; level < 4; level++) begin
+      check(seen.exists($sformatf("position fault %0d at level %0d", FAULT_PAGE, level))
+            && seen.exists($sformatf("position fault %0d at level %0d G stage", FAULT_GUEST_PAGE,
+                                     level))
+            && seen.exists($sformatf("position fault %0d at level %0d", FAULT_ACCESS, level))
+            && seen.exists($sformatf("position fault %0d at level %0d G stage", FAULT_ACCESS,
+                                     level)),
+            $sformatf("a fault kind of either stage not placed at level %0d", level));
     end
     check(changed_in_flight > 0, "no walk in flight saw its page tables change");
     check(held_leaf_changes > 0, "no leaf changed under a walk in its final G-stage translation");

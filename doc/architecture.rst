@@ -372,14 +372,23 @@ Invalidation and epochs
 
 Every agent keeps the epoch of the last broadcast. Bank answers carry the
 bank's epoch and walk answers the walker pool's, and a receiver that has
-moved on drops them. A walk in flight is snooped by every broadcast. An
-address fence covers leaf PTEs only, and PTE reads issued after the broadcast
-already see the new memory. A walk with a first-stage read outstanding
-therefore only marks the fence, and replays only if that PTE turns out to be a
-leaf (or invalid) whose page contains the fence address. A walk that holds its
-leaf compares at the guest leaf size. Every HFENCE.GVMA overtakes every walk
-of its VMID, because the walk's own page-table reads depend on G-stage
-translations.
+moved on drops them. A walk in flight is snooped by every broadcast, with the
+same coverage compare (``hs_fence_cover``) that the L1s, banks and tracker
+apply to its answer. Until the walk knows its first-stage leaf it is compared
+as a fault at the level of the first-stage PTE it has reached, whether that
+PTE is being read or its address is being translated in the G stage, because
+the PTE can still turn out to be a leaf of that size. A walk that holds its
+leaf compares as a translation at the guest leaf size. An address fence
+covers leaf PTEs only, and PTE reads issued after the broadcast already see
+the new memory. A walk with a read outstanding therefore only marks a
+covering address fence, and replays only if the step stops there: a
+first-stage leaf, an invalid PTE or any fault. A fault answer then never
+stops at a PTE that was read before an address fence of its region, other
+than a global leaf under a fence that names an ASID (below). The mark
+during a G-stage read is stricter than the G stage needs, since a first-stage
+fence covers no G-stage PTE, but it keeps one rule for every fault answer.
+Every HFENCE.GVMA overtakes every walk of its VMID, because the walk's own
+page-table reads depend on G-stage translations.
 
 A fence that names an ASID and no address does not cover a global
 translation, and a walk learns whether it is global only from its PTEs. The

@@ -754,12 +754,40 @@ broadcast that covers it is removed by that broadcast.
      - A fault leaves every ``xlate`` field zero except ``s1_perm`` when
        ``s1_perm_valid`` is set, and ``gpa`` zero except on a guest-page
        fault. A walk with a Bare first stage sets ``s1_perm`` to all ones.
-       A hit answer from a bank has ``gpa``, ``implicit`` and
+       A fault names where the walk stopped, and a level-L PTE maps
+       2\ :sup:`12+9L` bytes. With a paged first stage, ``fault_level`` is
+       the level of the first-stage PTE that the walk had reached: the PTE
+       read, for a page fault or an access fault on a first-stage read; the
+       PTE whose guest physical address failed in the G stage, for an
+       implicit guest-page fault (its address out of the G-stage range
+       included) or an access fault on one of its G-stage reads; the
+       first-stage leaf, when the final guest physical address failed. With
+       a Bare first stage, ``fault_level`` is the level of the G-stage PTE
+       that failed, or the G-stage root level when the address is out of
+       the G-stage range. ``fault_g_stage`` is set on every guest-page fault
+       and every access fault on a G-stage read. An answer without fault
+       has both zero. A hit answer from a bank has ``gpa``, ``implicit`` and
        ``s1_perm_valid`` zero.
    * - walk done, walker pool to tracker
      - ``o_walk_done_valid``, ``o_walk_done`` (``walk_done_t``)
-     - No back-pressure. One per walk request; an overtaken walk restarts
-       inside the pool and reports only its final answer.
+     - No back-pressure. One per walk request. An overtaken walk restarts
+       inside the pool and reports only its final answer. Every broadcast
+       is judged by ``hs_fence_cover`` against what the walk has reached:
+       until the first-stage leaf is known, a fault at the level of the
+       first-stage PTE being read or translated in the G stage, and then a
+       translation of that leaf at its level, global when its G bits say
+       so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
+       or HFENCE.VVMA without address that covers the walk overtakes it at
+       once when it names no ASID. When it names the ASID, the step that
+       settles the walk (its first-stage leaf, or a fault) restarts it
+       unless the walk is global. A covering address fence overtakes a walk
+       that holds its leaf at once. Over a read in flight it is only marked,
+       and the step that checks the PTE restarts the walk if the walk stops
+       there (a first-stage leaf, an invalid PTE or any fault). A walk with a
+       Bare first stage follows HFENCE.GVMA only. The PTE where a fault
+       answer stopped is therefore never one read from memory before an
+       address fence of its region, unless it is a global first-stage leaf
+       and the fence names an ASID.
    * - memory read, walker pool to AXI master
      - ``o_rd_valid``, ``i_rd_ready``, ``o_rd`` (``rd_req_t``)
      - Valid and ready. ``id`` is the walk context.

@@ -65,10 +65,10 @@ module hs_walk_snoop
   logic first_stage_fence;
   logic s1_paged;
 
-  assign active            = i_inv_valid && i_busy;
+  assign active = i_inv_valid && i_busy;
   assign first_stage_fence = (i_fence.kind == FENCE_SFENCE_VMA)
                           || (i_fence.kind == FENCE_HFENCE_VVMA);
-  assign s1_paged          = (i_s1_mode != MODE_BARE);
+  assign s1_paged = (i_s1_mode != MODE_BARE);
 
   // HFENCE.GVMA overtakes every covered walk at once, because the walk's own
   // table reads depend on G-stage translations. A fence that names the ASID

@@ -225,9 +225,9 @@ module hs_walk_step
   logic   fault_g_stage;
 
   assign s1_paged = (i_state.ctx.s1_mode != MODE_BARE);
-  assign s1_leaf  = s1_checked && !s1_pointer;
-  assign final_g  = g_start ? g_final : (g_check && i_state.g_final);
-  assign settles  = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE) || s1_leaf);
+  assign s1_leaf = s1_checked && !s1_pointer;
+  assign final_g = g_start ? g_final : (g_check && i_state.g_final);
+  assign settles = (i_state.phase != PHASE_START) && (done || (fault != FAULT_NONE) || s1_leaf);
 
   // FAULT POSITION
   // A paged first stage stops at the PTE of next.s1_level: the one read, the

@@ -34,6 +34,11 @@ taken in the cycle before, of or after a broadcast, the L1's two-broadcast
 history, and an answer waiting on a closed bank with 32 entries and 32
 pending slots behind 64 MSHRs. R25 was found by reading the walker pool.
 
+The fault-region change and the bank slot offer a cycle ahead were reviewed
+from the specification, the architecture and the RTL, and added R26 to R29.
+R28 and R29 were shown by copies of the fault progress test whose fences
+fall inside the region of the stopping PTE.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -416,11 +421,18 @@ pending slots behind 64 MSHRs. R25 was found by reading the walker pool.
        address space, each landing just after the walk ends, drops every
        answer, so the lookup is never answered.
      - high
-     - No fix in this release. A fault carries no size, so its coverage
-       cannot be narrowed to the level where the walk stopped without a
-       change of the answer format in every unit. The rule is stated in
-       the interface and the case is a known issue.
-     - No test.
+     - Every fault answer names the PTE where its walk stopped
+       (``fault_level``, ``fault_g_stage``), and every coverage compare
+       covers a fault by an address fence only inside the region of that
+       PTE (R26). An address fence of a page outside the region no longer
+       drops the answer. A stream of fences inside the region still can in
+       the cases of R28 and R29, where no such fence covers the fault.
+     - The top-level tests ``fault_region``, ``fault_progress``,
+       ``fault_progress_vs`` and ``fault_progress_guest``, which are not yet
+       merged with this RTL. We ran each once on a copy of this RTL with
+       their testbench and the tracker's part of the change. All four
+       passed, and in the three progress tests every one of the 36 trials
+       was answered within its bound after one walk.
    * - R25
      - A walk that ends in a global leaf is restarted by every SFENCE.VMA
        or HFENCE.VVMA with its ASID and no address, which does not cover a
@@ -435,3 +447,114 @@ pending slots behind 64 MSHRs. R25 was found by reading the walker pool.
        stream of ASID fences, V=0 and V=1, each finishing with no more reads
        than a cold walk; a non-global leaf restarting and answering once),
        the top-level tests ``fence_global`` and ``walk_fence_loop``.
+   * - R26
+     - The fault-region change: a fault answer names the PTE where its walk
+       stopped, and the walker pool, tracker, banks and L1s judge it with
+       one compare (``hs_fence_cover``) at the region of that PTE. We
+       looked for a fault answer returned after the completion of a fence
+       that covers its stopping PTE, with an address fence of the region in
+       each cycle from the read of that PTE to the L1: read in flight, beat
+       waiting for the step pipeline, the check, look and write-back
+       cycles, the walk-done cycle, both cycles of the tracker's snoop, an
+       answer taken by the scheduler in either of them, the bank's check,
+       the L1's arrival cycle and its two-broadcast history, and a held
+       answer still draining. We also worked an invalid level-1 PTE made a
+       2 MiB leaf under a fence of another page of the region, invalid
+       PTEs at levels 0 to 3 in Sv48 and at the Sv39 root, misaligned
+       superpages, access faults on first-stage and G-stage reads,
+       implicit guest-page faults, the G-stage range check, the final
+       G-stage translation, a Bare first stage, global leaves under fences
+       with and without an ASID, and a reset. None returned a stale fault.
+       The pool's restart over reads is now complete for a paged first
+       stage: the G-stage reads of a VS-stage PTE's address are marked too,
+       and a marked walk restarts at any step that stops it, a fault
+       included. Two progress faults remain (R28, R29).
+     - none
+     - None for stale answers. R28 and R29 give the fixes of the two
+       progress faults.
+     - Walker pool unit test (faults at every level of both stages, seeds 1
+       and 2 pass), L1 and bank unit tests with fault fills inside and
+       outside their region (``l1_tlb:1`` and ``l2_bank:1`` pass), tracker
+       unit test (``miss_tracker:1`` passes with the tracker's change), and
+       the top-level test ``fault_region`` (passes on the copy of R24).
+   * - R27
+     - The bank slot offer a cycle ahead, registered on both sides. We
+       worked these cases and none failed: the scheduler's copy against the
+       bank's after reset and in every cycle (the scheduler's register is
+       the bank's offer less the write slot, and for answers less the hold,
+       as before), a broadcast in the cycle after an offer with a fill
+       placed into that slot, a fill in the slot before a planned set read,
+       fills in every usable slot of a sweep, a full miss queue with the
+       tracker taking every cycle and every fourth cycle, and a walk answer
+       under the hold and the write slot. For the longest runs: a fill in
+       slot F before a read planned in F+1 writes in F+1, and the read
+       moves to F+2 and no further, because F+1 is the fill's write slot
+       and the next sweep read comes at F+4. A take in T leaves room for one
+       more lookup in T+1, so the bank offers T+3, and the round robin
+       takes again by T+4, so the miss path closes at most 3 slots. After a fill the miss path cannot close F+2 or F+3, since the
+       offer of F kept room for a lookup in F. The combined run of 4
+       follows.
+     - none
+     - None.
+     - Scheduler unit test (``sched:1`` passes), ``formal:sched-slots``
+       (passes, 22 s), bank unit test (``l2_bank:1`` passes),
+       ``formal:l2_bank-bound`` (passes, 47 s, misses taken at once and no
+       broadcast), the top-level tests ``sweep_fill_collision`` and
+       ``progress_storm_bank`` (pass), and the assertions
+       ``a_bank_open_view``, ``a_slot_offered``, ``a_answer_second_slot``,
+       ``a_read_moved_once`` and ``a_read_closes_two`` in every test. No
+       test or proof checks the miss-path run of 3 or the combined run of 4
+       under broadcasts.
+   * - R28
+     - A guest-page fault on the final guest physical address under a
+       global VS-stage leaf. The walker pool does not restart the walk for
+       an HFENCE.VVMA that names an ASID, since the leaf is global, but the
+       tracker, banks and L1s take every fault as not global and drop the
+       answer. No such fence covers the fault, because it names an ASID and
+       the G stage is fenced by HFENCE.GVMA only. Stimulus: V=1, Sv48 over
+       Sv48x4, a 2 MiB VS leaf with G set whose guest physical page the G
+       stage does not map, a load from core 7. Each time the final G-stage
+       read returns, and 0 to 8 cycles later, cores 0 to 6 send HFENCE.VVMA
+       with the lookup's ASID and VMID at other pages of the 2 MiB leaf.
+       Expected: answered within 794 cycles after one walk. Seen: 8 of 9
+       offsets not answered within 794 cycles (offset 8 answered in 115).
+       The same stream naming another ASID is answered in every offset.
+     - medium
+     - A fault of the final G-stage translation keeps the first-stage
+       leaf's global bit in its answer (``xlate.is_global``, beside
+       ``s1_perm``), and ``hs_fence_cover`` takes such a fault as global.
+       The fault depends only on that leaf and the G stage, so this is
+       exact.
+     - No test in the repository yet. A throwaway copy of
+       ``fault_progress`` with this stream (run once, seed 75) shows the
+       failure, and its control with another ASID passes.
+   * - R29
+     - A G-stage fault that no first-stage PTE decides is still covered by
+       first-stage address fences inside its region. With a Bare first
+       stage (V=1, Sv48x4, a guest physical page whose G-stage level-1 PTE
+       is invalid), cores 0 to 6 send HFENCE.VVMA without ASID, with the
+       VMID, at other pages of that 2 MiB region, 0 to 8 cycles after each
+       stopping read. The walker pool ignores them, and the tracker, banks
+       and L1s drop the answer. Expected: answered within 414 cycles. Seen:
+       8 of 9 offsets not answered. With an implicit fault (Sv48 over
+       Sv48x4, the VS root points to a level-2 table whose guest physical
+       page the G stage does not map) and HFENCE.VVMA with the ASID and
+       VMID at other pages of the 1 GiB region, expected within 490
+       cycles, 8 of 9 offsets were not answered. Here the pool also marks
+       the fences during the G-stage reads. The unread VS-stage PTE does
+       not decide such a fault, a change of the pointer above it needs a
+       fence without address, and G-stage PTEs are fenced by HFENCE.GVMA
+       only.
+     - medium
+     - First-stage address fences cover a G-stage fault only when it is a
+       fault of the final translation under a paged first stage
+       (``s1_perm_valid`` set and the tag's ``vs_bare`` clear), where the
+       leaf region is needed. Other G-stage faults are covered by
+       first-stage fences without address and by HFENCE.GVMA. The walker
+       pool no longer marks address fences during a G-stage read before
+       the leaf is known. An access fault on a first-stage read is also
+       covered by its region though the PTE's content does not decide it.
+       We did not run that case.
+     - No test in the repository yet. Two throwaway copies of
+       ``fault_progress`` with these streams (run once each, seeds 76 and
+       77) show the failures.

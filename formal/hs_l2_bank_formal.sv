@@ -103,6 +103,7 @@ module hs_l2_bank_formal
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_slot_open        (slot_open),
+      .o_slot_open_next   (),
       .i_lookup_valid     (lookup_valid),
       .i_lookup           (lookup),
       .i_fill_valid       (fill_valid),

@@ -86,6 +86,7 @@ module hs_l2_bank_stale_formal
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
       .o_slot_open        (slot_open),
+      .o_slot_open_next   (),
       .i_lookup_valid     (i_lookup_valid),
       .i_lookup           (lookup),
       .i_fill_valid       (i_fill_valid),

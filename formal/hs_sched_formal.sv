@@ -17,7 +17,7 @@ module hs_sched_formal
     input logic [NUM_PORTS-1:0][BANK_W-1:0] i_miss_bank,
     input logic [NUM_PORTS-1:0]             i_miss_prefetch,
     input logic [NUM_PORTS-1:0]             i_miss_mark,
-    input logic [NUM_BANKS-1:0]             i_slot_open,
+    input logic [NUM_BANKS-1:0]             i_slot_open_next,
     input logic                             i_walk_ans_valid,
     input logic [BANK_W-1:0]                i_walk_ans_bank,
     input logic [NUM_PORTS-1:0]             i_walk_ans_waiters,
@@ -49,7 +49,7 @@ module hs_sched_formal
       .i_miss_valid    (i_miss_valid),
       .i_miss          (miss),
       .o_miss_credit   (miss_credit),
-      .i_slot_open     (i_slot_open),
+      .i_slot_open_next(i_slot_open_next),
       .o_lookup_valid  (lookup_valid),
       .o_lookup        (lookup),
       .i_walk_ans_valid(i_walk_ans_valid),
@@ -192,7 +192,7 @@ module hs_sched_formal
       watch_answers_r <= '0;
       answer_gap_r    <= '0;
     end else begin
-      slot_open_r <= i_slot_open;
+      slot_open_r <= i_slot_open_next;
       if (walk_ans_ready) answer_gap_r <= 3'(ANSWER_GAP - 1);
       else if (answer_gap_r != '0) answer_gap_r <= answer_gap_r - 1'b1;
       if (!watch_waiting) watch_answers_r <= '0;
@@ -202,7 +202,7 @@ module hs_sched_formal
 
   always_comb begin
     if (CHECK >= 2 && i_rst_n) begin
-      assume ((i_slot_open | slot_open_r) == '1);
+      assume ((i_slot_open_next | slot_open_r) == '1);
       if (answer_gap_r != '0) assume (!i_walk_ans_valid);
       if (watch_waiting && watch_answers_r == CREDIT_W'(QUEUE_DEPTH - 1)) begin
         assume (!(walk_ans_ready && i_walk_ans_waiters[watch_port_r]));
@@ -212,11 +212,13 @@ module hs_sched_formal
 
   // PAST VALUES
   logic                 past_rst_n_r = 1'b0;
+  logic [NUM_BANKS-1:0] slot_seen_r;  // the offers as the scheduler registers them
   logic [NUM_BANKS-1:0] slot_open_q;
 
   always @(posedge i_clk) begin
     past_rst_n_r <= i_rst_n;
-    slot_open_q  <= i_slot_open;
+    slot_seen_r  <= i_rst_n ? i_slot_open_next : '0;
+    slot_open_q  <= slot_seen_r;
   end
 
   // PROPERTIES

@@ -19,6 +19,7 @@ module hs_l2_bank
 
   // SLOT
   output logic      o_slot_open,
+  output logic      o_slot_open_next,  // o_slot_open of the next cycle
   input  logic      i_lookup_valid,
   input  bank_req_t i_lookup,
   input  logic      i_fill_valid,
@@ -243,15 +244,22 @@ module hs_l2_bank
   );
 
   // SLOT
-  // The slot after next is offered from a register. It is closed for a
-  // planned set read, and while the lookups that may still arrive could fill
-  // the miss queue, counting one in the slot already offered. The slot after
-  // a fill that can be cached is left open here, because the scheduler masks
-  // the bank in that cycle itself.
+  // The slot after next is offered to the scheduler a cycle ahead, and both
+  // sides register the offer. It is closed for a planned set read, and while
+  // the lookups that may still arrive could fill the miss queue, counting
+  // one in the slot already offered. The slot after a fill that can be
+  // cached is left open here, because the scheduler closes it itself.
+  // The room is counted from registers for both cases of the lookup valid,
+  // which arrives late and only selects.
+  logic miss_room_idle;
+  logic miss_room_lookup;
+
   always_comb begin
     int unsigned in_flight;
-    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + int'(slot_open_r) + 1;
-    miss_room = in_flight <= MISS_DEPTH;
+    in_flight        = int'(miss_count) + int'(s1_lookup_r) + int'(slot_open_r) + 1;
+    miss_room_idle   = in_flight <= MISS_DEPTH;
+    miss_room_lookup = in_flight + 1 <= MISS_DEPTH;
+    miss_room        = lookup_in ? miss_room_lookup : miss_room_idle;
   end
 
   assign slot_open_nxt = !inv_read_plan && miss_room;
@@ -266,7 +274,8 @@ module hs_l2_bank
     end
   end
 
-  assign o_slot_open = i_rst_n && slot_open_r;
+  assign o_slot_open      = i_rst_n && slot_open_r;
+  assign o_slot_open_next = i_rst_n && slot_open_nxt;
 
   // COMPARE STAGE REGISTERS
   always_ff @(posedge i_clk) begin

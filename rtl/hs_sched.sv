@@ -15,7 +15,7 @@ module hs_sched #(
     output logic              [NUM_PORTS-1:0] o_miss_credit,
 
     // BANK SLOTS
-    input  logic              [NUM_BANKS-1:0] i_slot_open,
+    input  logic              [NUM_BANKS-1:0] i_slot_open_next,
     output logic              [NUM_BANKS-1:0] o_lookup_valid,
     output hs_pkg::bank_req_t [NUM_BANKS-1:0] o_lookup,
 
@@ -173,7 +173,7 @@ module hs_sched #(
       .i_bank_list_port(bank_list_port),
       .i_bank_list_slot(bank_list_slot),
       .i_candidate_slot(candidate_slot),
-      .i_slot_open     (i_slot_open),
+      .i_slot_open_next(i_slot_open_next),
       .i_urgent_bank   (urgent_bank),
       .i_walk_ans_valid(i_walk_ans_valid),
       .o_walk_ans_ready(o_walk_ans_ready),

@@ -17,7 +17,7 @@ module hs_sched_resolve #(
     input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] i_bank_list_port,  // [bank][rank]
     input logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SLOT_W-1:0] i_bank_list_slot,
     input logic [NUM_BANKS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] i_candidate_slot,  // [bank][port]
-    input logic [NUM_BANKS-1:0] i_slot_open,
+    input logic [NUM_BANKS-1:0] i_slot_open_next,  // the bank offers its slot after next
     input logic [NUM_BANKS-1:0] i_urgent_bank,  // an urgent request waits for the bank
     input logic i_walk_ans_valid,
     output logic o_walk_ans_ready,
@@ -54,21 +54,29 @@ module hs_sched_resolve #(
     end
   end
 
+  // BANK SLOTS
+  // Every bank says a cycle ahead whether it will offer its next slot, and
+  // the offer is registered here together with the write slot of a fill and
+  // the answer hold. The matching then starts from flops of this stage, and
+  // the bank's signal only passes one gate before them.
+  logic [NUM_BANKS-1:0] bank_open_r;  // a lookup or fill may go to the bank now
+  logic [NUM_BANKS-1:0] bank_open_nxt;
+  logic [NUM_BANKS-1:0] answer_open_r;  // a walk answer may go to the bank now
+  logic [NUM_BANKS-1:0] answer_open_nxt;
+
   // WRITE SLOT OF A FILL
   // A fill that can be cached writes in the slot after it, which the bank
-  // leaves open, so that bank is masked here for one cycle.
+  // leaves open, so the bank is closed here for one cycle.
   logic [NUM_BANKS-1:0] fill_write_r;
   logic [NUM_BANKS-1:0] fill_write_nxt;
-  logic [NUM_BANKS-1:0] bank_open;
-
-  assign bank_open = i_slot_open & ~fill_write_r;
 
   // ANSWER TURN
   // After a fill, a bank that an urgent request waits for keeps its next
   // usable slot for a lookup, so walk answers cannot keep an urgent request
   // out. The hold ends after that one slot whether a lookup took it or not,
-  // which bounds the wait of an answer to two usable slots. The hold is
-  // merged with the write slot into one register to keep the ready short.
+  // which bounds the wait of an answer to two usable slots. The hold and the
+  // write slot both close the bank to answers in one register, to keep the
+  // ready short.
   logic [NUM_BANKS-1:0] fill_last_r;  // a fill was the last use of the bank
   logic [NUM_BANKS-1:0] fill_last_nxt;
   logic [NUM_BANKS-1:0] answer_hold_r;
@@ -76,15 +84,13 @@ module hs_sched_resolve #(
   logic [NUM_BANKS-1:0] lookup_valid_nxt;
 
   // WALK ANSWER PLACEMENT
-  // The ready is a short select from the registers of the tracker, the banks
-  // and this stage, because the tracker's answer register waits on it.
+  // The ready is a short select from the registers of the tracker and of
+  // this stage, because the tracker's answer register waits on it.
   logic [   BANK_W-1:0] answer_bank;
-  logic                 answer_open;
   logic                 place;
 
   assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
-  assign answer_open      = i_slot_open[answer_bank] && !answer_hold_r[answer_bank];
-  assign place            = i_walk_ans_valid && answer_open && i_rst_n;
+  assign place            = i_walk_ans_valid && answer_open_r[answer_bank] && i_rst_n;
   assign o_walk_ans_ready = place;
 
   always_comb begin
@@ -94,10 +100,12 @@ module hs_sched_resolve #(
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (place && answer_bank == BANK_W'(b)) fill_last_nxt[b] = 1'b1;
-      else if (lookup_valid_nxt[b] || (bank_open[b] && answer_hold_r[b])) fill_last_nxt[b] = 1'b0;
+      else if (lookup_valid_nxt[b] || (bank_open_r[b] && answer_hold_r[b])) fill_last_nxt[b] = 1'b0;
       else fill_last_nxt[b] = fill_last_r[b];
     end
     answer_hold_nxt = fill_write_nxt | (fill_last_nxt & i_urgent_bank);
+    bank_open_nxt   = i_slot_open_next & ~fill_write_nxt;
+    answer_open_nxt = i_slot_open_next & ~answer_hold_nxt;
   end
 
   // ENTRY MASKS
@@ -226,7 +234,7 @@ module hs_sched_resolve #(
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_enable[b] = bank_open[b] && !(place && answer_bank == BANK_W'(b));
+      bank_enable[b] = bank_open_r[b] && !(place && answer_bank == BANK_W'(b));
     end
     for (int k = 0; k < NUM_BANKS; k++) begin
       position_enable[k] = bank_enable[i_position_bank[k]];
@@ -312,6 +320,8 @@ module hs_sched_resolve #(
     if (!i_rst_n) begin
       o_lookup_valid <= '0;
       o_fill_valid <= '0;
+      bank_open_r <= '0;
+      answer_open_r <= '0;
       fill_write_r <= '0;
       fill_last_r <= '0;
       answer_hold_r <= '0;
@@ -320,6 +330,8 @@ module hs_sched_resolve #(
     end else begin
       o_lookup_valid <= lookup_valid_nxt;
       o_fill_valid <= place ? NUM_BANKS'(1) << answer_bank : '0;
+      bank_open_r <= bank_open_nxt;
+      answer_open_r <= answer_open_nxt;
       fill_write_r <= fill_write_nxt;
       fill_last_r <= fill_last_nxt;
       answer_hold_r <= answer_hold_nxt;
@@ -357,7 +369,7 @@ module hs_sched_resolve #(
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_bank
     a_open_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_nxt[b] |-> bank_open[b]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_nxt[b] |-> bank_open_r[b]);
 
     a_bank_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -372,10 +384,22 @@ module hs_sched_resolve #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_valid & o_fill_valid) == '0);
 
   a_fill_open_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> bank_open[answer_bank]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> bank_open_r[answer_bank]);
 
   a_answer_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_write_r & ~answer_hold_r) == '0);
+
+  // The registered offers are the bank's offer less the write slot, and for
+  // answers also less the hold
+  logic [NUM_BANKS-1:0] slot_open_q;
+
+  always_ff @(posedge i_clk) begin
+    slot_open_q <= i_rst_n ? i_slot_open_next : '0;
+  end
+
+  a_bank_open_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bank_open_r == (slot_open_q & ~fill_write_r) && answer_open_r == (slot_open_q & ~answer_hold_r));
 
   a_fill_write_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -416,18 +440,18 @@ module hs_sched_resolve #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_walk_ans_valid || place) answer_slot_seen_r <= 1'b0;
-    else if (bank_open[answer_bank]) answer_slot_seen_r <= 1'b1;
+    else if (bank_open_r[answer_bank]) answer_slot_seen_r <= 1'b1;
   end
 
   a_answer_second_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_ans_valid && bank_open[answer_bank] && answer_slot_seen_r |-> place);
+    i_walk_ans_valid && bank_open_r[answer_bank] && answer_slot_seen_r |-> place);
 
   // The slot kept for a lookup ends the hold of an urgent request
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_hold
     a_hold_one_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bank_open[b] && answer_hold_r[b] |=> !answer_hold_r[b]);
+      bank_open_r[b] && answer_hold_r[b] |=> !answer_hold_r[b]);
   end
 
   a_credit_with_lookup :

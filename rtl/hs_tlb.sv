@@ -69,7 +69,8 @@ module hs_tlb
   logic         [NUM_PORTS-1:0] fill_valid;
   l1_fill_t     [NUM_PORTS-1:0] fill;
 
-  logic         [NUM_BANKS-1:0] slot_open;
+  logic         [NUM_BANKS-1:0] slot_open;  // offers as the banks register them
+  logic         [NUM_BANKS-1:0] slot_open_next;
   logic         [NUM_BANKS-1:0] bank_lookup_valid;
   bank_req_t    [NUM_BANKS-1:0] bank_lookup;
   logic         [NUM_BANKS-1:0] bank_fill_valid;
@@ -163,7 +164,7 @@ module hs_tlb
     .i_miss_valid    (miss_valid),
     .i_miss          (miss),
     .o_miss_credit   (miss_credit),
-    .i_slot_open     (slot_open),
+    .i_slot_open_next(slot_open_next),
     .o_lookup_valid  (bank_lookup_valid),
     .o_lookup        (bank_lookup),
     .i_walk_ans_valid(walk_ans_valid),
@@ -186,6 +187,7 @@ module hs_tlb
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_slot_open        (slot_open[bank]),
+      .o_slot_open_next   (slot_open_next[bank]),
       .i_lookup_valid     (bank_lookup_valid[bank]),
       .i_lookup           (bank_lookup[bank]),
       .i_fill_valid       (bank_fill_valid[bank]),
@@ -299,6 +301,13 @@ module hs_tlb
     else $fatal(1, "every walker needs an AXI ID of its own");
     assert (NUM_PORTS <= MAX_PORTS)
     else $fatal(1, "port fields are sized for MAX_PORTS");
+  end
+
+  // The scheduler keeps its own copy of the offers, which must follow the banks
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_assert_slot
+    a_slot_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_lookup_valid[bank] || bank_fill_valid[bank] |-> $past(slot_open[bank]));
   end
 `endif
 

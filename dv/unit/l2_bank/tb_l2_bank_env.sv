@@ -57,6 +57,7 @@ module tb_l2_bank_env
     .i_clk              (i_clk),
     .i_rst_n            (rst_n),
     .o_slot_open        (slot_open),
+    .o_slot_open_next   (),
     .i_lookup_valid     (lookup_valid),
     .i_lookup           (lookup),
     .i_fill_valid       (fill_valid),

@@ -23,7 +23,8 @@ module tb_sched;
   logic              [PORTS-1:0] miss_valid;
   hs_pkg::miss_req_t [PORTS-1:0] miss;
   logic              [PORTS-1:0] miss_credit;
-  logic              [BANKS-1:0] slot_open;
+  logic              [BANKS-1:0] slot_open;  // offers as the scheduler has registered them
+  logic              [BANKS-1:0] slot_open_next;
   logic              [BANKS-1:0] lookup_valid;
   hs_pkg::bank_req_t [BANKS-1:0] lookup;
   logic                          walk_ans_valid;
@@ -42,7 +43,7 @@ module tb_sched;
       .i_miss_valid    (miss_valid),
       .i_miss          (miss),
       .o_miss_credit   (miss_credit),
-      .i_slot_open     (slot_open),
+      .i_slot_open_next(slot_open_next),
       .o_lookup_valid  (lookup_valid),
       .o_lookup        (lookup),
       .i_walk_ans_valid(walk_ans_valid),
@@ -382,16 +383,16 @@ module tb_sched;
 
     for (int b = 0; b < BANKS; b++) begin
       next_open[b] = !pick_percent(close_percent);
-      if (open_every_other && !slot_open[b]) next_open[b] = 1'b1;
+      if (open_every_other && !slot_open_next[b]) next_open[b] = 1'b1;
     end
 
     // Banks open every other cycle, as in the sweep after reset. The hot
     // bank's miss queue fills for a while and closes half of its open slots.
     if (sweep) begin
       for (int b = 0; b < BANKS; b++) begin
-        next_open[b] = (cycle + 1) % 2 == 0;
-        if (b == hot_bank && cycle + 1 >= sweep_start + SWEEP_FULL_FROM
-            && cycle + 1 < sweep_start + SWEEP_FULL_TO && (cycle + 1) % 4 == 0) begin
+        next_open[b] = (cycle + 2) % 2 == 0;
+        if (b == hot_bank && cycle + 2 >= sweep_start + SWEEP_FULL_FROM
+            && cycle + 2 < sweep_start + SWEEP_FULL_TO && (cycle + 2) % 4 == 0) begin
           next_open[b] = 1'b0;
         end
       end
@@ -414,7 +415,8 @@ module tb_sched;
     rst_n      <= next_rst_n;
     miss_valid <= next_miss_valid;
     miss       <= next_miss;
-    slot_open  <= next_open;
+    slot_open      <= rst_n ? slot_open_next : '0;
+    slot_open_next <= next_open;
   endtask
 
   // CYCLE
@@ -734,7 +736,8 @@ module tb_sched;
     rst_n = 1'b0;
     miss_valid = '0;
     miss = '0;
-    slot_open = '1;
+    slot_open = '0;
+    slot_open_next = '1;
     walk_ans_valid = 1'b0;
     walk_ans = '0;
 

@@ -154,9 +154,9 @@ module hs_l2_bank
   logic         [  WAY_W-1:0] touch_way;
   logic                       clear_r;  // ways of the last set read that a cleanup covers
   logic         [  SET_W-1:0] clear_set_r;
+  logic         [   SETS-1:0] last_set_at_r;  // one-hot, the set read in the last cycle
   logic         [   WAYS-1:0] clear_ways_r;
   logic                       pending_r;  // flop bits of the last fill write
-  logic         [  SET_W-1:0] pending_set_r;
   logic         [   WAYS-1:0] pending_way_r;
   logic                       pending_v_r;
   logic                       pending_splintered_r;
@@ -514,10 +514,10 @@ module hs_l2_bank
       if (clear_splintered) begin
         valid_nxt[set] = valid_nxt[set] & ~splintered_r[set];
       end
-      if (clear_r && (clear_set_r == SET_W'(set))) begin
+      if (clear_r && last_set_at_r[set]) begin
         valid_nxt[set] = valid_nxt[set] & ~clear_ways_r;
       end
-      if (pending_r && (pending_set_r == SET_W'(set))) begin
+      if (pending_r && last_set_at_r[set]) begin
         valid_nxt[set] = valid_nxt[set] | pending_way_r;
       end
     end
@@ -551,6 +551,14 @@ module hs_l2_bank
     clear_ways_r <= way_covered;
   end
 
+  // The set of a clear or a fill's flop write is decoded a cycle early, so
+  // that no set register fans out to a compare in every set of the copies.
+  always_ff @(posedge i_clk) begin
+    for (int set = 0; set < SETS; set++) begin
+      last_set_at_r[set] <= data_set_r == SET_W'(set);
+    end
+  end
+
   // The flop bits of a fill write are set one cycle after the RAM write, to
   // keep the way choice off the enables of every set. A read of the set in
   // that cycle takes them from the pending registers. No clear can meet them,
@@ -564,7 +572,6 @@ module hs_l2_bank
   end
 
   always_ff @(posedge i_clk) begin
-    pending_set_r        <= data_set_r;
     pending_way_r        <= write_first;
     pending_v_r          <= s1_ans_r.tag.v;
     pending_splintered_r <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
@@ -575,7 +582,7 @@ module hs_l2_bank
       v_copy_nxt[set]     = v_copy_r[set];
       splintered_nxt[set] = splintered_r[set];
       for (int way = 0; way < WAYS; way++) begin
-        if (pending_r && (pending_set_r == SET_W'(set)) && pending_way_r[way]) begin
+        if (pending_r && last_set_at_r[set] && pending_way_r[way]) begin
           v_copy_nxt[set][way]     = pending_v_r;
           splintered_nxt[set][way] = pending_splintered_r;
         end

@@ -27,6 +27,7 @@ module hs_l2_plru #(
   logic             read_same_r;  // the set read last is the one touched then
   logic             touch_r;
   logic [SET_W-1:0] touch_set_r;
+  logic [ SETS-1:0] touch_at_r;  // one-hot of touch_set_r
   logic [WAY_W-1:0] touch_way_r;
   logic [NODES-1:0] touch_tree_r;  // tree of the touched set before the touch
   logic [NODES-1:0] touched_tree;
@@ -59,6 +60,9 @@ module hs_l2_plru #(
     touch_set_r  <= i_set;
     touch_way_r  <= i_way;
     touch_tree_r <= tree;
+    for (int set = 0; set < SETS; set++) begin
+      touch_at_r[set] <= i_set == SET_W'(set);
+    end
   end
 
   assign touched_tree = point_away(touch_tree_r, touch_way_r);
@@ -101,8 +105,10 @@ module hs_l2_plru #(
       for (int set = 0; set < SETS; set++) begin
         tree_r[set] <= '0;
       end
-    end else if (touch_r) begin
-      tree_r[touch_set_r] <= touched_tree;
+    end else begin
+      for (int set = 0; set < SETS; set++) begin
+        if (touch_r && touch_at_r[set]) tree_r[set] <= touched_tree;
+      end
     end
   end
 

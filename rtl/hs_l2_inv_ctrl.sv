@@ -451,6 +451,17 @@ module hs_l2_inv_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |=> !read_r)
   else $error("hs_l2_inv_ctrl: set reads in two cycles running");
 
+  // A fill moves a planned read at most once, because the slot after the
+  // fill is its write slot, which the plan has already closed. Reads then
+  // close at most two slots in a row.
+  a_read_moved_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_plan_r && i_write_next |=> !i_write_next)
+  else $error("hs_l2_inv_ctrl: planned set read moved twice");
+
+  a_read_closes_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_plan_r && $past(read_plan_r) |-> !read_plan_nxt)
+  else $error("hs_l2_inv_ctrl: set reads closed three slots in a row");
+
   a_sweep_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_r && (cleanup_r == CLEANUP_SWEEP) && !read_last |=> (read_set_r > $past(read_set_r)))

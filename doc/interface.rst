@@ -635,25 +635,68 @@ broadcast that covers it is removed by that broadcast.
        the scheduler sends when it grants the request. ``ctx`` is normalized
        by ``ctx_normalize``.
    * - bank slot
-     - ``o_slot_open`` (bank), ``o_lookup_valid``/``o_lookup``
-       (``bank_req_t``) and ``o_fill_valid``/``o_fill`` (``walk_ans_t``)
-       from the scheduler
-     - ``o_slot_open`` is driven from a register of the bank. When a bank
-       drives it high in cycle N it accepts a lookup or a fill in cycle N+1.
-       The scheduler drives at most one of lookup and fill per bank per
-       cycle, and at most one fill in all banks per cycle. In the cycle after
-       it drives a fill that carries no fault to a bank, the scheduler drives
-       nothing to that bank, whatever ``o_slot_open`` says, because such a
-       fill compares in its first slot and writes in the second. A fill goes
-       to bank ``tag.vpn`` modulo ``NUM_BANKS``.
+     - ``o_slot_open_next`` and ``o_slot_open`` (bank),
+       ``o_lookup_valid``/``o_lookup`` (``bank_req_t``) and
+       ``o_fill_valid``/``o_fill`` (``walk_ans_t``) from the scheduler
+     - The bank offers its slots a cycle ahead. It drives
+       ``o_slot_open_next`` in cycle N-1 from its registers and the inputs
+       of that cycle, and both the bank and the scheduler register it, so
+       ``o_slot_open`` (the bank's copy) is high in cycle N exactly when the
+       scheduler's copy is. An offer registered in cycle N means the bank
+       accepts a lookup or a fill in cycle N+1. ``o_slot_open_next`` is low
+       in reset. In the scheduler it passes one gate, with the write slot
+       and the answer hold, before its register. The scheduler drives at
+       most one of lookup and fill per bank per cycle, and at most one fill
+       in all banks per cycle. In the cycle after it drives a fill that
+       carries no fault to a bank, the scheduler drives nothing to that
+       bank, whatever the offer says, because such a fill compares in its
+       first slot and writes in the second. A fill goes to bank ``tag.vpn``
+       modulo ``NUM_BANKS``.
+
+       A slot is closed when no lookup may enter it. The causes and their
+       longest runs of closed cycles are:
+
+       - set read (address fence at its home bank, or sweep): 1 cycle.
+         Two reads are never in consecutive cycles, and a sweep plans
+         its next read two cycles after the last one.
+       - fill write: 1 cycle, the cycle after a fill without fault, which
+         itself took a usable slot.
+       - moved set read: 2 cycles. A fill without fault in the slot just
+         before a planned read writes in the read's slot, and the read
+         takes the next one. The read moves at most once, because the slot
+         after that fill is the write slot, which the plan had already
+         closed. Set reads and their moves never close three cycles in a
+         row.
+       - miss path full: the bank closes a slot while the lookups that may
+         still arrive could overflow its miss queue. When the tracker takes
+         a miss from the bank in cycle T, the bank offers the slot of cycle
+         T+3 unless a set read takes it. While the tracker's intake is open
+         it takes from every bank with a waiting miss at least once in
+         ``NUM_BANKS`` cycles, so the run is at most ``NUM_BANKS`` - 1 = 3
+         cycles. While the tracker's intake is closed the run lasts until
+         it reopens, which the bank does not bound.
+       - walk answer hold: closes no slot to lookups. It keeps one usable
+         slot from walk answers (see the walk answer row).
+
+       The causes follow each other in these ways. A write slot comes only
+       after a slot that a fill used, and only a moved read follows it
+       directly. A set read never follows another set read, and the slot
+       after a read is offered unless the miss path is full. A miss path
+       run ends with the offer of the third cycle after the tracker's take,
+       or one cycle later when a set read falls on that cycle. While the
+       tracker's intake is open, closed cycles therefore come in runs of at
+       most 4 (three for the miss path, then a set read). This combined
+       figure follows from the rules above. The single-cause runs of set
+       reads are checked by assertions in the bank, the combined one is not.
    * - walk answer, tracker to scheduler
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)
      - Valid and ready. The scheduler takes it when it places it on a bank
        and leaves its waiters out of that cycle's matching. A usable slot of
-       a bank is a cycle that follows one in which the bank drove
-       ``o_slot_open`` high, other than the cycle after a fill without fault
-       to that bank. The scheduler places an answer in the first usable slot
+       a bank is a cycle that follows one in which the scheduler's copy of
+       the bank's offer is high (``o_slot_open_next`` high two cycles
+       before), other than the cycle after a fill without fault to that
+       bank. The scheduler places an answer in the first usable slot
        of its home bank, with one exception. When the bank's last use was a
        fill and a request that has waited 16 cycles or more is queued for the
        bank, one usable slot is kept for a lookup. The hold ends after that
@@ -681,10 +724,10 @@ broadcast that covers it is removed by that broadcast.
        nor after a broadcast that covers it has been applied. Every other
        field is stable. ``i_walk_ans_ready`` is the one combinational signal
        between units. The scheduler forms it from ``o_walk_ans_valid``, the
-       two low bits of ``tag.vpn``, the home bank's registered
-       ``o_slot_open`` and its own hold register (write slot or urgent
-       lookup), in four gate levels, and it must reach the tracker within
-       30 % of the period (500 ps) after the clock edge, wires included.
+       two low bits of ``tag.vpn`` and one register of its own per bank,
+       which holds the bank's offer less the write slot and the answer hold,
+       in three gate levels, and it must reach the tracker within 30 % of
+       the period (500 ps) after the clock edge, wires included.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle

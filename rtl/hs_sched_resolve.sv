@@ -340,10 +340,12 @@ module hs_sched_resolve #(
     end
   end
 
+  // The fill word is taken in every cycle, so that the late placement only
+  // drives the valids. A bank reads it only with its fill valid.
   always_ff @(posedge i_clk) begin
     o_lookup     <= lookup_nxt;
     o_grant_slot <= grant_slot_nxt;
-    if (place) o_fill <= i_walk_ans;
+    o_fill       <= i_walk_ans;
   end
 
   // ASSERTIONS

@@ -275,27 +275,37 @@ answers, puts its last request at the bank in exactly its 64th cycle
      - fill at the L1, answer registered by the L1
 
 Every signal between units starts at a register, with the exceptions that
-the interface specification lists with their budgets. A bank drives
-``o_slot_open`` from a register, so it decides one cycle ahead whether it
-takes the slot after next. The bank no longer closes the slot that follows a
-fill. The scheduler knows which fills it placed, so it masks that bank itself
-in the cycle after a fill that can be cached. A set read is planned two cycles
-ahead, so it still takes the slot two cycles after the broadcast. A sweep
-registers in the broadcast cycle which sets hold a valid 4 KiB entry and
-searches that register for the lowest set left, so its first read takes the
-slot three cycles after the broadcast. A fill that can be cached and lands
-in the slot before a planned read writes in that slot, and the read moves to
-the next slot, which the bank closes in the cycle of the fill. The bank
-keeps the slot after next open only while the queued misses, the lookups in
-its compare stage and at its input, one lookup for the slot already offered
-and the new lookup fit in ``BANK_MISS_DEPTH``.
+the interface specification lists with their budgets. A bank decides one
+cycle ahead whether it takes the slot after next, and drives that offer
+(``o_slot_open_next``) to the scheduler, which registers it beside the
+bank's own copy (``o_slot_open``). The scheduler folds the write slot of
+its last fill and the answer hold into the same registers, one for lookups
+and one for walk answers per bank, so the bank-order resolution and the
+walk answer ready start from its own flops and the bank's signal passes a
+single gate before them. The bank does not close the slot that follows a
+fill. The scheduler knows which fills it placed, so it closes that bank
+itself in the cycle after a fill that can be cached. A set read is planned
+two cycles ahead, so it still takes the slot two cycles after the
+broadcast. A sweep registers in the broadcast cycle which sets hold a valid
+4 KiB entry and searches that register for the lowest set left, so its
+first read takes the slot three cycles after the broadcast. A fill that can
+be cached and lands in the slot before a planned read writes in that slot,
+and the read moves to the next slot, which the bank closes in the cycle of
+the fill. The read cannot move twice, because the slot after that fill was
+already closed for the read. The bank keeps the slot after next open only
+while the queued misses, the lookups in its compare stage and at its input,
+one lookup for the slot already offered and the new lookup fit in
+``BANK_MISS_DEPTH``. The room is counted from registers for both values of
+the lookup valid, which only selects.
 
 The bank compares a fill with its stored broadcasts and with the broadcast of
 its arrival cycle as the fill arrives, and combines the results in the
 compare stage. The valid, V-copy and splintered bits of a 4 KiB fill are set
 one cycle after the RAM write, and the clears of a set read one cycle after
 its compare. A read of that set in between takes them from the pending
-registers. A superpage fill writes the live entry of its tag and level, else
+registers. The set of these late updates, and of a pseudo-LRU touch, is
+decoded into a one-hot register per set a cycle early, so no set register
+drives a compare in every set of the flop copies. A superpage fill writes the live entry of its tag and level, else
 the lowest empty entry, else the rotating victim, as seen in its compare
 cycle.
 

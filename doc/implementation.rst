@@ -34,9 +34,10 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-``make synth`` was run twice on the release RTL and gave the same netlist and
-the same figures both times. They are pre-layout estimates. The layout of
-the units and of the small top is described below under Layout.
+``make synth`` was run twice on the current RTL and gave the same netlist
+figures both times, in 540 s and 429 s on three threads on a shared
+machine. They are pre-layout estimates. The layout of the units and of the
+small top is described below under Layout.
 
 .. list-table::
    :header-rows: 1
@@ -51,11 +52,11 @@ the units and of the small top is described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,194,496
+     - 1,191,163
      - none
      - ``make synth``
    * - Flip-flops
-     - 235,422
+     - 235,938
      - none
      - ``make synth``
    * - Macros
@@ -63,52 +64,69 @@ the units and of the small top is described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 176,740 um\ :sup:`2`
+     - 176,892 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -36.2 ps
+     - -28.5 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -785.6 ps
+     - -850.6 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +31 ps
+     - +40 ps (39.6 ps)
      - 0 ps or more
      - ``make synth``
 
 The setup target is met by the layout estimate and missed by the netlist
-timing, so ``make synth`` fails. Before repair, 5,157 nets exceed the slew
-limit and 196 the capacitance limit, because synthesis leaves the buffering
-of wide nets to layout. Of 240,218 endpoints, 395 are untimed. They are
-write-data pins of the macros that the wrappers tie to zero to pad a word to
-the macro width. Each run took 499 s and 909 s on three threads on a loaded
-machine.
+timing, so ``make synth`` fails. Every missing path is in the walker pool,
+from a walk context's status register through the round-robin pick into
+the registered PTE beat of the check stage (``check_beat_r``). The pick
+index selects a 64-bit beat out of every context's beat register, and in
+this netlist its select nets drive 34 and 63 loads through single small
+cells. The scheduler and the banks meet setup with 108.8 ps and 86.5 ps.
+Before repair, 5,043 nets exceed the slew limit and 168 the capacitance
+limit, because synthesis leaves the buffering of wide nets to layout. Of
+240,734 endpoints, 395 are untimed. They are write-data pins of the
+macros that the wrappers tie to zero to pad a word to the macro width.
 
-Two rounds of RTL changes this release went into the paths that missed
-before. The tracker's answer round robin now searches in groups of four
-from one registered prefix, and moved from -204.7 ps to +136.7 ps for the
-tracker's worst path. The scheduler now nominates from registered ranks and
-marks granted nominees from the registered dequeue. Its worst path moved
-from -117.2 ps (a walk answer's tag through the matching into the
-nominee-taken mark) to -36.2 ps, which still misses. It runs from a bank's
-registered ``o_slot_open`` through the resolve stage into the registered
-grant marks. A bank misses by 17.1 ps on a path from its pseudo-LRU touch
-register to the valid-bit copies, which met by 25.3 ps in a run on nearly
-equal RTL. Whole-block runs are not stable to better than a few tens of
-picoseconds in a unit's worst path, because synthesis trades spare time for
-area against its own estimate. The L1's fan-out copies sit in a kept module
+The release RTL missed by 36.2 ps in the scheduler, from a bank's
+registered ``o_slot_open`` through the resolve stage into its registered
+grant marks, and by 17.1 ps in a bank, from its pseudo-LRU touch register
+to its valid-bit copies. We changed the microarchitecture in three ways:
+
+- Each bank drives its offer a cycle ahead (``o_slot_open_next``), and the
+  scheduler registers it together with the write slot of its last fill and
+  the answer hold. The resolution and the walk answer ready now start from
+  the scheduler's own flops, and the bank's signal passes one gate before
+  them.
+- The scheduler loads its fill word in every cycle instead of under the
+  walk answer placement. The placement enabled the whole word, so its net
+  fanned out to every bit before it reached the matching. A run with the
+  first change alone gave -42.9 ps from the tracker's answer tag through
+  the placement and the matching into a port queue's valid bits.
+- The banks decode the set of a clear, of a fill's flop write and of a
+  pseudo-LRU touch into a one-hot register per set a cycle early. Before,
+  one set register (synthesis joined the three equal ones) fed a compare in
+  each of the 128 sets ahead of the read mux into ``set_v_copy_r``.
+
+Whole-block runs are not stable to better than a few tens of picoseconds in
+a unit's worst path, because synthesis trades spare time for area against
+its own estimate. The same walker pool path met by 179.8 ps in the runs on
+the release RTL, and the walker pool's worst path (another one) met by
+7.8 ps in the run with the first change alone, with no change to the walker
+pool's source in between. The L1's fan-out copies sit in a kept module
 (``hs_l1_copy``) instead of under ``dont_touch`` attributes, which made
 synthesis warn that it could not keep the copies apart.
 
 Paths by unit
 ~~~~~~~~~~~~~
 
-The netlist timing of the whole block gives these worst paths. A path counts
-for the unit of its endpoint. Names are those of the RTL, with the instance
-index of the worst copy.
+The netlist timing of the whole block gives these worst paths, the same in
+both runs of ``make synth``. A path counts for the unit of its endpoint.
+Names are those of the RTL, with the instance index of the worst copy.
 
 .. list-table::
    :header-rows: 1
@@ -118,47 +136,50 @@ index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_sched``
-     - -36.2
-     - ``g_bank[0].u_l2_bank.slot_open_r``
-     - ``u_sched.u_resolve.nominee_granted_r``
-   * - ``hs_l2_bank``
-     - -17.1
-     - ``g_bank[3].u_l2_bank.u_plru.touch_set_r``
-     - ``g_bank[3].u_l2_bank.set_v_copy_r``
-   * - ``hs_l1_tlb``
-     - 28.1
-     - ``g_l1[14].u_l1_tlb.u_miss.vpn_r``
-     - ``g_l1[14].u_l1_tlb.u_miss.refetch_r``
-   * - ``hs_miss_tracker``
-     - 136.7
-     - ``u_miss_tracker.u_pending.head_valid_r``
-     - ``u_miss_tracker.answer_waiters_r``
    * - ``hs_walker_pool``
-     - 179.8
+     - -28.5
      - ``u_walker_pool.status_r``
      - ``u_walker_pool.check_beat_r``
-   * - output ports
-     - 433.3
-     - ``g_l1[15].u_l1_tlb.u_miss.u_free_copy.value_r``
-     - ``o_lookup_ready[15]``
+   * - ``hs_l1_tlb``
+     - 44.9
+     - ``g_l1[3].u_l1_tlb.u_miss.waiter_access_r``
+     - ``g_l1[3].u_l1_tlb.answer_r``
+   * - ``hs_l2_bank``
+     - 86.5
+     - ``g_bank[1].u_l2_bank.u_inv_ctrl.read_r``
+     - ``g_bank[1].u_l2_bank.u_plru.read_tree_r``
+   * - ``hs_miss_tracker``
+     - 88.3
+     - ``u_miss_tracker.u_answer_age.offerable_r``
+     - ``u_miss_tracker.u_answer_rr.grant_above_r``
+   * - ``hs_sched``
+     - 108.8
+     - ``u_sched.u_rank.o_list_port``
+     - ``u_sched.g_queue[13].u_queue.valid_r``
    * - ``hs_shootdown``
-     - 461.0
+     - 382.6
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
    * - ``hs_axi_rd``
-     - 570.0
-     - ``i_axi_rid``
-     - ``u_axi_rd.busy_r``
+     - 416.0
+     - ``i_axi_arready``
+     - ``u_axi_rd.ar_addr_r``
+   * - output ports
+     - 441.8
+     - ``g_l1[13].u_l1_tlb.u_miss.u_free_copy.value_r``
+     - ``o_lookup_ready[13]``
    * - ``hs_resp_net``
-     - 746.7
+     - 638.2
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
-The scheduler's worst path that starts inside it is +12.1 ps. The layout estimate
-meets the clock with 31 ps to spare, on a tracker path. No signal between
-units is combinational except the scheduler's walk-answer ready (see the
-interface specification, walk answer row).
+The worst path inside each unit is the one above, except in the shootdown
+engine (+586.5 ps) and the AXI read master (+697.4 ps), whose worst paths
+start at input ports. The layout estimate meets the clock with 39.6 ps to
+spare, on a path from the shootdown engine's fence register to a walker
+pool status register. No signal between units is combinational except the
+scheduler's walk-answer ready and the banks' ``o_slot_open_next`` (see the
+interface specification, walk answer and bank slot rows).
 
 L1 alone
 ~~~~~~~~

@@ -644,8 +644,12 @@ broadcast that covers it is removed by that broadcast.
        ``o_slot_open`` (the bank's copy) is high in cycle N exactly when the
        scheduler's copy is. An offer registered in cycle N means the bank
        accepts a lookup or a fill in cycle N+1. ``o_slot_open_next`` is low
-       in reset. In the scheduler it passes one gate, with the write slot
-       and the answer hold, before its register. The scheduler drives at
+       in reset. It is one of the two combinational signals between units.
+       The bank forms it from its registers and the lookup valid, the fill
+       valid and fault and the broadcast of that cycle, and it must leave
+       the bank within 70 % of the period (1167 ps) after the clock edge.
+       In the scheduler it passes one gate, with the write slot and the
+       answer hold, before its register. The scheduler drives at
        most one of lookup and fill per bank per cycle, and at most one fill
        in all banks per cycle. In the cycle after it drives a fill that
        carries no fault to a bank, the scheduler drives nothing to that
@@ -722,8 +726,8 @@ broadcast that covers it is removed by that broadcast.
        and ``age`` as they are. An answer is
        never first offered with an ``age`` of ``ANSWER_AGE_LIMIT`` or more,
        nor after a broadcast that covers it has been applied. Every other
-       field is stable. ``i_walk_ans_ready`` is the one combinational signal
-       between units. The scheduler forms it from ``o_walk_ans_valid``, the
+       field is stable. ``i_walk_ans_ready`` is the other combinational
+       signal between units. The scheduler forms it from ``o_walk_ans_valid``, the
        two low bits of ``tag.vpn`` and one register of its own per bank,
        which holds the bank's offer less the write slot and the answer hold,
        in three gate levels, and it must reach the tracker within 30 % of

@@ -674,7 +674,7 @@ broadcast that covers it is removed by that broadcast.
        - miss path full: the bank closes a slot while the lookups that may
          still arrive could overflow its miss queue. When the tracker takes
          a miss from the bank in cycle T, the bank offers the slot of cycle
-         T+3 unless a set read takes it. While the tracker's intake is open
+         T+3, or the first later slot that no set read takes. While the tracker's intake is open
          it takes from every bank with a waiting miss at least once in
          ``NUM_BANKS`` cycles, so the run is at most ``NUM_BANKS`` - 1 = 3
          cycles. While the tracker's intake is closed the run lasts until
@@ -690,8 +690,11 @@ broadcast that covers it is removed by that broadcast.
        or one cycle later when a set read falls on that cycle. While the
        tracker's intake is open, closed cycles therefore come in runs of at
        most 4 (three for the miss path, then a set read). This combined
-       figure follows from the rules above. The single-cause runs of set
-       reads are checked by assertions in the bank, the combined one is not.
+       figure follows from the rules above and is not checked. The bank's
+       assertions check in simulation that a read moves at most once, that
+       set reads never close three slots in a row, that a take leaves room
+       for a lookup in the next cycle and that a slot closed for a set read
+       keeps its room.
    * - walk answer, tracker to scheduler
      - ``o_walk_ans_valid``, ``i_walk_ans_ready``, ``o_walk_ans``
        (``walk_ans_t``)

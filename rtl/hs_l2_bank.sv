@@ -823,6 +823,17 @@ module hs_l2_bank
   ))
   else $error("hs_l2_bank: report without a fill");
 
+  // A take by the tracker gives room for one lookup in the next cycle, and
+  // a slot closed for a set read keeps its room until it is offered. The
+  // longest run of the miss path then follows the tracker's takes.
+  a_room_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && i_miss_ready |=> miss_room)
+  else $error("hs_l2_bank: no room for a lookup after the tracker took a miss");
+
+  a_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_room && !slot_open_nxt |=> miss_room)
+  else $error("hs_l2_bank: room for a lookup lost while the slot was closed");
+
   a_miss_never_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     miss_push |-> (miss_count != COUNT_W'(MISS_DEPTH)))

@@ -369,8 +369,8 @@ module hs_l2_bank_stale_formal
         if (u_dut.pending_r) begin
           for (int way = 0; way < WAYS; way++) begin
             if (u_dut.pending_way_r[way]) begin
-              assert (known_word(words[way][u_dut.pending_set_r], int'(u_dut.pending_set_r)));
-              if (watched_r && words[way][u_dut.pending_set_r].ppn == OLD_FRAME) begin
+              assert (known_word(words[way][u_dut.clear_set_r], int'(u_dut.clear_set_r)));
+              if (watched_r && words[way][u_dut.clear_set_r].ppn == OLD_FRAME) begin
                 assert (!acked_r && u_dut.u_inv_ctrl.active_r);
               end
             end

@@ -249,10 +249,11 @@ module hs_l2_bank
   // the lookups that may still arrive could fill the miss queue, counting
   // one in the slot already offered. The slot after a fill that can be
   // cached is left open here, because the scheduler closes it itself.
-  // The room is counted from registers for both cases of the lookup valid,
-  // which arrives late and only selects.
   logic miss_room_idle;
   logic miss_room_lookup;
+
+  // The room is counted from registers for both values of the lookup valid,
+  // which arrives late and only selects.
 
   always_comb begin
     int unsigned in_flight;

@@ -19,6 +19,7 @@ module hs_l2_bank
 
   // SLOT
   output logic      o_slot_open,
+  output logic      o_slot_open_next,  // o_slot_open of the next cycle
   input  logic      i_lookup_valid,
   input  bank_req_t i_lookup,
   input  logic      i_fill_valid,
@@ -153,9 +154,9 @@ module hs_l2_bank
   logic         [  WAY_W-1:0] touch_way;
   logic                       clear_r;  // ways of the last set read that a cleanup covers
   logic         [  SET_W-1:0] clear_set_r;
+  logic         [   SETS-1:0] last_set_at_r;  // one-hot, the set read in the last cycle
   logic         [   WAYS-1:0] clear_ways_r;
   logic                       pending_r;  // flop bits of the last fill write
-  logic         [  SET_W-1:0] pending_set_r;
   logic         [   WAYS-1:0] pending_way_r;
   logic                       pending_v_r;
   logic                       pending_splintered_r;
@@ -245,15 +246,23 @@ module hs_l2_bank
   );
 
   // SLOT
-  // The slot after next is offered from a register. It is closed for a
-  // planned set read, and while the lookups that may still arrive could fill
-  // the miss queue, counting one in the slot already offered. The slot after
-  // a fill that can be cached is left open here, because the scheduler masks
-  // the bank in that cycle itself.
+  // The slot after next is offered to the scheduler a cycle ahead, and both
+  // sides register the offer. It is closed for a planned set read, and while
+  // the lookups that may still arrive could fill the miss queue, counting
+  // one in the slot already offered. The slot after a fill that can be
+  // cached is left open here, because the scheduler closes it itself.
+  logic miss_room_idle;
+  logic miss_room_lookup;
+
+  // The room is counted from registers for both values of the lookup valid,
+  // which arrives late and only selects.
+
   always_comb begin
     int unsigned in_flight;
-    in_flight = int'(miss_count) + int'(s1_lookup_r) + int'(lookup_in) + int'(slot_open_r) + 1;
-    miss_room = in_flight <= MISS_DEPTH;
+    in_flight        = int'(miss_count) + int'(s1_lookup_r) + int'(slot_open_r) + 1;
+    miss_room_idle   = in_flight <= MISS_DEPTH;
+    miss_room_lookup = in_flight + 1 <= MISS_DEPTH;
+    miss_room        = lookup_in ? miss_room_lookup : miss_room_idle;
   end
 
   assign slot_open_nxt = !inv_read_plan && miss_room;
@@ -268,7 +277,8 @@ module hs_l2_bank
     end
   end
 
-  assign o_slot_open = i_rst_n && slot_open_r;
+  assign o_slot_open      = i_rst_n && slot_open_r;
+  assign o_slot_open_next = i_rst_n && slot_open_nxt;
 
   // COMPARE STAGE REGISTERS
   always_ff @(posedge i_clk) begin
@@ -507,10 +517,10 @@ module hs_l2_bank
       if (clear_splintered) begin
         valid_nxt[set] = valid_nxt[set] & ~splintered_r[set];
       end
-      if (clear_r && (clear_set_r == SET_W'(set))) begin
+      if (clear_r && last_set_at_r[set]) begin
         valid_nxt[set] = valid_nxt[set] & ~clear_ways_r;
       end
-      if (pending_r && (pending_set_r == SET_W'(set))) begin
+      if (pending_r && last_set_at_r[set]) begin
         valid_nxt[set] = valid_nxt[set] | pending_way_r;
       end
     end
@@ -544,6 +554,14 @@ module hs_l2_bank
     clear_ways_r <= way_covered;
   end
 
+  // The set of a clear or a fill's flop write is decoded a cycle early, so
+  // that no set register fans out to a compare in every set of the copies.
+  always_ff @(posedge i_clk) begin
+    for (int set = 0; set < SETS; set++) begin
+      last_set_at_r[set] <= data_set_r == SET_W'(set);
+    end
+  end
+
   // The flop bits of a fill write are set one cycle after the RAM write, to
   // keep the way choice off the enables of every set. A read of the set in
   // that cycle takes them from the pending registers. No clear can meet them,
@@ -557,7 +575,6 @@ module hs_l2_bank
   end
 
   always_ff @(posedge i_clk) begin
-    pending_set_r        <= data_set_r;
     pending_way_r        <= write_first;
     pending_v_r          <= s1_ans_r.tag.v;
     pending_splintered_r <= s1_ans_r.result.xlate.guest_level != LEVEL_4K;
@@ -568,7 +585,7 @@ module hs_l2_bank
       v_copy_nxt[set]     = v_copy_r[set];
       splintered_nxt[set] = splintered_r[set];
       for (int way = 0; way < WAYS; way++) begin
-        if (pending_r && (pending_set_r == SET_W'(set)) && pending_way_r[way]) begin
+        if (pending_r && last_set_at_r[set] && pending_way_r[way]) begin
           v_copy_nxt[set][way]     = pending_v_r;
           splintered_nxt[set][way] = pending_splintered_r;
         end
@@ -808,6 +825,17 @@ module hs_l2_bank
     fill_in, 2
   ))
   else $error("hs_l2_bank: report without a fill");
+
+  // A take by the tracker gives room for one lookup in the next cycle, and
+  // a slot closed for a set read keeps its room until it is offered. The
+  // longest run of the miss path then follows the tracker's takes.
+  a_room_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && i_miss_ready |=> miss_room)
+  else $error("hs_l2_bank: no room for a lookup after the tracker took a miss");
+
+  a_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_room && !slot_open_nxt |=> miss_room)
+  else $error("hs_l2_bank: room for a lookup lost while the slot was closed");
 
   a_miss_never_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -249,6 +249,251 @@ module hs_walker_pool_formal
     end
   end
 
+  // INVARIANTS
+  // They tie each context's step, its read and the memory's owed beats, the
+  // walk cache lines and their fills, and the step pipeline to the fixed
+  // table, so that the induction closes at a small depth.
+  import hs_walk_pkg::*;
+
+  localparam int unsigned LINES = PWC_ENTRIES;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+
+  ctx_t walk_ctx;
+
+  always_comb begin
+    walk_ctx         = '0;
+    walk_ctx.s1_mode = MODE_SV39;
+    walk_ctx.s1_root = ROOT;
+  end
+
+  // Table read at a level, and whether the walk of the page gets there.
+  function automatic logic [PA_W-1:0] table_addr(logic [VPN_W-1:0] vpn, level_e level);
+    case (level)
+      LEVEL_1G: return {ROOT, vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W], 3'b000};
+      LEVEL_2M: return {TABLE_1, vpn[LEVEL_VPN_W+:LEVEL_VPN_W], 3'b000};
+      default:  return {TABLE_0, vpn[0+:LEVEL_VPN_W], 3'b000};
+    endcase
+  endfunction
+
+  function automatic logic reached(logic [VPN_W-1:0] vpn, level_e level);
+    case (level)
+      LEVEL_1G: return 1'b1;
+      LEVEL_2M: return vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W] == '0;
+      LEVEL_4K: return vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W] == '0 && vpn[LEVEL_VPN_W+:LEVEL_VPN_W] == '0;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [PA_W-1:0] line_word(logic [LINE_ADDR_W-1:0] line, logic [SLOT_W-1:0] slot);
+    return PA_W'({line, slot, 3'b000});
+  endfunction
+
+  // the walk cache keeps the pointer's PPN and global bit
+  function automatic logic [PPN_W:0] cached_word(logic [PA_W-1:0] addr);
+    logic [63:0] word;
+    word = memory(addr);
+    return {word[5], word[10+:PPN_W]};
+  endfunction
+
+  // A running walk belongs to a busy entry, whose page it walks.
+  function automatic logic state_ok(walk_state_t state);
+    logic ok;
+    ok = 32'(state.entry) < ENTRIES && busy_r[state.entry[ENTRY_BITS-1:0]]
+        && state.vpn == full_vpn(vpn_r[state.entry[ENTRY_BITS-1:0]])
+        && state.ctx == ctx_normalize(walk_ctx) && state.phase inside {PHASE_START, PHASE_S1} && !state.s1_leaf
+        && !state.is_global && !state.g_final;
+    if (state.phase == PHASE_S1) begin
+      ok = ok && state.s1_level inside {LEVEL_4K, LEVEL_2M, LEVEL_1G} && reached(state.vpn, state.s1_level)
+          && state.s1_addr == GPA_W'(table_addr(state.vpn, state.s1_level))
+          && state.rd_addr == table_addr(state.vpn, state.s1_level);
+    end
+    return ok;
+  endfunction
+
+  function automatic logic result_ok(walk_result_t result, walk_result_t expected);
+    return result.fault == expected.fault && !result.implicit && result.xlate.ppn == expected.xlate.ppn
+        && (expected.fault != FAULT_NONE || (result.xlate.level == LEVEL_4K && !result.xlate.is_global
+            && result.xlate.s1_perm == expected.xlate.s1_perm));
+  endfunction
+
+  logic        [1:0] stage_valid;  // look and write back
+  step_out_t   [1:0] stage_step;
+  walk_state_t [1:0] stage_state;
+
+  assign stage_valid = {u_dut.wb_valid_r, u_dut.look_valid_r};
+  assign stage_step  = {u_dut.wb_step_r, u_dut.look_step_r};
+  assign stage_state = {u_dut.state_r[u_dut.wb_index_r], u_dut.state_r[u_dut.look_index_r]};
+
+  logic [NUM_WALKERS-1:0] running;
+  logic [NUM_WALKERS-1:0] read_queued;
+  logic [NUM_WALKERS-1:0] read_open;
+  logic [NUM_WALKERS-1:0] cache_due;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_view
+    assign running[k]     = u_dut.status_r[k] != STATUS_IDLE;
+    assign read_queued[k] = u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k);
+    assign read_open[k]   = read_open_r && read_id_r == AXI_ID_W'(k);
+    assign cache_due[k]   = u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k;
+  end
+
+  logic [LINES-1:0][SLOTS-1:0][PPN_W:0] pwc_word;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pwc_slot
+    for (genvar line = 0; line < LINES; line++) begin : g_pwc_line
+      assign pwc_word[line][slot] = u_dut.u_pwc.g_ram[slot].u_ram.g_flops.mem_r[line];
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      // requests, entries and answers
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        automatic int holders = 0;
+        for (int k = 0; k < NUM_WALKERS; k++) begin
+          if (running[k] && 32'(u_dut.state_r[k].entry) == entry) holders++;
+        end
+        if (u_dut.done_valid_r && 32'(u_dut.done_r.entry) == entry) holders++;
+        assert (holders == (busy_r[entry] ? 1 : 0));
+      end
+      if (u_dut.done_valid_r) begin
+        assert (32'(u_dut.done_r.entry) < ENTRIES);
+        assert (result_ok(u_dut.done_r.result, reference(vpn_r[u_dut.done_r.entry[ENTRY_BITS-1:0]])));
+      end
+      assert (ack_owed_r == u_dut.inv_ack_r);
+      assert (u_dut.u_gtlb.valid_r == '0 && !u_dut.wb_fill_r);
+
+      // contexts
+      for (int k = 0; k < NUM_WALKERS; k++) begin
+        assert (u_dut.status_r[k] <= STATUS_CACHE);
+        if (running[k]) begin
+          assert (32'(u_dut.state_r[k].entry) < ENTRIES && busy_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]);
+          assert (u_dut.state_r[k].vpn == full_vpn(vpn_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]));
+          assert (state_ok(u_dut.state_r[k]));
+        end
+        if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT, STATUS_CACHE}) assert (u_dut.state_r[k].phase == PHASE_S1);
+        if (u_dut.status_r[k] == STATUS_ISSUE) assert (!read_queued[k] && !read_open[k]);
+        if (u_dut.status_r[k] == STATUS_WAIT) assert (read_queued[k] != read_open[k]);
+        if (u_dut.status_r[k] != STATUS_WAIT) assert (!read_queued[k] && !read_open[k]);
+        if (read_queued[k]) begin
+          assert (u_dut.rd_r.line == u_dut.rd_line_r[k] && u_dut.beat_count_r[k] == '0 && u_dut.fill_ok_r[k]);
+          assert (u_dut.rd_r.addr == (u_dut.rd_r.line ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0} : u_dut.state_r[k].rd_addr));
+        end
+        if (read_open[k]) begin
+          assert (u_dut.fill_ok_r[k]);
+          if (u_dut.rd_line_r[k]) begin
+            assert (read_addr_r == {u_dut.state_r[k].rd_addr[PA_W-1:6], u_dut.beat_count_r[k], 3'b000});
+            assert (read_left_r == 3'd7 - 3'(u_dut.beat_count_r[k]));
+          end else begin
+            assert (read_addr_r == u_dut.state_r[k].rd_addr && read_left_r == '0 && u_dut.beat_count_r[k] == '0);
+          end
+        end
+        if (u_dut.status_r[k] == STATUS_WAIT && u_dut.beat_count_r[k] != '0) assert (!u_dut.beat_r[k].error && !u_dut.from_cache_r[k]);
+        if (u_dut.status_r[k] == STATUS_WAIT && u_dut.rd_line_r[k]
+            && u_dut.beat_count_r[k] > u_dut.state_r[k].rd_addr[5:3]) begin
+          assert (u_dut.beat_r[k].data == memory(u_dut.state_r[k].rd_addr));
+        end
+        if (u_dut.status_r[k] inside {STATUS_READY, STATUS_PIPE} && u_dut.state_r[k].phase == PHASE_S1 && !cache_due[k]) begin
+          assert (u_dut.beat_r[k].data == memory(u_dut.state_r[k].rd_addr) && !u_dut.beat_r[k].error);
+        end
+        if (cache_due[k]) assert (u_dut.cache_pte == memory(u_dut.state_r[k].rd_addr));
+        if (u_dut.status_r[k] == STATUS_CACHE) begin
+          assert ((u_dut.cache_valid_r1 && u_dut.cache_index_r1 == k) || cache_due[k]);
+        end
+        if (u_dut.status_r[k] == STATUS_PIPE) begin
+          assert ((u_dut.check_valid_r && u_dut.check_index_r == k) || (u_dut.look_valid_r && u_dut.look_index_r == k)
+                  || (u_dut.wb_valid_r && u_dut.wb_index_r == k));
+        end
+        for (int j = 0; j < NUM_WALKERS; j++) begin
+          if (j != k && u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]
+              && u_dut.status_r[j] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[j]) begin
+            assert (u_dut.fill_line_r[k] != u_dut.fill_line_r[j]);
+          end
+        end
+      end
+      if (u_dut.rd_valid_r) assert (32'(u_dut.rd_r.id) < NUM_WALKERS);
+      if (read_open_r) assert (32'(read_id_r) < NUM_WALKERS);
+
+      // step pipeline
+      if (u_dut.check_valid_r) begin
+        assert (u_dut.status_r[u_dut.check_index_r] == STATUS_PIPE);
+        assert (u_dut.check_state_r == u_dut.state_r[u_dut.check_index_r]);
+        if (u_dut.check_state_r.phase == PHASE_S1) begin
+          assert (u_dut.check_beat_r.data == memory(u_dut.check_state_r.rd_addr) && !u_dut.check_beat_r.error);
+        end
+      end
+      if (u_dut.look_valid_r) assert (u_dut.status_r[u_dut.look_index_r] == STATUS_PIPE);
+      if (u_dut.wb_valid_r) assert (u_dut.status_r[u_dut.wb_index_r] == STATUS_PIPE);
+      // a step in flight either reads the next table or ends the walk right
+      for (int stage = 0; stage < 2; stage++) begin
+        if (stage_valid[stage]) begin
+          assert (stage_step[stage].state.entry == stage_state[stage].entry);
+          assert (stage_step[stage].state.vpn == stage_state[stage].vpn && stage_step[stage].state.ctx == stage_state[stage].ctx);
+          assert (stage_step[stage].state.phase inside {PHASE_START, PHASE_S1} && !stage_step[stage].state.g_final);
+          assert (!stage_step[stage].g_entry && stage_step[stage].read != stage_step[stage].finish);
+          if (stage_step[stage].finish) begin
+            assert (result_ok(stage_step[stage].result, reference(vpn_r[stage_state[stage].entry[ENTRY_BITS-1:0]])));
+          end else begin
+            assert (state_ok(stage_step[stage].state));
+            assert (stage_step[stage].state.phase == PHASE_S1);
+          end
+        end
+      end
+      if (u_dut.check_valid_r && u_dut.look_valid_r) assert (u_dut.check_index_r != u_dut.look_index_r);
+      if (u_dut.check_valid_r && u_dut.wb_valid_r) assert (u_dut.check_index_r != u_dut.wb_index_r);
+      if (u_dut.look_valid_r && u_dut.wb_valid_r) assert (u_dut.look_index_r != u_dut.wb_index_r);
+      if (u_dut.cache_valid_r1) assert (u_dut.status_r[u_dut.cache_index_r1] inside {STATUS_CACHE, STATUS_READY});
+      if (u_dut.cache_valid_r2) assert (u_dut.status_r[u_dut.cache_index_r2] == STATUS_READY);
+
+      // walk cache lines, their fills and reads
+      for (int line = 0; line < LINES; line++) begin
+        if (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line]) begin
+          assert (!u_dut.u_pwc.key_r[line].v && u_dut.u_pwc.key_r[line].asid == '0 && u_dut.u_pwc.key_r[line].vmid == '0);
+          assert (u_dut.u_pwc.key_r[line].level != LEVEL_4K);
+        end
+        assert (!(u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.filling_r[line]));
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (u_dut.u_pwc.slot_valid_r[line][slot] && (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line])) begin
+            assert (pwc_word[line][slot] == cached_word(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot))));
+            assert (memory(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot))) != '0);
+          end
+        end
+      end
+      assert (u_dut.u_pwc.victim_line_r == (LINES'(1) << u_dut.u_pwc.victim_r));
+      if (u_dut.u_pwc.write_valid_r) begin
+        assert (u_dut.u_pwc.write_pte_r
+                == memory(line_word(u_dut.u_pwc.key_r[u_dut.u_pwc.write_line_r].line, u_dut.u_pwc.write_slot_r)));
+        assert (u_dut.u_pwc.filling_r[u_dut.u_pwc.write_line_r]);
+      end
+      if (u_dut.fill_beat_valid_r) begin
+        assert (u_dut.fill_beat_pte_r
+                == memory(line_word(u_dut.u_pwc.key_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]].line,
+                                    u_dut.fill_beat_count_r)));
+        assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]]);
+      end
+      for (int k = 0; k < NUM_WALKERS; k++) begin
+        if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]) begin
+          assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[k]]);
+          assert (u_dut.u_pwc.key_r[u_dut.fill_line_r[k]].line == u_dut.state_r[k].s1_addr[GPA_W-1:LINE_OFFSET_W]);
+          assert (u_dut.state_r[k].s1_level != LEVEL_4K);
+        end
+      end
+      if (u_dut.wb_valid_r) begin
+        for (int line = 0; line < LINES; line++) begin
+          if (u_dut.u_pwc.slot_match_r[line]) begin
+            assert (u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.key_r[line] == u_dut.pwc_key
+                    && u_dut.u_pwc.slot_valid_r[line][u_dut.pwc_slot]);
+          end
+        end
+      end
+      if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
+        assert (u_dut.cache_pwc_r1 && u_dut.u_pwc.read_valid_r);
+        assert (u_dut.u_pwc.read_slot_r == u_dut.state_r[u_dut.cache_index_r1].rd_addr[5:3]);
+        assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
+                == cached_word(u_dut.state_r[u_dut.cache_index_r1].rd_addr));
+      end
+    end
+  end
+
   // COVER
   logic [2:0] since_done_r;  // cycles since the last walk ended, saturating
 

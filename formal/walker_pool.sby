@@ -6,7 +6,7 @@ close
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 4
 cover: mode cover
 cover: depth 24
 cover: vcd off
@@ -16,7 +16,7 @@ close: mode bmc
 close: depth 48
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 leaf: abc bmc3
 close: abc bmc3

@@ -287,6 +287,159 @@ module hs_l1_tlb_formal
     end
   end
 
+  // INVARIANTS
+  // They tie each tag to the one place that holds it, each MSHR to its place
+  // in the miss port and its credit, and every held result, entry and
+  // install to the page table, so that the induction closes at a small depth.
+  localparam int unsigned WAITERS = 2 * MSHRS;
+
+  ctx_t lookup_ctx;
+
+  always_comb begin
+    lookup_ctx         = '0;
+    lookup_ctx.s1_mode = MODE_SV39;
+    lookup_ctx.s1_root = PPN_W'('h100);
+  end
+
+  function automatic logic known_vpn(logic [VPN_W-1:0] vpn);
+    return vpn[VPN_W-1:PAGE_BITS] == '0;
+  endfunction
+
+  function automatic logic known_request(lookup_req_t request);
+    return 32'(request.tag) < TAGS && outstanding_r[request.tag[TAG_BITS-1:0]]
+        && request.vaddr == 64'(page_r[request.tag[TAG_BITS-1:0]]) << PAGE_OFFSET_W
+        && request.access inside {ACCESS_FETCH, ACCESS_LOAD} && request.priv_s && !request.sum && !request.mxr
+        && !request.vs_mxr && !request.hlvx && !request.prefetch && request.ctx == lookup_ctx;
+  endfunction
+
+  function automatic logic known_entry(entry_tag_t tag, xlate_t xlate);
+    walk_result_t result;
+    result = translation(tag.vpn[PAGE_BITS-1:0]);
+    return tag == ctx_tag(lookup_ctx, tag.vpn) && known_vpn(tag.vpn) && result.fault == FAULT_NONE
+        && xlate == result.xlate;
+  endfunction
+
+  logic [MSHRS-1:0] queued;  // the miss sits in the miss port's register
+
+  always_comb begin
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      queued[mshr] = u_dut.u_miss.miss_valid_r && 32'(u_dut.u_miss.miss_r.mshr) == mshr;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !start_r) begin
+      // tags: each outstanding one is held in exactly one place
+      for (int tag = 0; tag < TAGS; tag++) begin
+        automatic int holders = 0;
+        if (u_dut.s1_valid_r && 32'(u_dut.s1_req_r.tag) == tag) holders++;
+        if (u_dut.replay_valid_r && 32'(u_dut.replay_req_r.tag) == tag) holders++;
+        if (u_dut.answer_valid_r && 32'(u_dut.answer_r.tag) == tag) holders++;
+        for (int waiter = 0; waiter < WAITERS; waiter++) begin
+          if (u_dut.u_miss.waiter_valid_r[waiter] && 32'(u_dut.u_miss.waiter_tag_r[waiter]) == tag) holders++;
+        end
+        assert (holders == (outstanding_r[tag] ? 1 : 0));
+      end
+      if (u_dut.s1_valid_r) begin
+        assert (known_request(u_dut.s1_req_r));
+        assert (u_dut.s1_vpn_r == u_dut.s1_req_r.vaddr[12+:VPN_W] && u_dut.s1_ctx_r == ctx_normalize(lookup_ctx));
+        assert (!u_dut.s1_passthrough_r && !u_dut.s1_pass_fault_r && !u_dut.s1_noncanonical_r && !u_dut.s1_gpa_fault_r);
+        assert (u_dut.s1_found_r == (u_dut.s1_match_r != '0));
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (u_dut.s1_match_r[entry]) begin
+            assert (u_dut.u_array.valid_r[entry] && u_dut.u_array.tag_r[entry].vpn == u_dut.s1_vpn_r);
+            assert (!u_dut.entry_s1_deny_r[entry] && !u_dut.entry_g_deny_r[entry]);
+          end
+        end
+      end
+      if (u_dut.replay_valid_r) assert (known_request(u_dut.replay_req_r));
+      if (hold_q) assert (32'(tag_q) < TAGS && !outstanding_r[tag_q]);
+      if (u_dut.answer_valid_r) begin
+        assert (32'(u_dut.answer_r.tag) < TAGS);
+        assert (u_dut.answer_r == answer_expected);
+      end
+      assert ((u_dut.probe_port_r | {((ENTRIES + 3) / 4){u_dut.install_valid || u_dut.replay_valid_r}}) == '1);
+      assert (inv_q == u_dut.inv_valid_r);
+      if (u_dut.ack_r) assert (!inv_q);
+
+      // entries and the install
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.u_array.valid_r[entry]) assert (known_entry(u_dut.u_array.tag_r[entry], u_dut.u_array.xlate_r[entry]));
+      end
+      if (u_dut.u_miss.install_valid_r) begin
+        assert (known_entry(u_dut.u_miss.install_tag_r, u_dut.u_miss.install_xlate_r));
+      end
+
+      // MSHRs, credits and the miss port
+      assert (credits_r == u_dut.u_miss.credit_r + CREDIT_W'(u_dut.u_miss.miss_valid_r));
+      begin
+        automatic int owed = 0;
+        for (int mshr = 0; mshr < MSHRS; mshr++) if (sent_r[mshr] && !credited_r[mshr]) owed++;
+        assert (32'(credits_r) + owed == CREDITS);
+      end
+      if (u_dut.u_miss.miss_valid_r) assert (32'(u_dut.u_miss.miss_r.mshr) < MSHRS);
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        assert (u_dut.u_miss.wait_r[mshr] == (u_dut.u_miss.state_r[mshr] == 2'd2));
+        assert (u_dut.u_miss.held_r[mshr] == (u_dut.u_miss.state_r[mshr] == 2'd3));
+        assert (u_dut.u_miss.free_r[mshr] == (u_dut.u_miss.state_r[mshr] == 2'd0));
+        assert ((u_dut.u_miss.state_r[mshr] == 2'd2) == (sent_r[mshr] || queued[mshr]));
+        assert (!(sent_r[mshr] && queued[mshr]));
+        if (credited_r[mshr]) assert (sent_r[mshr]);
+        if (sent_r[mshr]) assert (miss_page_r[mshr] == u_dut.u_miss.vpn_r[mshr][PAGE_BITS-1:0]);
+        if (queued[mshr]) assert (u_dut.u_miss.miss_r.vpn == u_dut.u_miss.vpn_r[mshr]);
+        if (u_dut.u_miss.state_r[mshr] != 2'd0) begin
+          assert (known_vpn(u_dut.u_miss.vpn_r[mshr]) && u_dut.u_miss.ctx_r[mshr] == ctx_normalize(lookup_ctx));
+          for (int other = 0; other < MSHRS; other++) begin
+            if (other != mshr && u_dut.u_miss.state_r[other] != 2'd0) begin
+              assert (u_dut.u_miss.vpn_r[other] != u_dut.u_miss.vpn_r[mshr]);
+            end
+          end
+        end
+        if (u_dut.u_miss.state_r[mshr] == 2'd3) begin
+          assert (u_dut.u_miss.result_r[mshr] == translation(u_dut.u_miss.vpn_r[mshr][PAGE_BITS-1:0]));
+        end
+        if (u_dut.u_miss.flag_clear_r[mshr]) assert (u_dut.u_miss.state_r[mshr] == 2'd1);
+      end
+
+      // waiters
+      assert (u_dut.u_miss.waiter_free_r == ~u_dut.u_miss.waiter_valid_r);
+      assert ((u_dut.u_miss.waiter_flag_r & ~u_dut.u_miss.waiter_valid_r) == '0);
+      for (int waiter = 0; waiter < WAITERS; waiter++) begin
+        for (int mshr = 0; mshr < MSHRS; mshr++) begin
+          assert (u_dut.u_miss.own_ready_r[mshr][waiter] == (u_dut.u_miss.waiter_valid_r[waiter]
+              && !u_dut.u_miss.waiter_flag_r[waiter] && u_dut.u_miss.waiter_owner_r[waiter][mshr]));
+        end
+        if (u_dut.u_miss.waiter_valid_r[waiter]) begin
+          assert (32'(u_dut.u_miss.waiter_mshr_r[waiter]) < MSHRS);
+          assert (u_dut.u_miss.waiter_owner_r[waiter] == (MSHRS'(1) << u_dut.u_miss.waiter_mshr_r[waiter]));
+          assert (u_dut.u_miss.state_r[u_dut.u_miss.waiter_mshr_r[waiter]] != 2'd0);
+          assert (32'(u_dut.u_miss.waiter_tag_r[waiter]) < TAGS);
+          assert (page_r[u_dut.u_miss.waiter_tag_r[waiter][TAG_BITS-1:0]]
+                  == u_dut.u_miss.vpn_r[u_dut.u_miss.waiter_mshr_r[waiter]][PAGE_BITS-1:0]);
+          assert (u_dut.u_miss.waiter_offset_r[waiter] == '0);
+          assert (u_dut.u_miss.waiter_access_r[waiter] inside {ACCESS_FETCH, ACCESS_LOAD});
+          assert (u_dut.u_miss.waiter_priv_s_r[waiter] && !u_dut.u_miss.waiter_sum_r[waiter]
+                  && !u_dut.u_miss.waiter_mxr_r[waiter] && !u_dut.u_miss.waiter_vs_mxr_r[waiter]
+                  && !u_dut.u_miss.waiter_hlvx_r[waiter]);
+          assert (!u_dut.u_miss.waiter_v_r[waiter] && u_dut.u_miss.waiter_s1_paged_r[waiter]
+                  && !u_dut.u_miss.waiter_g_paged_r[waiter]);
+        end
+      end
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        automatic logic owned = 1'b0;
+        automatic logic ready = 1'b0;
+        for (int waiter = 0; waiter < WAITERS; waiter++) begin
+          if (u_dut.u_miss.waiter_valid_r[waiter] && 32'(u_dut.u_miss.waiter_mshr_r[waiter]) == mshr) begin
+            owned = 1'b1;
+            if (!u_dut.u_miss.waiter_flag_r[waiter]) ready = 1'b1;
+          end
+        end
+        assert (owned == (u_dut.u_miss.state_r[mshr] != 2'd0));
+        if (u_dut.u_miss.state_r[mshr] == 2'd3) assert (ready);
+      end
+    end
+  end
+
   // COVER
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin

@@ -8,7 +8,7 @@ cover
 prove: mode prove
 prove: depth 8
 mshrs: mode prove
-mshrs: depth 8
+mshrs: depth 4
 bound: mode prove
 bound: depth 8
 cover: mode cover
@@ -16,7 +16,7 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
-mshrs: abc pdr
+mshrs: smtbmc yices
 bound: abc pdr
 cover: smtbmc bitwuzla
 

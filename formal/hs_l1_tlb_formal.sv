@@ -69,38 +69,12 @@ module hs_l1_tlb_formal
   end
 
   // DUT
-  lookup_req_t lookup;
-  logic        lookup_ready;
-  logic        answer_valid;
-  lookup_rsp_t answer;
-  logic        miss_valid;
-  miss_req_t   miss;
-  logic        fill_valid;
-  l1_fill_t    fill;
-  inv_t        inv;
-  logic        inv_ack;
+  `include "hs_l1_tlb_dut.svh"
 
-  hs_l1_tlb #(
-      .ENTRIES(ENTRIES),
-      .MSHRS  (MSHRS),
-      .CREDITS(CREDITS)
-  ) u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_lookup_valid(i_lookup_valid),
-      .o_lookup_ready(lookup_ready),
-      .i_lookup      (lookup),
-      .o_answer_valid(answer_valid),
-      .o_answer      (answer),
-      .o_miss_valid  (miss_valid),
-      .o_miss        (miss),
-      .i_miss_credit (i_credit),
-      .i_fill_valid  (fill_valid),
-      .i_fill        (fill),
-      .i_inv_valid   (i_inv_valid),
-      .i_inv         (inv),
-      .o_inv_ack     (inv_ack)
-  );
+  assign dut_rst_n    = i_rst_n;
+  assign lookup_valid = i_lookup_valid;
+  assign miss_credit  = i_credit;
+  assign inv_valid    = i_inv_valid;
 
   // LOOKUPS
   // One Sv39 context in S mode. A lookup is held until taken and carries the

@@ -30,38 +30,7 @@ module hs_shootdown_formal
   localparam int unsigned REMOTE = NUM_CORES;  // marker of fences from the far end
   localparam int unsigned AGE_W = $clog2(BOUND + 2);
 
-  logic [NUM_CORES-1:0] fence_done;
-  logic                 xc_req_valid;
-  xc_req_t              xc_req;
-  logic                 xc_ack_valid;
-  xc_ack_t              xc_ack;
-  logic                 inv_valid;
-  inv_t                 inv;
-
-  hs_shootdown #(
-      .NUM_CORES(NUM_CORES),
-      .NUM_BANKS(NUM_BANKS)
-  ) u_dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_fence_valid   (i_fence_valid),
-      .i_fence         (i_fence),
-      .o_fence_done    (fence_done),
-      .i_xc_enable     (i_xc_enable),
-      .o_xc_req_valid  (xc_req_valid),
-      .o_xc_req        (xc_req),
-      .i_xc_ack_valid  (i_xc_ack_valid),
-      .i_xc_ack        (i_xc_ack),
-      .i_xc_req_valid  (i_xc_req_valid),
-      .i_xc_req        (i_xc_req),
-      .o_xc_ack_valid  (xc_ack_valid),
-      .o_xc_ack        (xc_ack),
-      .o_inv_valid     (inv_valid),
-      .o_inv           (inv),
-      .i_l1_inv_ack    (i_l1_inv_ack),
-      .i_bank_inv_ack  (i_bank_inv_ack),
-      .i_walker_inv_ack(i_walker_inv_ack)
-  );
+  `include "hs_shootdown_dut.svh"
 
   // RESET AT THE START
   // Reset may come back at any later cycle, in the middle of traffic.
@@ -234,29 +203,39 @@ module hs_shootdown_formal
   end
 
   // PROPERTIES
+  // The bounded environment is a case of the free one, so the bound task
+  // checks only the bound and leaves the rest to the prove task. This keeps
+  // the fence contents out of its cone.
   always @(posedge i_clk) begin
-    if (!i_rst_n) a_reset_quiet : assert (fence_done == '0 && !inv_valid && !xc_req_valid && !xc_ack_valid);
+    if (!BOUNDED) begin
+      if (!i_rst_n) a_reset_quiet : assert (fence_done == '0 && !inv_valid && !xc_req_valid && !xc_ack_valid);
 
-    if (i_rst_n) begin
-      // one broadcast outstanding
-      if (inv_valid) a_one_broadcast : assert (owed_r == '0 && !inv_valid_q);
+      if (i_rst_n) begin
+        // one broadcast outstanding
+        if (inv_valid) a_one_broadcast : assert (owed_r == '0 && !inv_valid_q);
 
-      for (int core = 0; core < NUM_CORES; core++) begin
-        if (fence_done[core]) begin
-          // done only after every agent acknowledged the core's broadcast,
-          // and after the far end acknowledged the core's own request
-          assert (i_fence_valid[core] && local_seen_r[core]);
-          assert (!i_xc_enable || far_seen_r[core]);
-          // done once per fence
-          assert (!done_seen_r[core]);
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (fence_done[core]) begin
+            // done only after every agent acknowledged the core's broadcast,
+            // and after the far end acknowledged the core's own request
+            assert (i_fence_valid[core] && local_seen_r[core]);
+            assert (!i_xc_enable || far_seen_r[core]);
+            // done once per fence
+            assert (!done_seen_r[core]);
+          end
         end
-        // done within the bound when agents and far end answer in time
-        if (BOUNDED && i_fence_valid[core]) assert (fence_age_r[core] <= AGE_W'(BOUND));
-      end
 
-      // the outgoing request is held until a matching acknowledge
-      if (past_rst_n_r && xc_hold_q) a_xc_held : assert (xc_req_valid && xc_req == xc_req_q);
-      if (!i_xc_enable) a_xc_off : assert (!xc_req_valid && !xc_ack_valid);
+        // the outgoing request is held until a matching acknowledge
+        if (past_rst_n_r && xc_hold_q) a_xc_held : assert (xc_req_valid && xc_req == xc_req_q);
+        if (!i_xc_enable) a_xc_off : assert (!xc_req_valid && !xc_ack_valid);
+      end
+    end
+
+    // done within the bound when agents and far end answer in time
+    if (BOUNDED && i_rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (i_fence_valid[core]) assert (fence_age_r[core] <= AGE_W'(BOUND));
+      end
     end
   end
 

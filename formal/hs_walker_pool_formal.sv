@@ -88,39 +88,11 @@ module hs_walker_pool_formal
   end
 
   // DUT
-  logic       req_ready;
-  walk_req_t  req;
-  logic       done_valid;
-  walk_done_t done;
-  logic       rd_valid;
-  logic       rd_ready;
-  rd_req_t    rd;
-  logic       beat_valid;
-  rd_beat_t   beat;
-  inv_t       inv;
-  logic       inv_ack;
+  `include "hs_walker_pool_dut.svh"
 
-  hs_walker_pool #(
-      .NUM_WALKERS (NUM_WALKERS),
-      .PWC_ENTRIES (PWC_ENTRIES),
-      .GTLB_ENTRIES(GTLB_ENTRIES)
-  ) u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_walk_req_valid (i_req_valid),
-      .o_walk_req_ready (req_ready),
-      .i_walk_req       (req),
-      .o_walk_done_valid(done_valid),
-      .o_walk_done      (done),
-      .o_rd_valid       (rd_valid),
-      .i_rd_ready       (rd_ready),
-      .o_rd             (rd),
-      .i_beat_valid     (beat_valid),
-      .i_beat           (beat),
-      .i_inv_valid      (i_inv_valid),
-      .i_inv            (inv),
-      .o_inv_ack        (inv_ack)
-  );
+  assign dut_rst_n      = i_rst_n;
+  assign walk_req_valid = i_req_valid;
+  assign inv_valid      = i_inv_valid;
 
   // WALK REQUESTS
   // One Sv39 context with ASID 0. A request is held until taken and names a
@@ -133,19 +105,19 @@ module hs_walker_pool_formal
   logic                                  take;
 
   always_comb begin
-    req             = '0;
-    req.entry       = TRACKER_W'(i_req_entry);
-    req.vpn         = full_vpn(i_req_vpn);
-    req.ctx.s1_mode = MODE_SV39;
-    req.ctx.s1_root = ROOT;
+    walk_req             = '0;
+    walk_req.entry       = TRACKER_W'(i_req_entry);
+    walk_req.vpn         = full_vpn(i_req_vpn);
+    walk_req.ctx.s1_mode = MODE_SV39;
+    walk_req.ctx.s1_root = ROOT;
     if (hold_q) assume (i_req_valid && i_req_entry == entry_q && i_req_vpn == vpn_q);
     if (i_req_valid) assume (32'(i_req_entry) < ENTRIES && !busy_r[i_req_entry]);
   end
 
-  assign take = i_req_valid && req_ready;
+  assign take = i_req_valid && walk_req_ready;
 
   always @(posedge i_clk) begin
-    hold_q  <= i_rst_n && i_req_valid && !req_ready;
+    hold_q  <= i_rst_n && i_req_valid && !walk_req_ready;
     entry_q <= i_req_entry;
     vpn_q   <= i_req_vpn;
   end
@@ -158,7 +130,7 @@ module hs_walker_pool_formal
         busy_r[entry] <= 1'b1;
         vpn_r[entry]  <= i_req_vpn;
       end else begin
-        if (done_valid && 32'(done.entry) == entry) busy_r[entry] <= 1'b0;
+        if (walk_done_valid && 32'(walk_done.entry) == entry) busy_r[entry] <= 1'b0;
       end
     end
   end
@@ -233,18 +205,18 @@ module hs_walker_pool_formal
   walk_result_t done_expected;
 
   always_comb begin
-    done_expected = reference(vpn_r[done.entry[ENTRY_BITS-1:0]]);
+    done_expected = reference(vpn_r[walk_done.entry[ENTRY_BITS-1:0]]);
   end
 
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin
-      if (done_valid) a_done_busy : assert (32'(done.entry) < ENTRIES && busy_r[done.entry[ENTRY_BITS-1:0]]);
+      if (walk_done_valid) a_done_busy : assert (32'(walk_done.entry) < ENTRIES && busy_r[walk_done.entry[ENTRY_BITS-1:0]]);
       // one assertion, so that the solver works on one output
-      if (done_valid && VALUE_CHECKS) begin
-        a_done_value : assert (done.result.fault == done_expected.fault && !done.result.implicit
-            && done.result.xlate.ppn == done_expected.xlate.ppn
-            && (done_expected.fault != FAULT_NONE || (done.result.xlate.level == LEVEL_4K
-                && !done.result.xlate.is_global && done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
+      if (walk_done_valid && VALUE_CHECKS) begin
+        a_done_value : assert (walk_done.result.fault == done_expected.fault && !walk_done.result.implicit
+            && walk_done.result.xlate.ppn == done_expected.xlate.ppn
+            && (done_expected.fault != FAULT_NONE || (walk_done.result.xlate.level == LEVEL_4K
+                && !walk_done.result.xlate.is_global && walk_done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
       end
     end
   end
@@ -499,21 +471,21 @@ module hs_walker_pool_formal
 
   always @(posedge i_clk) begin
     if (!i_rst_n) since_done_r <= '1;
-    else if (done_valid) since_done_r <= '0;
+    else if (walk_done_valid) since_done_r <= '0;
     else if (since_done_r != '1) since_done_r <= since_done_r + 1'b1;
   end
 
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin
-      c_fault : cover (done_valid && done.result.fault == FAULT_PAGE);
-      c_two_walks : cover (busy_r == '1 && done_valid);
+      c_fault : cover (walk_done_valid && walk_done.result.fault == FAULT_PAGE);
+      c_two_walks : cover (busy_r == '1 && walk_done_valid);
       c_broadcast_walk : cover (i_inv_valid && busy_r != '0);
 
       // A leaf answer and two walk ends within six cycles lie too deep for
       // the cover search, so the leaf and close tasks look for them with a
       // bounded search that stops at the first trace.
-      if (REACH == 1) a_reach_leaf : assert (!(done_valid && done.result.fault == FAULT_NONE));
-      if (REACH == 2) a_reach_close : assert (!(done_valid && since_done_r != '1));
+      if (REACH == 1) a_reach_leaf : assert (!(walk_done_valid && walk_done.result.fault == FAULT_NONE));
+      if (REACH == 2) a_reach_close : assert (!(walk_done_valid && since_done_r != '1));
     end
   end
 

@@ -62,38 +62,12 @@ module hs_walker_pool_stale_formal
   end
 
   // DUT
-  logic       walk_req_ready;
-  walk_req_t  walk_req;
-  logic       walk_done_valid;
-  walk_done_t walk_done;
-  logic       rd_valid;
-  rd_req_t    rd;
-  rd_beat_t   beat;
-  logic       beat_valid;
-  inv_t       inv;
-  logic       inv_ack;
+  `include "hs_walker_pool_dut.svh"
 
-  hs_walker_pool #(
-      .NUM_WALKERS (NUM_WALKERS),
-      .PWC_ENTRIES (PWC_ENTRIES),
-      .GTLB_ENTRIES(GTLB_ENTRIES)
-  ) u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_walk_req_valid (i_walk_req_valid),
-      .o_walk_req_ready (walk_req_ready),
-      .i_walk_req       (walk_req),
-      .o_walk_done_valid(walk_done_valid),
-      .o_walk_done      (walk_done),
-      .o_rd_valid       (rd_valid),
-      .i_rd_ready       (i_rd_ready),
-      .o_rd             (rd),
-      .i_beat_valid     (beat_valid),
-      .i_beat           (beat),
-      .i_inv_valid      (i_inv_valid),
-      .i_inv            (inv),
-      .o_inv_ack        (inv_ack)
-  );
+  assign dut_rst_n      = rst_n;
+  assign walk_req_valid = i_walk_req_valid;
+  assign rd_ready       = i_rd_ready;
+  assign inv_valid      = i_inv_valid;
 
   // WALK REQUESTS
   // One Sv39 context (ASID 0, S mode) and two pages. A request is held until
@@ -382,6 +356,14 @@ module hs_walker_pool_stale_formal
     end
   end
 
+  logic        [1:0] stage_valid;  // look and write back
+  step_out_t   [1:0] stage_step;
+  walk_state_t [1:0] stage_state;
+
+  assign stage_valid = {u_dut.wb_valid_r, u_dut.look_valid_r};
+  assign stage_step  = {u_dut.wb_step_r, u_dut.look_step_r};
+  assign stage_state = {u_dut.state_r[u_dut.wb_index_r], u_dut.state_r[u_dut.look_index_r]};
+
   if (HELPERS) begin : g_helpers
     always @(posedge i_clk) begin
       if (rst_n) begin
@@ -401,7 +383,7 @@ module hs_walker_pool_stale_formal
           if (u_dut.status_r[k] != STATUS_IDLE) begin
             assert (u_dut.state_r[k].ctx == ctx_normalize(walk_ctx));
             assert (u_dut.state_r[k].vpn == VPN_W'(page_r) || u_dut.state_r[k].vpn == VPN_W'(other_page_r));
-            assert (u_dut.state_r[k].phase != PHASE_G);
+            assert (u_dut.state_r[k].phase inside {PHASE_START, PHASE_S1} && !u_dut.state_r[k].g_final);
             assert (!u_dut.state_r[k].s1_leaf && !u_dut.state_r[k].is_global);
             assert (u_dut.state_r[k].s1_level <= LEVEL_1G);
             if (u_dut.state_r[k].phase == PHASE_S1) begin
@@ -460,7 +442,68 @@ module hs_walker_pool_stale_formal
           assert (u_dut.status_r[u_dut.check_index_r] == STATUS_PIPE);
           assert (u_dut.check_state_r == u_dut.state_r[u_dut.check_index_r]);
           if (!u_dut.check_from_cache_r) assert (u_dut.check_beat_r == u_dut.beat_r[u_dut.check_index_r]);
+          if (u_dut.check_state_r.phase == PHASE_S1) begin
+            assert (!u_dut.check_beat_r.error);
+            assert (u_dut.check_beat_r.data == pte_at(u_dut.check_state_r.rd_addr, 1'b0)
+                    || u_dut.check_beat_r.data == pte_at(u_dut.check_state_r.rd_addr, 1'b1));
+          end
           assert (u_dut.check_from_cache_r == u_dut.from_cache_r[u_dut.check_index_r]);
+        end
+        // a step in flight keeps its walk and reads the next table or ends it
+        for (int stage = 0; stage < 2; stage++) begin
+          if (stage_valid[stage]) begin
+            assert (stage_step[stage].state.entry == stage_state[stage].entry);
+            assert (stage_step[stage].state.vpn == stage_state[stage].vpn && stage_step[stage].state.ctx == stage_state[stage].ctx);
+            assert (stage_step[stage].state.phase inside {PHASE_START, PHASE_S1} && !stage_step[stage].state.g_final);
+            assert (!stage_step[stage].g_entry && stage_step[stage].read != stage_step[stage].finish);
+            if (stage_step[stage].finish && stage_step[stage].result.fault == FAULT_NONE) begin
+              if (stage_step[stage].result.xlate.ppn inside {OLD_FRAME, NEW_FRAME}) assert (stage_state[stage].vpn == VPN_W'(page_r));
+              else assert (stage_step[stage].result.xlate.ppn == OTHER_FRAME && stage_state[stage].vpn == VPN_W'(other_page_r));
+            end
+            if (!stage_step[stage].finish) begin
+              assert (stage_step[stage].state.phase == PHASE_S1 && stage_step[stage].state.s1_level <= LEVEL_1G);
+              assert (!stage_step[stage].state.s1_leaf && !stage_step[stage].state.is_global);
+              assert (stage_step[stage].state.s1_addr
+                      == GPA_W'(expected_addr(stage_step[stage].state.vpn, stage_step[stage].state.s1_level)));
+              assert (stage_step[stage].state.rd_addr
+                      == expected_addr(stage_step[stage].state.vpn, stage_step[stage].state.s1_level));
+            end
+          end
+        end
+        if (u_dut.wb_valid_r) begin
+          for (int line = 0; line < LINES; line++) begin
+            if (u_dut.u_pwc.slot_match_r[line]) begin
+              assert (u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.key_r[line] == u_dut.pwc_key
+                      && u_dut.u_pwc.slot_valid_r[line][u_dut.pwc_slot]);
+            end
+          end
+        end
+        if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
+          assert (u_dut.cache_pwc_r1 && u_dut.u_pwc.read_valid_r);
+          assert (u_dut.u_pwc.read_slot_r == u_dut.state_r[u_dut.cache_index_r1].rd_addr[5:3]);
+          assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
+                  == {1'b0, pointer_at(u_dut.state_r[u_dut.cache_index_r1].rd_addr)});
+        end
+        assert (u_dut.u_gtlb.valid_r == '0 && !u_dut.wb_fill_r);
+        for (int line = 0; line < LINES; line++) begin
+          assert (!(u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.filling_r[line]));
+        end
+        assert (u_dut.u_pwc.victim_line_r == (LINES'(1) << u_dut.u_pwc.victim_r));
+        // a walk cache PTE is a pointer above the last level
+        if (u_dut.cache_valid_r1) assert (u_dut.status_r[u_dut.cache_index_r1] inside {STATUS_CACHE, STATUS_READY});
+        if (u_dut.cache_valid_r2) begin
+          assert (u_dut.status_r[u_dut.cache_index_r2] == STATUS_READY);
+          assert (u_dut.state_r[u_dut.cache_index_r2].s1_level != LEVEL_4K);
+        end
+        for (int k = 0; k < NUM_WALKERS; k++) begin
+          if (u_dut.status_r[k] inside {STATUS_READY, STATUS_PIPE, STATUS_CACHE} && u_dut.state_r[k].phase == PHASE_S1
+              && u_dut.from_cache_r[k]) begin
+            assert (u_dut.state_r[k].s1_level != LEVEL_4K);
+          end
+          if (u_dut.status_r[k] == STATUS_CACHE) assert (u_dut.state_r[k].s1_level != LEVEL_4K);
+        end
+        if (u_dut.check_valid_r && u_dut.check_from_cache_r && u_dut.check_state_r.phase == PHASE_S1) begin
+          assert (u_dut.check_state_r.s1_level != LEVEL_4K);
         end
         if (u_dut.look_valid_r) assert (u_dut.status_r[u_dut.look_index_r] == STATUS_PIPE);
         if (u_dut.wb_valid_r) assert (u_dut.status_r[u_dut.wb_index_r] == STATUS_PIPE);

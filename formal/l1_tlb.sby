@@ -43,3 +43,4 @@ rtl/hs_l1_copy.sv
 rtl/hs_l1_miss.sv
 rtl/hs_l1_tlb.sv
 formal/hs_l1_tlb_formal.sv
+formal/hs_l1_tlb_dut.svh

@@ -25,3 +25,4 @@ rtl/hs_pkg.sv
 rtl/hs_first_one.sv
 rtl/hs_shootdown.sv
 formal/hs_shootdown_formal.sv
+formal/hs_shootdown_dut.svh

@@ -25,7 +25,7 @@ tracker: depth 6
 tracker_cover: mode cover
 tracker_cover: depth 24
 walker: mode prove
-walker: depth 8
+walker: depth 4
 walker_cover: mode cover
 walker_cover: depth 40
 engine: mode prove
@@ -63,11 +63,14 @@ compose_model: prep -top hs_tlb_compose_stale_formal
 
 [files]
 formal/hs_l1_stale_formal.sv
+formal/hs_l1_tlb_dut.svh
 formal/hs_l2_bank_stale_formal.sv
 formal/hs_miss_tracker_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
+formal/hs_shootdown_dut.svh
 formal/hs_tlb_compose_stale_formal.sv
 formal/hs_walker_pool_stale_formal.sv
+formal/hs_walker_pool_dut.svh
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
 rtl/hs_gtlb.sv

@@ -48,3 +48,4 @@ rtl/hs_pwc.sv
 rtl/hs_gtlb.sv
 rtl/hs_walker_pool.sv
 formal/hs_walker_pool_formal.sv
+formal/hs_walker_pool_dut.svh

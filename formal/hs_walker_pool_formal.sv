@@ -56,7 +56,8 @@ module hs_walker_pool_formal
     walk_result_t result;
     result = '0;
     if (vpn[2:1] != '0) begin
-      result.fault = FAULT_PAGE;
+      result.fault       = FAULT_PAGE;
+      result.fault_level = vpn[2] ? LEVEL_1G : LEVEL_2M;
     end else begin
       result.xlate.level       = LEVEL_4K;
       result.xlate.guest_level = LEVEL_4K;
@@ -200,8 +201,8 @@ module hs_walker_pool_formal
   end
 
   // PROPERTIES
-  // Every walk ends once, for a busy entry, with the reference walk's fault,
-  // frame, size and permissions.
+  // Every walk ends once, for a busy entry, with the reference walk's fault
+  // and the level it stopped at, or its frame, size and permissions.
   walk_result_t done_expected;
 
   always_comb begin
@@ -215,6 +216,8 @@ module hs_walker_pool_formal
       if (walk_done_valid && VALUE_CHECKS) begin
         a_done_value : assert (walk_done.result.fault == done_expected.fault && !walk_done.result.implicit
             && walk_done.result.xlate.ppn == done_expected.xlate.ppn
+            && (done_expected.fault == FAULT_NONE || (walk_done.result.fault_level == done_expected.fault_level
+                && !walk_done.result.fault_g_stage))
             && (done_expected.fault != FAULT_NONE || (walk_done.result.xlate.level == LEVEL_4K
                 && !walk_done.result.xlate.is_global && walk_done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
       end
@@ -284,6 +287,7 @@ module hs_walker_pool_formal
 
   function automatic logic result_ok(walk_result_t result, walk_result_t expected);
     return result.fault == expected.fault && !result.implicit && result.xlate.ppn == expected.xlate.ppn
+        && (expected.fault == FAULT_NONE || (result.fault_level == expected.fault_level && !result.fault_g_stage))
         && (expected.fault != FAULT_NONE || (result.xlate.level == LEVEL_4K && !result.xlate.is_global
             && result.xlate.s1_perm == expected.xlate.s1_perm));
   endfunction

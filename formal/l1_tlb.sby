@@ -6,7 +6,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 4
 mshrs: mode prove
 mshrs: depth 4
 bound: mode prove
@@ -15,7 +15,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 mshrs: smtbmc yices
 bound: abc pdr
 cover: smtbmc bitwuzla

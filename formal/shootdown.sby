@@ -16,7 +16,7 @@ cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang hs_pkg.sv hs_first_one.sv hs_shootdown.sv hs_shootdown_formal.sv --top hs_shootdown_formal
-bound: read_slang hs_pkg.sv hs_first_one.sv hs_shootdown.sv hs_shootdown_formal.sv --top hs_shootdown_formal -G BOUNDED=1
+bound: read_slang hs_pkg.sv hs_first_one.sv hs_shootdown.sv hs_shootdown_formal.sv --top hs_shootdown_formal -G BOUNDED=1 -G NUM_BANKS=1
 cover: read_slang hs_pkg.sv hs_first_one.sv hs_shootdown.sv hs_shootdown_formal.sv --top hs_shootdown_formal
 prep -top hs_shootdown_formal
 

@@ -54,7 +54,7 @@ bank_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_1p.sv
 bank_model: prep -top hs_l2_bank_stale_formal
 tracker_model: read_slang hs_pkg.sv hs_first_one.sv hs_onehot_index.sv hs_ram_2p.sv hs_tracker_rr.sv hs_tracker_age.sv hs_tracker_pending.sv hs_fence_cover.sv hs_tracker_snoop.sv hs_tracker_answer_age.sv hs_tracker_walk_pick.sv hs_miss_tracker.sv hs_miss_tracker_stale_formal.sv --top hs_miss_tracker_stale_formal
 tracker_model: prep -top hs_miss_tracker_stale_formal
-walker_model: read_slang hs_pkg.sv hs_walk_pkg.sv hs_ram_1p.sv hs_ram_2p.sv hs_first_index.sv hs_onehot_index.sv hs_walk_arbiter.sv hs_walk_pte_check.sv hs_walk_snoop.sv hs_walk_step.sv hs_pwc_plru.sv hs_victim_choice.sv hs_pwc.sv hs_gtlb.sv hs_walker_pool.sv hs_walker_pool_stale_formal.sv --top hs_walker_pool_stale_formal
+walker_model: read_slang hs_pkg.sv hs_walk_pkg.sv hs_ram_1p.sv hs_ram_2p.sv hs_first_index.sv hs_onehot_index.sv hs_walk_arbiter.sv hs_fence_cover.sv hs_walk_pte_check.sv hs_walk_snoop.sv hs_walk_step.sv hs_pwc_plru.sv hs_victim_choice.sv hs_pwc.sv hs_gtlb.sv hs_walker_pool.sv hs_walker_pool_stale_formal.sv --top hs_walker_pool_stale_formal
 walker_model: prep -top hs_walker_pool_stale_formal
 engine: read_slang hs_pkg.sv hs_first_one.sv hs_shootdown.sv hs_shootdown_stale_formal.sv --top hs_shootdown_stale_formal
 engine: prep -top hs_shootdown_stale_formal

@@ -231,6 +231,22 @@ module hs_shootdown_formal
       end
     end
 
+    // Invariants of the bounded run: the agents' and far end's counts agree
+    // with the engine's, and one source is served at a time.
+    if (BOUNDED && !start_r) begin
+      if (u_dut.inv_valid_r) assert (owed_r == '0 && u_dut.owed_r == '1);
+      else assert (owed_r == u_dut.owed_r);
+      assert ((u_dut.serve_r != '0) == (u_dut.owed_r != '0) && (u_dut.serve_r & (u_dut.serve_r - 1'b1)) == '0);
+      for (int agent = 0; agent < NUM_AGENTS; agent++) begin
+        if (owed_r[agent]) assert (owed_age_r[agent] <= 3'(AGENT_WAIT));
+      end
+      if (tx_age_r != '0) assert (u_dut.tx_valid_r);
+      if (u_dut.tx_valid_r) assert (tx_age_r <= 3'(FAR_WAIT));
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (fence_age_r[core] != '0) assert (u_dut.live_r[core] || u_dut.done_r[core]);
+      end
+    end
+
     // done within the bound when agents and far end answer in time
     if (BOUNDED && i_rst_n) begin
       for (int core = 0; core < NUM_CORES; core++) begin

@@ -456,6 +456,16 @@ module hs_walker_pool_stale_formal
             assert (stage_step[stage].state.vpn == stage_state[stage].vpn && stage_step[stage].state.ctx == stage_state[stage].ctx);
             assert (stage_step[stage].state.phase inside {PHASE_START, PHASE_S1} && !stage_step[stage].state.g_final);
             assert (!stage_step[stage].g_entry && stage_step[stage].read != stage_step[stage].finish);
+            assert (stage_step[stage].state.s1_level <= LEVEL_1G);
+            if (stage_state[stage].phase == PHASE_START) begin
+              assert (!stage_step[stage].finish && stage_step[stage].state.s1_level == LEVEL_1G);
+            end else if (stage_step[stage].finish) begin
+              assert (stage_step[stage].state.s1_level == stage_state[stage].s1_level);
+            end else begin
+              assert (stage_step[stage].state.s1_level == level_e'(stage_state[stage].s1_level - 1'b1));
+            end
+            assert (stage_step[stage].stops == stage_step[stage].finish && stage_step[stage].settles == stage_step[stage].finish);
+            assert (!stage_step[stage].s1_global_leaf);
             if (stage_step[stage].finish && stage_step[stage].result.fault == FAULT_NONE) begin
               if (stage_step[stage].result.xlate.ppn inside {OLD_FRAME, NEW_FRAME}) assert (stage_state[stage].vpn == VPN_W'(page_r));
               else assert (stage_step[stage].result.xlate.ppn == OTHER_FRAME && stage_state[stage].vpn == VPN_W'(other_page_r));
@@ -485,6 +495,22 @@ module hs_walker_pool_stale_formal
                   == {1'b0, pointer_at(u_dut.state_r[u_dut.cache_index_r1].rd_addr)});
         end
         assert (u_dut.u_gtlb.valid_r == '0 && !u_dut.wb_fill_r);
+        // a line being read is neither ending its fill nor just released
+        for (int k = 0; k < NUM_WALKERS; k++) begin
+          if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]) begin
+            if (u_dut.u_pwc.write_valid_r && u_dut.u_pwc.write_last_r) assert (u_dut.u_pwc.write_line_r != u_dut.fill_line_r[k]);
+            if (u_dut.fill_beat_valid_r && u_dut.fill_beat_last_r) assert (u_dut.fill_beat_index_r != k);
+            if (u_dut.alloc_valid_r && u_dut.alloc_index_r != k) assert (u_dut.u_pwc.alloc_line_r != u_dut.fill_line_r[k]);
+          end
+        end
+        if (u_dut.alloc_valid_r) begin
+          assert (u_dut.u_pwc.alloc_line_r == u_dut.fill_line_r[u_dut.alloc_index_r]);
+          assert (u_dut.status_r[u_dut.alloc_index_r] inside {STATUS_ISSUE, STATUS_READY});
+        end
+        if (u_dut.wb_quiet_r) assert (u_dut.wb_valid_r);
+        if (u_dut.u_pwc.write_valid_r && u_dut.u_pwc.write_last_r && u_dut.fill_beat_valid_r) begin
+          assert (u_dut.u_pwc.write_line_r != u_dut.fill_line_r[u_dut.fill_beat_index_r]);
+        end
         for (int line = 0; line < LINES; line++) begin
           assert (!(u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.filling_r[line]));
         end

@@ -25,7 +25,7 @@ tracker: depth 6
 tracker_cover: mode cover
 tracker_cover: depth 24
 walker: mode prove
-walker: depth 4
+walker: depth 3
 walker_cover: mode cover
 walker_cover: depth 40
 engine: mode prove

@@ -535,7 +535,12 @@ Environment of each harness
   Acknowledges from the far end are free, with any toggle or resync bit at
   any time, so stale ones are included. The bound task adds agents that
   answer within 3 cycles and a far end that answers the request in flight
-  within 3 cycles.
+  within 3 cycles. It asserts only the bound, because its environment is a
+  case of the prove task's, which already proves the other properties. Its
+  invariants state that the agents' owed flags and the far end's request
+  agree with the engine, that one source is served at a time, that every
+  agent and the far end answer within their wait, and that a fence with an
+  age is held by the engine, so the bound closes by k-induction.
 * ``hs_axi_rd`` (2 IDs): the slave ends each read with RLAST on its last
   beat and may send beats for IDs with nothing outstanding. The walker pool
   holds a request until ready, names its own IDs and aligns its addresses.
@@ -728,7 +733,7 @@ Results
        end answer within 3 cycles
      - ``hs_shootdown``
      - 2 cores, 2 banks
-     - pdr (``shootdown-bound``)
+     - k-induction, depth 28 (``shootdown-bound``)
      - unbounded
      - pass
    * - One read per ID on the bus, ARVALID held until ARREADY with a stable
@@ -753,8 +758,9 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - pdr, see the answer and grant proofs
      - unbounded
-     - at most one answer: pass. The translation: rests on the walker
-       pool's contract, which is not decided
+     - at most one answer: pass. The translation: follows from the walker
+       pool's contract (``walker_pool-prove``), with the two links read in
+       the RTL that the contracts list
    * - Every miss reaches its bank within the specification's 64 cycles,
        and an L1 never sends a miss for an MSHR whose miss is still waiting
      - ``hs_tlb``
@@ -858,7 +864,11 @@ eight-core machine, the longest formal tasks took these times: ``tlb-bound``
 Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
 ``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
 while ``tlb-stale`` and ``tlb-answer`` were not run again.
-``make formal`` alone was not timed. The grant task used to check 16
+``make formal`` alone was not timed. Run as PDR with one other solver
+run beside it, ``shootdown-bound`` later took 338 s, and a one-bank
+version with only the bound asserted still took 208 s to 398 s on the
+loaded machine. With its invariants it now closes by k-induction in 3 s
+(see the stale results for the conditions). The grant task used to check 16
 cycles, a quarter of the specification's 64, and passed as a bounded
 check to step 27. It now checks 64 cycles and is not decided.
 
@@ -909,8 +919,7 @@ The contracts:
        twice. A miss is sent only with a credit in hand, only for an MSHR
        whose miss is not out, and never for a page that another MSHR of
        the port has out.
-     - ``l1_tlb-prove`` (1 MSHR), ``l1_tlb-mshrs`` (2 MSHRs, not
-       decided)
+     - ``l1_tlb-prove`` (1 MSHR), ``l1_tlb-mshrs`` (2 MSHRs)
    * - ``hs_l1_tlb``
      - Without broadcasts, a lookup is outstanding for at most 8 cycles in
        which no miss of its port is out.
@@ -939,8 +948,9 @@ The contracts:
      - ``tracker_value-prove``
    * - ``hs_walker_pool``
      - Every walk ends once, for an entry that was sent to walk, with the
-       reference walk's fault, frame, size and permissions.
-     - ``walker_pool-prove`` (not decided)
+       reference walk's fault and the level at which it stopped, or its
+       frame, size and permissions.
+     - ``walker_pool-prove``
    * - ``hs_sched``
      - A queued request is granted at most once, from its own port and
        bank, with one credit back in its grant cycle. A fill goes alone to
@@ -1046,8 +1056,9 @@ These assumptions of the unit harnesses are not checked by any proof here:
 
 Together with the unit proofs this gives the first half of the
 specification's invariant: no accepted lookup is answered twice, and none
-with a wrong translation as long as the walker pool keeps its contract,
-which is not decided (see the results). That every lookup is answered at
+with a wrong translation. The walker pool's contract (``walker_pool-prove``)
+and the L1 contract at two MSHRs (``l1_tlb-mshrs``) are proved by
+k-induction (see the results). That every lookup is answered at
 all is a bound, and it is not decided at the block. The L1 adds at most 8 cycles of its own
 (``l1_tlb-bound``), the bank at most 8 when the tracker takes at once
 (``l2_bank-bound``), and the tracker at most 40 when walks end within 2
@@ -1117,17 +1128,17 @@ other solver runs shared the eight-core machine:
      - Result
      - Time
    * - ``l1_tlb-prove``
-     - pdr
+     - k-induction, depth 4
      - pass
-     - 68 s
+     - 6 s
    * - ``l1_tlb-mshrs``
-     - pdr
-     - not decided: frame 16 after 20 minutes, no invariant found
-     - 600 s limit
+     - k-induction, depth 4
+     - pass
+     - 8 s
    * - ``l1_tlb-bound``
      - pdr
      - pass (fails with a limit of 4 cycles)
-     - 107 s
+     - 20 s
    * - ``l2_bank-prove``
      - pdr
      - pass
@@ -1141,9 +1152,9 @@ other solver runs shared the eight-core machine:
      - pass
      - 87 s, 332 s on a more loaded machine
    * - ``walker_pool-prove``
-     - pdr
-     - not decided: frame 18 or 19 at the limit, no invariant found
-     - 600 s limit
+     - k-induction, depth 4
+     - pass
+     - 30 s
    * - ``tlb_compose-prove``
      - pdr
      - pass
@@ -1175,17 +1186,47 @@ one after another. With stalls and broadcasts it had checked steps 0 to 38
 after 15 minutes without one. Both tasks fail by design when they find
 their trace, and neither is part of ``make formal``.
 
-Two contracts stay undecided after two attempts each. The L1 contract at
-two MSHRs (``l1_tlb-mshrs``) reached PDR frame 16 in 20 minutes with
-broadcasts and frame 17 without them, with no invariant found. The small
-block has one MSHR per L1, which ``l1_tlb-prove`` covers, so only the
-full-size reading of the third grant condition (``tlb_compose-named``)
-assumes the two-MSHR contract. The walker pool's contract reached frame 18
-or 19 in 600 s (two runs of the task as above), and with one walker, a
-memory without stalls and no broadcasts, frame 36 after 27 minutes. A walk
+PDR found no invariant for two contracts: the L1 at two MSHRs reached
+frame 16 in 20 minutes, and the walker pool frame 18 or 19 in 600 s (frame
+36 after 27 minutes with one walker, no stalls and no broadcasts). A walk
 without walk-cache hits spans more than 24 cycles, so a bounded search from
-reset cannot stand in for it, and an induction would need invariants over
-the contexts, the step pipeline and the walk caches that we have not written.
+reset cannot stand in for either. We therefore wrote the invariants into
+both harnesses as assertions and prove them together with the contract by
+k-induction (``smtbmc`` with Yices). Both close at depth 4 at the full
+harness size, and the one-MSHR task ``l1_tlb-prove`` now closes the same
+way. The full-size reading of the third grant condition
+(``tlb_compose-named``) assumes the L1 contract beyond one MSHR, which is
+now proved at two.
+
+* Walker pool (2 walkers, walk caches of 4 entries, 2 tracker entries).
+  Every busy entry is held by exactly one running context or by the walk
+  answer, and a running context walks its entry's page in the one context,
+  at a level its walk reaches, with the table address of that level.
+  A context waiting for memory has exactly one read, queued in the read
+  register or open at the memory, and the memory's address and beats left
+  agree with the context's address, line flag and beat count. A beat
+  register, the PTE on its way from the walk cache and the check stage's
+  PTE hold the table's word at the context's address. Each step in the
+  look and write-back stages keeps its walk, reads the next table or ends
+  it with the reference result. Every line of the walk cache that is valid
+  or being filled has a key of the one context above the last level, its
+  valid slots and the fill and write registers hold the table's pointers,
+  no two contexts fill one line, and a hit in flight reads the right word.
+  The G-stage TLB stays empty.
+* L1 (2 entries, 2 MSHRs, 4 credits, 1-bit tags). Each outstanding tag is
+  held in exactly one place: the lookup stage, the replay register, a
+  waiter or the answer register, and a lookup held at the port carries a
+  free tag. An MSHR waits for its fill exactly while its miss is in the
+  miss port's register or out, the credits of the port plus the misses not
+  yet credited equal the depth of 4, and busy MSHRs hold distinct pages. A
+  waiter belongs to a busy MSHR on its tag's page, every busy MSHR has one,
+  and a draining MSHR has an unflagged one. Held fills, entries and the
+  install register hold the page's translation.
+
+A deliberate wrong answer in a copy of each harness (the reference frame
+of the other page, or a frame one higher in the L1) was caught by the
+induction step, and a wrong stopping level of a faulting walk in a copy of
+the walker pool's harness was caught as well.
 
 Not decided:
 
@@ -1193,9 +1234,7 @@ Not decided:
   as above.
 * The grant bound at the block, and the first two grant conditions, which
   the block does not meet.
-* The walker pool's contract, on which the value half of the
-  composition rests.
-* The L1 contract at more than one MSHR.
+* The L1 contract at more than two MSHRs (the block's L1s have four).
 * Answers around a change of the page table and its fence. The unit
   harnesses keep the table fixed, and the stale task covers that case.
 * The scheduler's payload and fill register, which are read in the RTL.
@@ -1334,7 +1373,15 @@ proved with it.
   such a context is marked overtaken or has the fence pending. Further
   invariants tie the reads, statuses, addresses, beat registers and
   walk-cache lines to the page table, and state that no two contexts fill
-  one walk-cache line.
+  one walk-cache line. Those of the walker pool's contract harness are
+  added: each step in the look and write-back stages keeps its walk and
+  reads the next table, a finished step's frame belongs to its page, the
+  check stage holds the word at its address, a walk-cache hit in flight
+  reads the right word and a walk-cache PTE lies above the last level.
+  Each step in flight also reads the level after its context's, or ends at
+  it, and a step that ends a walk stops and settles it. The end or release
+  of one walk-cache line never meets the fill of another. With these the
+  induction closes at depth 3 instead of 8.
 
 A deliberate test bug was applied to a copy of the RTL for each unit, to
 check that its harness can fail. Each one was found by a bounded run of the
@@ -1394,7 +1441,9 @@ Results of the stale-answer tasks
 Run times are the wall-clock seconds that ``make test-one
 TEST=formal:stale-<task>`` recorded, one task at a time on the shared
 machine, with two other solver runs beside it. The cover tasks were run
-with ``sby`` directly.
+with ``sby`` directly. The engine, L1 and walker rows were run again on the
+RTL with fault stopping levels, two of our tasks at a time while other
+work loaded the machine (load average 7 to 16).
 
 .. list-table::
    :header-rows: 1
@@ -1407,12 +1456,12 @@ with ``sby`` directly.
    * - ``stale-engine``
      - pdr
      - unbounded
-     - 0
+     - 1
      - pass
    * - ``stale-l1``
      - k-induction, Yices
      - 6
-     - 5
+     - 6
      - pass
    * - ``stale-bank``
      - k-induction, Yices
@@ -1431,8 +1480,8 @@ with ``sby`` directly.
      - pass
    * - ``stale-walker``
      - k-induction, Yices
-     - 8
-     - 287
+     - 3
+     - 94 (287 at depth 8)
      - pass
    * - ``stale-l1_cover``, ``stale-bank_cover``, ``stale-tracker_cover``,
        ``stale-compose_cover``

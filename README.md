@@ -94,7 +94,7 @@ The tool flow and the tool behind each step are described in
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 37 of 41 in the last runs; `sched-bound`, `tlb-grant`, `walker_pool-prove` and `l1_tlb-mshrs` are listed known failures | `make formal` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 37 of 41 in the last full runs; `sched-bound` and `tlb-grant` are listed known failures, and `walker_pool-prove` and `l1_tlb-mshrs`, known failures then, have since passed when run one at a time | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
@@ -201,13 +201,14 @@ None of them returns a wrong or stale translation in simulation.
   only, only a leaf PTE changes, reset only at the start, and the scheduler
   passing a taken answer unchanged, which is read from the RTL and not
   proved (`doc/verification.rst`). The whole-block bounded search of
-  `formal/tlb.sby` is no longer run. `formal:stale-walker` took 287 s and
-  may come near the 600 s limit on a loaded machine.
+  `formal/tlb.sby` is no longer run. `formal:stale-walker` closes at
+  depth 3 and took 94 s on a loaded machine (287 s at depth 8).
 - The single-answer property is proved from unit contracts and their
   composition (`formal:tlb_compose-prove`). The correct-value half rests on
-  the walker pool's walk contract (`formal:walker_pool-prove`, known
-  failure, not decided), and the L1 contract at two MSHRs
-  (`formal:l1_tlb-mshrs`, known failure) is not decided either. That every
+  the walker pool's walk contract (`formal:walker_pool-prove`) and the L1
+  contract at two MSHRs (`formal:l1_tlb-mshrs`), both proved by k-induction
+  at their harness sizes (2 walkers with walk caches of 4 entries, 2
+  MSHRs). The L1 contract at the block's 4 MSHRs is not proved. That every
   lookup is answered at all is only checked bounded (`formal:tlb-bound`, to
   step 83) and in simulation, because the grant bound and a walk-time bound
   are not proved. The unit contract proofs use one context, 4 KiB pages and
@@ -273,8 +274,9 @@ None of them returns a wrong or stale translation in simulation.
 - In the last full `make ci` run, with layout and synthesis running beside
   it, `formal:shootdown-bound` and `formal:miss_tracker-prove` gave no
   result within the 600 s limit. Run again on the release tree with less
-  beside them, they passed in 192 s and 280 s, so both can miss the limit
-  on a loaded machine.
+  beside them, they passed in 192 s and 280 s. `formal:shootdown-bound`
+  now closes by k-induction in 3 s. `formal:miss_tracker-prove` was not
+  run again and can still miss the limit on a loaded machine.
 - The older top-level tests still draw their stimulus procedurally. The
   constrained-random scenario tests run on three seeds, and in Verilator a
   weighted choice is drawn through weight variables, so the draws are not

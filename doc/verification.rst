@@ -491,7 +491,11 @@ A full proof is a k-induction (``smtbmc`` with Yices or Bitwuzla) or a
 property directed reachability run (``abc pdr``). Where the plain
 properties are not inductive, the harness adds invariants over the unit's
 own registers (queue order, credit count, the place of every miss). They
-are proved with the rest and are part of the result. A bounded run
+are proved with the rest and are part of the result. The walker pool, L1
+and shootdown harnesses include their unit's instance from one file each
+(``formal/hs_<unit>_dut.svh``), so a port change is made once, and the two
+walker pool harnesses share their pipeline and walk cache invariants
+(``formal/hs_walker_pool_inv.svh``). A bounded run
 (``smtbmc`` or ``abc bmc3``) checks every trace from reset up to its depth,
 and it counts only where the depth exceeds the bound it checks.
 

@@ -292,14 +292,6 @@ module hs_walker_pool_formal
             && result.xlate.s1_perm == expected.xlate.s1_perm));
   endfunction
 
-  logic        [1:0] stage_valid;  // look and write back
-  step_out_t   [1:0] stage_step;
-  walk_state_t [1:0] stage_state;
-
-  assign stage_valid = {u_dut.wb_valid_r, u_dut.look_valid_r};
-  assign stage_step  = {u_dut.wb_step_r, u_dut.look_step_r};
-  assign stage_state = {u_dut.state_r[u_dut.wb_index_r], u_dut.state_r[u_dut.look_index_r]};
-
   logic [NUM_WALKERS-1:0] running;
   logic [NUM_WALKERS-1:0] read_queued;
   logic [NUM_WALKERS-1:0] read_open;
@@ -320,8 +312,14 @@ module hs_walker_pool_formal
     end
   end
 
+  logic inv_on;
+
+  assign inv_on = i_rst_n && !start_r;
+
+  `include "hs_walker_pool_inv.svh"
+
   always @(posedge i_clk) begin
-    if (i_rst_n && !start_r) begin
+    if (inv_on) begin
       // requests, entries and answers
       for (int entry = 0; entry < ENTRIES; entry++) begin
         automatic int holders = 0;
@@ -336,17 +334,14 @@ module hs_walker_pool_formal
         assert (result_ok(u_dut.done_r.result, reference(vpn_r[u_dut.done_r.entry[ENTRY_BITS-1:0]])));
       end
       assert (ack_owed_r == u_dut.inv_ack_r);
-      assert (u_dut.u_gtlb.valid_r == '0 && !u_dut.wb_fill_r);
 
-      // contexts
+      // contexts, their reads and the memory
       for (int k = 0; k < NUM_WALKERS; k++) begin
-        assert (u_dut.status_r[k] <= STATUS_CACHE);
         if (running[k]) begin
           assert (32'(u_dut.state_r[k].entry) < ENTRIES && busy_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]);
           assert (u_dut.state_r[k].vpn == full_vpn(vpn_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]));
           assert (state_ok(u_dut.state_r[k]));
         end
-        if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT, STATUS_CACHE}) assert (u_dut.state_r[k].phase == PHASE_S1);
         if (u_dut.status_r[k] == STATUS_ISSUE) assert (!read_queued[k] && !read_open[k]);
         if (u_dut.status_r[k] == STATUS_WAIT) assert (read_queued[k] != read_open[k]);
         if (u_dut.status_r[k] != STATUS_WAIT) assert (!read_queued[k] && !read_open[k]);
@@ -372,61 +367,26 @@ module hs_walker_pool_formal
           assert (u_dut.beat_r[k].data == memory(u_dut.state_r[k].rd_addr) && !u_dut.beat_r[k].error);
         end
         if (cache_due[k]) assert (u_dut.cache_pte == memory(u_dut.state_r[k].rd_addr));
-        if (u_dut.status_r[k] == STATUS_CACHE) begin
-          assert ((u_dut.cache_valid_r1 && u_dut.cache_index_r1 == k) || cache_due[k]);
-        end
-        if (u_dut.status_r[k] == STATUS_PIPE) begin
-          assert ((u_dut.check_valid_r && u_dut.check_index_r == k) || (u_dut.look_valid_r && u_dut.look_index_r == k)
-                  || (u_dut.wb_valid_r && u_dut.wb_index_r == k));
-        end
-        for (int j = 0; j < NUM_WALKERS; j++) begin
-          if (j != k && u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]
-              && u_dut.status_r[j] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[j]) begin
-            assert (u_dut.fill_line_r[k] != u_dut.fill_line_r[j]);
-          end
-        end
       end
       if (u_dut.rd_valid_r) assert (32'(u_dut.rd_r.id) < NUM_WALKERS);
       if (read_open_r) assert (32'(read_id_r) < NUM_WALKERS);
 
-      // step pipeline
-      if (u_dut.check_valid_r) begin
-        assert (u_dut.status_r[u_dut.check_index_r] == STATUS_PIPE);
-        assert (u_dut.check_state_r == u_dut.state_r[u_dut.check_index_r]);
-        if (u_dut.check_state_r.phase == PHASE_S1) begin
-          assert (u_dut.check_beat_r.data == memory(u_dut.check_state_r.rd_addr) && !u_dut.check_beat_r.error);
-        end
+      // the table's words in the step pipeline
+      if (u_dut.check_valid_r && u_dut.check_state_r.phase == PHASE_S1) begin
+        assert (u_dut.check_beat_r.data == memory(u_dut.check_state_r.rd_addr) && !u_dut.check_beat_r.error);
       end
-      if (u_dut.look_valid_r) assert (u_dut.status_r[u_dut.look_index_r] == STATUS_PIPE);
-      if (u_dut.wb_valid_r) assert (u_dut.status_r[u_dut.wb_index_r] == STATUS_PIPE);
-      // a step in flight either reads the next table or ends the walk right
       for (int stage = 0; stage < 2; stage++) begin
         if (stage_valid[stage]) begin
-          assert (stage_step[stage].state.entry == stage_state[stage].entry);
-          assert (stage_step[stage].state.vpn == stage_state[stage].vpn && stage_step[stage].state.ctx == stage_state[stage].ctx);
-          assert (stage_step[stage].state.phase inside {PHASE_START, PHASE_S1} && !stage_step[stage].state.g_final);
-          assert (!stage_step[stage].g_entry && stage_step[stage].read != stage_step[stage].finish);
           if (stage_step[stage].finish) begin
             assert (result_ok(stage_step[stage].result, reference(vpn_r[stage_state[stage].entry[ENTRY_BITS-1:0]])));
           end else begin
             assert (state_ok(stage_step[stage].state));
-            assert (stage_step[stage].state.phase == PHASE_S1);
           end
         end
       end
-      if (u_dut.check_valid_r && u_dut.look_valid_r) assert (u_dut.check_index_r != u_dut.look_index_r);
-      if (u_dut.check_valid_r && u_dut.wb_valid_r) assert (u_dut.check_index_r != u_dut.wb_index_r);
-      if (u_dut.look_valid_r && u_dut.wb_valid_r) assert (u_dut.look_index_r != u_dut.wb_index_r);
-      if (u_dut.cache_valid_r1) assert (u_dut.status_r[u_dut.cache_index_r1] inside {STATUS_CACHE, STATUS_READY});
-      if (u_dut.cache_valid_r2) assert (u_dut.status_r[u_dut.cache_index_r2] == STATUS_READY);
 
-      // walk cache lines, their fills and reads
+      // and in the walk cache
       for (int line = 0; line < LINES; line++) begin
-        if (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line]) begin
-          assert (!u_dut.u_pwc.key_r[line].v && u_dut.u_pwc.key_r[line].asid == '0 && u_dut.u_pwc.key_r[line].vmid == '0);
-          assert (u_dut.u_pwc.key_r[line].level != LEVEL_4K);
-        end
-        assert (!(u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.filling_r[line]));
         for (int slot = 0; slot < SLOTS; slot++) begin
           if (u_dut.u_pwc.slot_valid_r[line][slot] && (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line])) begin
             assert (pwc_word[line][slot] == cached_word(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot))));
@@ -434,36 +394,16 @@ module hs_walker_pool_formal
           end
         end
       end
-      assert (u_dut.u_pwc.victim_line_r == (LINES'(1) << u_dut.u_pwc.victim_r));
       if (u_dut.u_pwc.write_valid_r) begin
         assert (u_dut.u_pwc.write_pte_r
                 == memory(line_word(u_dut.u_pwc.key_r[u_dut.u_pwc.write_line_r].line, u_dut.u_pwc.write_slot_r)));
-        assert (u_dut.u_pwc.filling_r[u_dut.u_pwc.write_line_r]);
       end
       if (u_dut.fill_beat_valid_r) begin
         assert (u_dut.fill_beat_pte_r
                 == memory(line_word(u_dut.u_pwc.key_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]].line,
                                     u_dut.fill_beat_count_r)));
-        assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]]);
-      end
-      for (int k = 0; k < NUM_WALKERS; k++) begin
-        if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]) begin
-          assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[k]]);
-          assert (u_dut.u_pwc.key_r[u_dut.fill_line_r[k]].line == u_dut.state_r[k].s1_addr[GPA_W-1:LINE_OFFSET_W]);
-          assert (u_dut.state_r[k].s1_level != LEVEL_4K);
-        end
-      end
-      if (u_dut.wb_valid_r) begin
-        for (int line = 0; line < LINES; line++) begin
-          if (u_dut.u_pwc.slot_match_r[line]) begin
-            assert (u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.key_r[line] == u_dut.pwc_key
-                    && u_dut.u_pwc.slot_valid_r[line][u_dut.pwc_slot]);
-          end
-        end
       end
       if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
-        assert (u_dut.cache_pwc_r1 && u_dut.u_pwc.read_valid_r);
-        assert (u_dut.u_pwc.read_slot_r == u_dut.state_r[u_dut.cache_index_r1].rd_addr[5:3]);
         assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
                 == cached_word(u_dut.state_r[u_dut.cache_index_r1].rd_addr));
       end

@@ -315,8 +315,6 @@ module hs_walker_pool_stale_formal
       if (rst_n) begin
         for (int line = 0; line < LINES; line++) begin
           if (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line]) begin
-            assert (!u_dut.u_pwc.key_r[line].v && u_dut.u_pwc.key_r[line].asid == '0 && u_dut.u_pwc.key_r[line].vmid == '0);
-            assert (u_dut.u_pwc.key_r[line].level != LEVEL_4K);
             for (int slot = 0; slot < SLOTS_PER_LINE; slot++) begin
               if (u_dut.u_pwc.slot_valid_r[line][slot]) begin
                 assert (pwc_word[line][slot] == {1'b0, pointer_at(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot)))});
@@ -328,27 +326,14 @@ module hs_walker_pool_stale_formal
         if (u_dut.u_pwc.write_valid_r) begin
           assert (u_dut.u_pwc.write_pte_r
                   == pte_at(line_word(u_dut.u_pwc.key_r[u_dut.u_pwc.write_line_r].line, u_dut.u_pwc.write_slot_r), 1'b0));
-          assert (u_dut.u_pwc.filling_r[u_dut.u_pwc.write_line_r]);
         end
         if (u_dut.fill_beat_valid_r) begin
           assert (u_dut.fill_beat_pte_r
                   == pte_at(line_word(u_dut.u_pwc.key_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]].line,
                                       u_dut.fill_beat_count_r), 1'b0));
-          assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]]);
         end
         for (int k = 0; k < NUM_WALKERS; k++) begin
-          if ((u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) && u_dut.rd_line_r[k]) begin
-            assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[k]]);
-            assert (u_dut.u_pwc.key_r[u_dut.fill_line_r[k]].line == u_dut.state_r[k].s1_addr[GPA_W-1:LINE_OFFSET_W]);
-            assert (u_dut.state_r[k].s1_level != LEVEL_4K);
-          end
           if (open_r[k] && open_line_r[k]) assert (32'(open_count_r[k]) == 32'(u_dut.beat_count_r[k]));
-          for (int j = 0; j < NUM_WALKERS; j++) begin
-            if (j != k && (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) && u_dut.rd_line_r[k]
-                && (u_dut.status_r[j] == STATUS_ISSUE || u_dut.status_r[j] == STATUS_WAIT) && u_dut.rd_line_r[j]) begin
-              assert (u_dut.fill_line_r[k] != u_dut.fill_line_r[j]);
-            end
-          end
           if (open_r[k] && !open_line_r[k]) assert (open_count_r[k] == '0 && u_dut.beat_count_r[k] == '0);
           if (open_r[k]) assert (u_dut.fill_ok_r[k]);
         end
@@ -356,13 +341,13 @@ module hs_walker_pool_stale_formal
     end
   end
 
-  logic        [1:0] stage_valid;  // look and write back
-  step_out_t   [1:0] stage_step;
-  walk_state_t [1:0] stage_state;
+  // The step pipeline's and walk cache's invariants are shared with the
+  // contract harness.
+  logic inv_on;
 
-  assign stage_valid = {u_dut.wb_valid_r, u_dut.look_valid_r};
-  assign stage_step  = {u_dut.wb_step_r, u_dut.look_step_r};
-  assign stage_state = {u_dut.state_r[u_dut.wb_index_r], u_dut.state_r[u_dut.look_index_r]};
+  assign inv_on = rst_n && HELPERS;
+
+  `include "hs_walker_pool_inv.svh"
 
   if (HELPERS) begin : g_helpers
     always @(posedge i_clk) begin
@@ -406,15 +391,7 @@ module hs_walker_pool_stale_formal
             assert (u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b0)
                     || u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b1));
           end
-          if (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) begin
-            assert (u_dut.state_r[k].phase == PHASE_S1);
-          end
           if (u_dut.status_r[k] == STATUS_WAIT && u_dut.beat_count_r[k] != '0) assert (!u_dut.beat_r[k].error);
-          if (u_dut.status_r[k] == STATUS_CACHE) begin
-            assert ((u_dut.cache_valid_r1 && u_dut.cache_index_r1 == k) || (u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k));
-            assert (u_dut.state_r[k].phase == PHASE_S1);
-          end
-          assert (u_dut.status_r[k] <= STATUS_CACHE);
           if (u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)) begin
             assert (u_dut.rd_r.addr == (u_dut.rd_r.line ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0}
                                                         : u_dut.state_r[k].rd_addr));
@@ -430,17 +407,10 @@ module hs_walker_pool_stale_formal
           if (u_dut.status_r[k] == STATUS_WAIT) begin
             assert (open_r[k] != (u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)));
           end
-
-          if (u_dut.status_r[k] == STATUS_PIPE) begin
-            assert ((u_dut.check_valid_r && u_dut.check_index_r == k) || (u_dut.look_valid_r && u_dut.look_index_r == k)
-                    || (u_dut.wb_valid_r && u_dut.wb_index_r == k));
-          end
         end
         if (u_dut.rd_valid_r) assert (u_dut.rd_r.id < NUM_WALKERS);
         if (u_dut.rd_valid_r) assert (u_dut.status_r[u_dut.rd_r.id[0]] == STATUS_WAIT && !open_r[u_dut.rd_r.id[0]]);
         if (u_dut.check_valid_r) begin
-          assert (u_dut.status_r[u_dut.check_index_r] == STATUS_PIPE);
-          assert (u_dut.check_state_r == u_dut.state_r[u_dut.check_index_r]);
           if (!u_dut.check_from_cache_r) assert (u_dut.check_beat_r == u_dut.beat_r[u_dut.check_index_r]);
           if (u_dut.check_state_r.phase == PHASE_S1) begin
             assert (!u_dut.check_beat_r.error);
@@ -449,30 +419,14 @@ module hs_walker_pool_stale_formal
           end
           assert (u_dut.check_from_cache_r == u_dut.from_cache_r[u_dut.check_index_r]);
         end
-        // a step in flight keeps its walk and reads the next table or ends it
+        // a finished step's frame belongs to its page, a read goes to its table
         for (int stage = 0; stage < 2; stage++) begin
           if (stage_valid[stage]) begin
-            assert (stage_step[stage].state.entry == stage_state[stage].entry);
-            assert (stage_step[stage].state.vpn == stage_state[stage].vpn && stage_step[stage].state.ctx == stage_state[stage].ctx);
-            assert (stage_step[stage].state.phase inside {PHASE_START, PHASE_S1} && !stage_step[stage].state.g_final);
-            assert (!stage_step[stage].g_entry && stage_step[stage].read != stage_step[stage].finish);
-            assert (stage_step[stage].state.s1_level <= LEVEL_1G);
-            if (stage_state[stage].phase == PHASE_START) begin
-              assert (!stage_step[stage].finish && stage_step[stage].state.s1_level == LEVEL_1G);
-            end else if (stage_step[stage].finish) begin
-              assert (stage_step[stage].state.s1_level == stage_state[stage].s1_level);
-            end else begin
-              assert (stage_step[stage].state.s1_level == level_e'(stage_state[stage].s1_level - 1'b1));
-            end
-            assert (stage_step[stage].stops == stage_step[stage].finish && stage_step[stage].settles == stage_step[stage].finish);
-            assert (!stage_step[stage].s1_global_leaf);
             if (stage_step[stage].finish && stage_step[stage].result.fault == FAULT_NONE) begin
               if (stage_step[stage].result.xlate.ppn inside {OLD_FRAME, NEW_FRAME}) assert (stage_state[stage].vpn == VPN_W'(page_r));
               else assert (stage_step[stage].result.xlate.ppn == OTHER_FRAME && stage_state[stage].vpn == VPN_W'(other_page_r));
             end
             if (!stage_step[stage].finish) begin
-              assert (stage_step[stage].state.phase == PHASE_S1 && stage_step[stage].state.s1_level <= LEVEL_1G);
-              assert (!stage_step[stage].state.s1_leaf && !stage_step[stage].state.is_global);
               assert (stage_step[stage].state.s1_addr
                       == GPA_W'(expected_addr(stage_step[stage].state.vpn, stage_step[stage].state.s1_level)));
               assert (stage_step[stage].state.rd_addr
@@ -480,62 +434,10 @@ module hs_walker_pool_stale_formal
             end
           end
         end
-        if (u_dut.wb_valid_r) begin
-          for (int line = 0; line < LINES; line++) begin
-            if (u_dut.u_pwc.slot_match_r[line]) begin
-              assert (u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.key_r[line] == u_dut.pwc_key
-                      && u_dut.u_pwc.slot_valid_r[line][u_dut.pwc_slot]);
-            end
-          end
-        end
         if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
-          assert (u_dut.cache_pwc_r1 && u_dut.u_pwc.read_valid_r);
-          assert (u_dut.u_pwc.read_slot_r == u_dut.state_r[u_dut.cache_index_r1].rd_addr[5:3]);
           assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
                   == {1'b0, pointer_at(u_dut.state_r[u_dut.cache_index_r1].rd_addr)});
         end
-        assert (u_dut.u_gtlb.valid_r == '0 && !u_dut.wb_fill_r);
-        // a line being read is neither ending its fill nor just released
-        for (int k = 0; k < NUM_WALKERS; k++) begin
-          if (u_dut.status_r[k] inside {STATUS_ISSUE, STATUS_WAIT} && u_dut.rd_line_r[k]) begin
-            if (u_dut.u_pwc.write_valid_r && u_dut.u_pwc.write_last_r) assert (u_dut.u_pwc.write_line_r != u_dut.fill_line_r[k]);
-            if (u_dut.fill_beat_valid_r && u_dut.fill_beat_last_r) assert (u_dut.fill_beat_index_r != k);
-            if (u_dut.alloc_valid_r && u_dut.alloc_index_r != k) assert (u_dut.u_pwc.alloc_line_r != u_dut.fill_line_r[k]);
-          end
-        end
-        if (u_dut.alloc_valid_r) begin
-          assert (u_dut.u_pwc.alloc_line_r == u_dut.fill_line_r[u_dut.alloc_index_r]);
-          assert (u_dut.status_r[u_dut.alloc_index_r] inside {STATUS_ISSUE, STATUS_READY});
-        end
-        if (u_dut.wb_quiet_r) assert (u_dut.wb_valid_r);
-        if (u_dut.u_pwc.write_valid_r && u_dut.u_pwc.write_last_r && u_dut.fill_beat_valid_r) begin
-          assert (u_dut.u_pwc.write_line_r != u_dut.fill_line_r[u_dut.fill_beat_index_r]);
-        end
-        for (int line = 0; line < LINES; line++) begin
-          assert (!(u_dut.u_pwc.valid_r[line] && u_dut.u_pwc.filling_r[line]));
-        end
-        assert (u_dut.u_pwc.victim_line_r == (LINES'(1) << u_dut.u_pwc.victim_r));
-        // a walk cache PTE is a pointer above the last level
-        if (u_dut.cache_valid_r1) assert (u_dut.status_r[u_dut.cache_index_r1] inside {STATUS_CACHE, STATUS_READY});
-        if (u_dut.cache_valid_r2) begin
-          assert (u_dut.status_r[u_dut.cache_index_r2] == STATUS_READY);
-          assert (u_dut.state_r[u_dut.cache_index_r2].s1_level != LEVEL_4K);
-        end
-        for (int k = 0; k < NUM_WALKERS; k++) begin
-          if (u_dut.status_r[k] inside {STATUS_READY, STATUS_PIPE, STATUS_CACHE} && u_dut.state_r[k].phase == PHASE_S1
-              && u_dut.from_cache_r[k]) begin
-            assert (u_dut.state_r[k].s1_level != LEVEL_4K);
-          end
-          if (u_dut.status_r[k] == STATUS_CACHE) assert (u_dut.state_r[k].s1_level != LEVEL_4K);
-        end
-        if (u_dut.check_valid_r && u_dut.check_from_cache_r && u_dut.check_state_r.phase == PHASE_S1) begin
-          assert (u_dut.check_state_r.s1_level != LEVEL_4K);
-        end
-        if (u_dut.look_valid_r) assert (u_dut.status_r[u_dut.look_index_r] == STATUS_PIPE);
-        if (u_dut.wb_valid_r) assert (u_dut.status_r[u_dut.wb_index_r] == STATUS_PIPE);
-        if (u_dut.check_valid_r && u_dut.look_valid_r) assert (u_dut.check_index_r != u_dut.look_index_r);
-        if (u_dut.check_valid_r && u_dut.wb_valid_r) assert (u_dut.check_index_r != u_dut.wb_index_r);
-        if (u_dut.look_valid_r && u_dut.wb_valid_r) assert (u_dut.look_index_r != u_dut.wb_index_r);
       end
     end
   end

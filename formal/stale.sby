@@ -71,6 +71,7 @@ formal/hs_shootdown_dut.svh
 formal/hs_tlb_compose_stale_formal.sv
 formal/hs_walker_pool_stale_formal.sv
 formal/hs_walker_pool_dut.svh
+formal/hs_walker_pool_inv.svh
 rtl/hs_first_index.sv
 rtl/hs_first_one.sv
 rtl/hs_gtlb.sv

@@ -50,3 +50,4 @@ rtl/hs_gtlb.sv
 rtl/hs_walker_pool.sv
 formal/hs_walker_pool_formal.sv
 formal/hs_walker_pool_dut.svh
+formal/hs_walker_pool_inv.svh

@@ -8,8 +8,8 @@ module hs_l1_tlb_formal
     parameter  bit          BOUNDED      = 1'b0,  // no broadcast, and the answer time is checked
     parameter  int unsigned OWN_BOUND    = 8,
     parameter  bit          BROADCASTS   = 1'b1,
-    localparam int unsigned TAG_BITS     = 1,
-    localparam int unsigned PAGE_BITS    = 1
+    parameter  int unsigned TAG_BITS     = 1,  // outstanding lookups are 2**TAG_BITS
+    parameter  int unsigned PAGE_BITS    = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -923,7 +923,8 @@ The contracts:
        twice. A miss is sent only with a credit in hand, only for an MSHR
        whose miss is not out, and never for a page that another MSHR of
        the port has out.
-     - ``l1_tlb-prove`` (1 MSHR), ``l1_tlb-mshrs`` (2 MSHRs)
+     - ``l1_tlb-prove`` (1 MSHR), ``l1_tlb-mshrs`` (2 MSHRs),
+       ``l1_tlb-mshrs4`` (4 MSHRs)
    * - ``hs_l1_tlb``
      - Without broadcasts, a lookup is outstanding for at most 8 cycles in
        which no miss of its port is out.
@@ -1061,8 +1062,9 @@ These assumptions of the unit harnesses are not checked by any proof here:
 Together with the unit proofs this gives the first half of the
 specification's invariant: no accepted lookup is answered twice, and none
 with a wrong translation. The walker pool's contract (``walker_pool-prove``)
-and the L1 contract at two MSHRs (``l1_tlb-mshrs``) are proved by
-k-induction (see the results). That every lookup is answered at
+and the L1 contract at two and four MSHRs (``l1_tlb-mshrs``,
+``l1_tlb-mshrs4``) are proved by k-induction (see the results). That every
+lookup is answered at
 all is a bound, and it is not decided at the block. The L1 adds at most 8 cycles of its own
 (``l1_tlb-bound``), the bank at most 8 when the tracker takes at once
 (``l2_bank-bound``), and the tracker at most 40 when walks end within 2
@@ -1134,15 +1136,19 @@ other solver runs shared the eight-core machine:
    * - ``l1_tlb-prove``
      - k-induction, depth 4
      - pass
-     - 6 s
+     - 4 s
    * - ``l1_tlb-mshrs``
      - k-induction, depth 4
      - pass
-     - 8 s
+     - 6 s
+   * - ``l1_tlb-mshrs4``
+     - k-induction, depth 4
+     - pass
+     - 95 s
    * - ``l1_tlb-bound``
      - pdr
      - pass (fails with a limit of 4 cycles)
-     - 20 s
+     - 25 s
    * - ``l2_bank-prove``
      - pdr
      - pass
@@ -1158,7 +1164,7 @@ other solver runs shared the eight-core machine:
    * - ``walker_pool-prove``
      - k-induction, depth 4
      - pass
-     - 30 s
+     - 23 s
    * - ``tlb_compose-prove``
      - pdr
      - pass
@@ -1198,9 +1204,10 @@ reset cannot stand in for either. We therefore wrote the invariants into
 both harnesses as assertions and prove them together with the contract by
 k-induction (``smtbmc`` with Yices). Both close at depth 4 at the full
 harness size, and the one-MSHR task ``l1_tlb-prove`` now closes the same
-way. The full-size reading of the third grant condition
-(``tlb_compose-named``) assumes the L1 contract beyond one MSHR, which is
-now proved at two.
+way. The same L1 harness with 4 MSHRs, 2-bit tags and 4 pages
+(``l1_tlb-mshrs4``) closes at depth 4 too, so the contract also holds at
+the block's 4 MSHRs. ``l1_tlb-mshrs4`` is run with ``make test-one`` and is
+not yet in the task list of ``make formal``.
 
 * Walker pool (2 walkers, walk caches of 4 entries, 2 tracker entries).
   Every busy entry is held by exactly one running context or by the walk
@@ -1217,10 +1224,10 @@ now proved at two.
   valid slots and the fill and write registers hold the table's pointers,
   no two contexts fill one line, and a hit in flight reads the right word.
   The G-stage TLB stays empty.
-* L1 (2 entries, 2 MSHRs, 4 credits, 1-bit tags). Each outstanding tag is
-  held in exactly one place: the lookup stage, the replay register, a
-  waiter or the answer register, and a lookup held at the port carries a
-  free tag. An MSHR waits for its fill exactly while its miss is in the
+* L1 (2 entries, 2 or 4 MSHRs, 4 credits, 1-bit or 2-bit tags). Each
+  outstanding tag is held in exactly one place: the lookup stage, the
+  replay register, a waiter or the answer register, and a lookup held at
+  the port carries a free tag. An MSHR waits for its fill exactly while its miss is in the
   miss port's register or out, the credits of the port plus the misses not
   yet credited equal the depth of 4, and busy MSHRs hold distinct pages. A
   waiter belongs to a busy MSHR on its tag's page, every busy MSHR has one,
@@ -1238,7 +1245,6 @@ Not decided:
   as above.
 * The grant bound at the block, and the first two grant conditions, which
   the block does not meet.
-* The L1 contract at more than two MSHRs (the block's L1s have four).
 * Answers around a change of the page table and its fence. The unit
   harnesses keep the table fixed, and the stale task covers that case.
 * The scheduler's payload and fill register, which are read in the RTL.
@@ -1485,7 +1491,7 @@ work loaded the machine (load average 7 to 16).
    * - ``stale-walker``
      - k-induction, Yices
      - 3
-     - 94 (287 at depth 8)
+     - 99 (287 at depth 8)
      - pass
    * - ``stale-l1_cover``, ``stale-bank_cover``, ``stale-tracker_cover``,
        ``stale-compose_cover``

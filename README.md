@@ -202,13 +202,15 @@ None of them returns a wrong or stale translation in simulation.
   passing a taken answer unchanged, which is read from the RTL and not
   proved (`doc/verification.rst`). The whole-block bounded search of
   `formal/tlb.sby` is no longer run. `formal:stale-walker` closes at
-  depth 3 and took 94 s on a loaded machine (287 s at depth 8).
+  depth 3 and took 99 s on a loaded machine (287 s at depth 8).
 - The single-answer property is proved from unit contracts and their
   composition (`formal:tlb_compose-prove`). The correct-value half rests on
   the walker pool's walk contract (`formal:walker_pool-prove`) and the L1
   contract at two MSHRs (`formal:l1_tlb-mshrs`), both proved by k-induction
   at their harness sizes (2 walkers with walk caches of 4 entries, 2
-  MSHRs). The L1 contract at the block's 4 MSHRs is not proved. That every
+  MSHRs). The L1 contract also holds at the block's 4 MSHRs
+  (`formal:l1_tlb-mshrs4`), a task that is not yet in the list that
+  `make formal` runs. That every
   lookup is answered at all is only checked bounded (`formal:tlb-bound`, to
   step 83) and in simulation, because the grant bound and a walk-time bound
   are not proved. The unit contract proofs use one context, 4 KiB pages and

@@ -869,9 +869,9 @@ Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
 ``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
 while ``tlb-stale`` and ``tlb-answer`` were not run again.
 ``make formal`` alone was not timed. Run as PDR with one other solver
-run beside it, ``shootdown-bound`` later took 338 s, and a one-bank
-version with only the bound asserted still took 208 s to 398 s on the
-loaded machine. With its invariants it now closes by k-induction in 3 s
+run beside it, ``shootdown-bound`` later took 338 s, and with only the
+bound asserted it still took 253 s at 2 banks and 208 s to 398 s at 1 bank
+on the loaded machine. With its invariants it now closes by k-induction in 3 s
 (see the stale results for the conditions). The grant task used to check 16
 cycles, a quarter of the specification's 64, and passed as a bounded
 check to step 27. It now checks 64 cycles and is not decided.

@@ -493,9 +493,10 @@ properties are not inductive, the harness adds invariants over the unit's
 own registers (queue order, credit count, the place of every miss). They
 are proved with the rest and are part of the result. The walker pool, L1
 and shootdown harnesses include their unit's instance from one file each
-(``formal/hs_<unit>_dut.svh``), so a port change is made once, and the two
-walker pool harnesses share their pipeline and walk cache invariants
-(``formal/hs_walker_pool_inv.svh``). A bounded run
+(``formal/hs_<unit>_dut.svh``), so a port change is made once. The two
+shootdown harnesses also share their free inputs
+(``formal/hs_shootdown_inputs.svh``), and the two walker pool harnesses
+their pipeline and walk cache invariants (``formal/hs_walker_pool_inv.svh``). A bounded run
 (``smtbmc`` or ``abc bmc3``) checks every trace from reset up to its depth,
 and it counts only where the depth exceeds the bound it checks.
 

@@ -27,3 +27,4 @@ rtl/hs_first_one.sv
 rtl/hs_shootdown.sv
 formal/hs_shootdown_formal.sv
 formal/hs_shootdown_dut.svh
+formal/hs_shootdown_inputs.svh

@@ -68,6 +68,7 @@ formal/hs_l2_bank_stale_formal.sv
 formal/hs_miss_tracker_stale_formal.sv
 formal/hs_shootdown_stale_formal.sv
 formal/hs_shootdown_dut.svh
+formal/hs_shootdown_inputs.svh
 formal/hs_tlb_compose_stale_formal.sv
 formal/hs_walker_pool_stale_formal.sv
 formal/hs_walker_pool_dut.svh

@@ -56,7 +56,8 @@ module hs_walker_pool_formal
     walk_result_t result;
     result = '0;
     if (vpn[2:1] != '0) begin
-      result.fault = FAULT_PAGE;
+      result.fault       = FAULT_PAGE;
+      result.fault_level = vpn[2] ? LEVEL_1G : LEVEL_2M;
     end else begin
       result.xlate.level       = LEVEL_4K;
       result.xlate.guest_level = LEVEL_4K;
@@ -88,39 +89,11 @@ module hs_walker_pool_formal
   end
 
   // DUT
-  logic       req_ready;
-  walk_req_t  req;
-  logic       done_valid;
-  walk_done_t done;
-  logic       rd_valid;
-  logic       rd_ready;
-  rd_req_t    rd;
-  logic       beat_valid;
-  rd_beat_t   beat;
-  inv_t       inv;
-  logic       inv_ack;
+  `include "hs_walker_pool_dut.svh"
 
-  hs_walker_pool #(
-      .NUM_WALKERS (NUM_WALKERS),
-      .PWC_ENTRIES (PWC_ENTRIES),
-      .GTLB_ENTRIES(GTLB_ENTRIES)
-  ) u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_walk_req_valid (i_req_valid),
-      .o_walk_req_ready (req_ready),
-      .i_walk_req       (req),
-      .o_walk_done_valid(done_valid),
-      .o_walk_done      (done),
-      .o_rd_valid       (rd_valid),
-      .i_rd_ready       (rd_ready),
-      .o_rd             (rd),
-      .i_beat_valid     (beat_valid),
-      .i_beat           (beat),
-      .i_inv_valid      (i_inv_valid),
-      .i_inv            (inv),
-      .o_inv_ack        (inv_ack)
-  );
+  assign dut_rst_n      = i_rst_n;
+  assign walk_req_valid = i_req_valid;
+  assign inv_valid      = i_inv_valid;
 
   // WALK REQUESTS
   // One Sv39 context with ASID 0. A request is held until taken and names a
@@ -133,19 +106,19 @@ module hs_walker_pool_formal
   logic                                  take;
 
   always_comb begin
-    req             = '0;
-    req.entry       = TRACKER_W'(i_req_entry);
-    req.vpn         = full_vpn(i_req_vpn);
-    req.ctx.s1_mode = MODE_SV39;
-    req.ctx.s1_root = ROOT;
+    walk_req             = '0;
+    walk_req.entry       = TRACKER_W'(i_req_entry);
+    walk_req.vpn         = full_vpn(i_req_vpn);
+    walk_req.ctx.s1_mode = MODE_SV39;
+    walk_req.ctx.s1_root = ROOT;
     if (hold_q) assume (i_req_valid && i_req_entry == entry_q && i_req_vpn == vpn_q);
     if (i_req_valid) assume (32'(i_req_entry) < ENTRIES && !busy_r[i_req_entry]);
   end
 
-  assign take = i_req_valid && req_ready;
+  assign take = i_req_valid && walk_req_ready;
 
   always @(posedge i_clk) begin
-    hold_q  <= i_rst_n && i_req_valid && !req_ready;
+    hold_q  <= i_rst_n && i_req_valid && !walk_req_ready;
     entry_q <= i_req_entry;
     vpn_q   <= i_req_vpn;
   end
@@ -158,7 +131,7 @@ module hs_walker_pool_formal
         busy_r[entry] <= 1'b1;
         vpn_r[entry]  <= i_req_vpn;
       end else begin
-        if (done_valid && 32'(done.entry) == entry) busy_r[entry] <= 1'b0;
+        if (walk_done_valid && 32'(walk_done.entry) == entry) busy_r[entry] <= 1'b0;
       end
     end
   end
@@ -228,23 +201,211 @@ module hs_walker_pool_formal
   end
 
   // PROPERTIES
-  // Every walk ends once, for a busy entry, with the reference walk's fault,
-  // frame, size and permissions.
+  // Every walk ends once, for a busy entry, with the reference walk's fault
+  // and the level it stopped at, or its frame, size and permissions.
   walk_result_t done_expected;
 
   always_comb begin
-    done_expected = reference(vpn_r[done.entry[ENTRY_BITS-1:0]]);
+    done_expected = reference(vpn_r[walk_done.entry[ENTRY_BITS-1:0]]);
   end
 
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin
-      if (done_valid) a_done_busy : assert (32'(done.entry) < ENTRIES && busy_r[done.entry[ENTRY_BITS-1:0]]);
+      if (walk_done_valid) a_done_busy : assert (32'(walk_done.entry) < ENTRIES && busy_r[walk_done.entry[ENTRY_BITS-1:0]]);
       // one assertion, so that the solver works on one output
-      if (done_valid && VALUE_CHECKS) begin
-        a_done_value : assert (done.result.fault == done_expected.fault && !done.result.implicit
-            && done.result.xlate.ppn == done_expected.xlate.ppn
-            && (done_expected.fault != FAULT_NONE || (done.result.xlate.level == LEVEL_4K
-                && !done.result.xlate.is_global && done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
+      if (walk_done_valid && VALUE_CHECKS) begin
+        a_done_value : assert (walk_done.result.fault == done_expected.fault && !walk_done.result.implicit
+            && walk_done.result.xlate.ppn == done_expected.xlate.ppn
+            && (done_expected.fault == FAULT_NONE || (walk_done.result.fault_level == done_expected.fault_level
+                && !walk_done.result.fault_g_stage))
+            && (done_expected.fault != FAULT_NONE || (walk_done.result.xlate.level == LEVEL_4K
+                && !walk_done.result.xlate.is_global && walk_done.result.xlate.s1_perm == done_expected.xlate.s1_perm)));
+      end
+    end
+  end
+
+  // INVARIANTS
+  // They tie each context's step, its read and the memory's owed beats, the
+  // walk cache lines and their fills, and the step pipeline to the fixed
+  // table, so that the induction closes at a small depth.
+  import hs_walk_pkg::*;
+
+  localparam int unsigned LINES = PWC_ENTRIES;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+
+  ctx_t walk_ctx;
+
+  always_comb begin
+    walk_ctx         = '0;
+    walk_ctx.s1_mode = MODE_SV39;
+    walk_ctx.s1_root = ROOT;
+  end
+
+  // Table read at a level, and whether the walk of the page gets there.
+  function automatic logic [PA_W-1:0] table_addr(logic [VPN_W-1:0] vpn, level_e level);
+    case (level)
+      LEVEL_1G: return {ROOT, vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W], 3'b000};
+      LEVEL_2M: return {TABLE_1, vpn[LEVEL_VPN_W+:LEVEL_VPN_W], 3'b000};
+      default:  return {TABLE_0, vpn[0+:LEVEL_VPN_W], 3'b000};
+    endcase
+  endfunction
+
+  function automatic logic reached(logic [VPN_W-1:0] vpn, level_e level);
+    case (level)
+      LEVEL_1G: return 1'b1;
+      LEVEL_2M: return vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W] == '0;
+      LEVEL_4K: return vpn[2*LEVEL_VPN_W+:LEVEL_VPN_W] == '0 && vpn[LEVEL_VPN_W+:LEVEL_VPN_W] == '0;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [PA_W-1:0] line_word(logic [LINE_ADDR_W-1:0] line, logic [SLOT_W-1:0] slot);
+    return PA_W'({line, slot, 3'b000});
+  endfunction
+
+  // the walk cache keeps the pointer's PPN and global bit
+  function automatic logic [PPN_W:0] cached_word(logic [PA_W-1:0] addr);
+    logic [63:0] word;
+    word = memory(addr);
+    return {word[5], word[10+:PPN_W]};
+  endfunction
+
+  // A running walk belongs to a busy entry, whose page it walks.
+  function automatic logic state_ok(walk_state_t state);
+    logic ok;
+    ok = 32'(state.entry) < ENTRIES && busy_r[state.entry[ENTRY_BITS-1:0]]
+        && state.vpn == full_vpn(vpn_r[state.entry[ENTRY_BITS-1:0]])
+        && state.ctx == ctx_normalize(walk_ctx) && state.phase inside {PHASE_START, PHASE_S1} && !state.s1_leaf
+        && !state.is_global && !state.g_final;
+    if (state.phase == PHASE_S1) begin
+      ok = ok && state.s1_level inside {LEVEL_4K, LEVEL_2M, LEVEL_1G} && reached(state.vpn, state.s1_level)
+          && state.s1_addr == GPA_W'(table_addr(state.vpn, state.s1_level))
+          && state.rd_addr == table_addr(state.vpn, state.s1_level);
+    end
+    return ok;
+  endfunction
+
+  function automatic logic result_ok(walk_result_t result, walk_result_t expected);
+    return result.fault == expected.fault && !result.implicit && result.xlate.ppn == expected.xlate.ppn
+        && (expected.fault == FAULT_NONE || (result.fault_level == expected.fault_level && !result.fault_g_stage))
+        && (expected.fault != FAULT_NONE || (result.xlate.level == LEVEL_4K && !result.xlate.is_global
+            && result.xlate.s1_perm == expected.xlate.s1_perm));
+  endfunction
+
+  logic [NUM_WALKERS-1:0] running;
+  logic [NUM_WALKERS-1:0] read_queued;
+  logic [NUM_WALKERS-1:0] read_open;
+  logic [NUM_WALKERS-1:0] cache_due;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_view
+    assign running[k]     = u_dut.status_r[k] != STATUS_IDLE;
+    assign read_queued[k] = u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k);
+    assign read_open[k]   = read_open_r && read_id_r == AXI_ID_W'(k);
+    assign cache_due[k]   = u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k;
+  end
+
+  logic [LINES-1:0][SLOTS-1:0][PPN_W:0] pwc_word;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pwc_slot
+    for (genvar line = 0; line < LINES; line++) begin : g_pwc_line
+      assign pwc_word[line][slot] = u_dut.u_pwc.g_ram[slot].u_ram.g_flops.mem_r[line];
+    end
+  end
+
+  logic inv_on;
+
+  assign inv_on = i_rst_n && !start_r;
+
+  `include "hs_walker_pool_inv.svh"
+
+  always @(posedge i_clk) begin
+    if (inv_on) begin
+      // requests, entries and answers
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        automatic int holders = 0;
+        for (int k = 0; k < NUM_WALKERS; k++) begin
+          if (running[k] && 32'(u_dut.state_r[k].entry) == entry) holders++;
+        end
+        if (u_dut.done_valid_r && 32'(u_dut.done_r.entry) == entry) holders++;
+        assert (holders == (busy_r[entry] ? 1 : 0));
+      end
+      if (u_dut.done_valid_r) begin
+        assert (32'(u_dut.done_r.entry) < ENTRIES);
+        assert (result_ok(u_dut.done_r.result, reference(vpn_r[u_dut.done_r.entry[ENTRY_BITS-1:0]])));
+      end
+      assert (ack_owed_r == u_dut.inv_ack_r);
+
+      // contexts, their reads and the memory
+      for (int k = 0; k < NUM_WALKERS; k++) begin
+        if (running[k]) begin
+          assert (32'(u_dut.state_r[k].entry) < ENTRIES && busy_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]);
+          assert (u_dut.state_r[k].vpn == full_vpn(vpn_r[u_dut.state_r[k].entry[ENTRY_BITS-1:0]]));
+          assert (state_ok(u_dut.state_r[k]));
+        end
+        if (u_dut.status_r[k] == STATUS_ISSUE) assert (!read_queued[k] && !read_open[k]);
+        if (u_dut.status_r[k] == STATUS_WAIT) assert (read_queued[k] != read_open[k]);
+        if (u_dut.status_r[k] != STATUS_WAIT) assert (!read_queued[k] && !read_open[k]);
+        if (read_queued[k]) begin
+          assert (u_dut.rd_r.line == u_dut.rd_line_r[k] && u_dut.beat_count_r[k] == '0 && u_dut.fill_ok_r[k]);
+          assert (u_dut.rd_r.addr == (u_dut.rd_r.line ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0} : u_dut.state_r[k].rd_addr));
+        end
+        if (read_open[k]) begin
+          assert (u_dut.fill_ok_r[k]);
+          if (u_dut.rd_line_r[k]) begin
+            assert (read_addr_r == {u_dut.state_r[k].rd_addr[PA_W-1:6], u_dut.beat_count_r[k], 3'b000});
+            assert (read_left_r == 3'd7 - 3'(u_dut.beat_count_r[k]));
+          end else begin
+            assert (read_addr_r == u_dut.state_r[k].rd_addr && read_left_r == '0 && u_dut.beat_count_r[k] == '0);
+          end
+        end
+        if (u_dut.status_r[k] == STATUS_WAIT && u_dut.beat_count_r[k] != '0) assert (!u_dut.beat_r[k].error && !u_dut.from_cache_r[k]);
+        if (u_dut.status_r[k] == STATUS_WAIT && u_dut.rd_line_r[k]
+            && u_dut.beat_count_r[k] > u_dut.state_r[k].rd_addr[5:3]) begin
+          assert (u_dut.beat_r[k].data == memory(u_dut.state_r[k].rd_addr));
+        end
+        if (u_dut.status_r[k] inside {STATUS_READY, STATUS_PIPE} && u_dut.state_r[k].phase == PHASE_S1 && !cache_due[k]) begin
+          assert (u_dut.beat_r[k].data == memory(u_dut.state_r[k].rd_addr) && !u_dut.beat_r[k].error);
+        end
+        if (cache_due[k]) assert (u_dut.cache_pte == memory(u_dut.state_r[k].rd_addr));
+      end
+      if (u_dut.rd_valid_r) assert (32'(u_dut.rd_r.id) < NUM_WALKERS);
+      if (read_open_r) assert (32'(read_id_r) < NUM_WALKERS);
+
+      // the table's words in the step pipeline
+      if (u_dut.check_valid_r && u_dut.check_state_r.phase == PHASE_S1) begin
+        assert (u_dut.check_beat_r.data == memory(u_dut.check_state_r.rd_addr) && !u_dut.check_beat_r.error);
+      end
+      for (int stage = 0; stage < 2; stage++) begin
+        if (stage_valid[stage]) begin
+          if (stage_step[stage].finish) begin
+            assert (result_ok(stage_step[stage].result, reference(vpn_r[stage_state[stage].entry[ENTRY_BITS-1:0]])));
+          end else begin
+            assert (state_ok(stage_step[stage].state));
+          end
+        end
+      end
+
+      // and in the walk cache
+      for (int line = 0; line < LINES; line++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (u_dut.u_pwc.slot_valid_r[line][slot] && (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line])) begin
+            assert (pwc_word[line][slot] == cached_word(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot))));
+            assert (memory(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot))) != '0);
+          end
+        end
+      end
+      if (u_dut.u_pwc.write_valid_r) begin
+        assert (u_dut.u_pwc.write_pte_r
+                == memory(line_word(u_dut.u_pwc.key_r[u_dut.u_pwc.write_line_r].line, u_dut.u_pwc.write_slot_r)));
+      end
+      if (u_dut.fill_beat_valid_r) begin
+        assert (u_dut.fill_beat_pte_r
+                == memory(line_word(u_dut.u_pwc.key_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]].line,
+                                    u_dut.fill_beat_count_r)));
+      end
+      if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
+        assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
+                == cached_word(u_dut.state_r[u_dut.cache_index_r1].rd_addr));
       end
     end
   end
@@ -254,21 +415,21 @@ module hs_walker_pool_formal
 
   always @(posedge i_clk) begin
     if (!i_rst_n) since_done_r <= '1;
-    else if (done_valid) since_done_r <= '0;
+    else if (walk_done_valid) since_done_r <= '0;
     else if (since_done_r != '1) since_done_r <= since_done_r + 1'b1;
   end
 
   always @(posedge i_clk) begin
     if (i_rst_n && !start_r) begin
-      c_fault : cover (done_valid && done.result.fault == FAULT_PAGE);
-      c_two_walks : cover (busy_r == '1 && done_valid);
+      c_fault : cover (walk_done_valid && walk_done.result.fault == FAULT_PAGE);
+      c_two_walks : cover (busy_r == '1 && walk_done_valid);
       c_broadcast_walk : cover (i_inv_valid && busy_r != '0);
 
       // A leaf answer and two walk ends within six cycles lie too deep for
       // the cover search, so the leaf and close tasks look for them with a
       // bounded search that stops at the first trace.
-      if (REACH == 1) a_reach_leaf : assert (!(done_valid && done.result.fault == FAULT_NONE));
-      if (REACH == 2) a_reach_close : assert (!(done_valid && since_done_r != '1));
+      if (REACH == 1) a_reach_leaf : assert (!(walk_done_valid && walk_done.result.fault == FAULT_NONE));
+      if (REACH == 2) a_reach_close : assert (!(walk_done_valid && since_done_r != '1));
     end
   end
 

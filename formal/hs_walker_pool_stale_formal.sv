@@ -62,38 +62,12 @@ module hs_walker_pool_stale_formal
   end
 
   // DUT
-  logic       walk_req_ready;
-  walk_req_t  walk_req;
-  logic       walk_done_valid;
-  walk_done_t walk_done;
-  logic       rd_valid;
-  rd_req_t    rd;
-  rd_beat_t   beat;
-  logic       beat_valid;
-  inv_t       inv;
-  logic       inv_ack;
+  `include "hs_walker_pool_dut.svh"
 
-  hs_walker_pool #(
-      .NUM_WALKERS (NUM_WALKERS),
-      .PWC_ENTRIES (PWC_ENTRIES),
-      .GTLB_ENTRIES(GTLB_ENTRIES)
-  ) u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_walk_req_valid (i_walk_req_valid),
-      .o_walk_req_ready (walk_req_ready),
-      .i_walk_req       (walk_req),
-      .o_walk_done_valid(walk_done_valid),
-      .o_walk_done      (walk_done),
-      .o_rd_valid       (rd_valid),
-      .i_rd_ready       (i_rd_ready),
-      .o_rd             (rd),
-      .i_beat_valid     (beat_valid),
-      .i_beat           (beat),
-      .i_inv_valid      (i_inv_valid),
-      .i_inv            (inv),
-      .o_inv_ack        (inv_ack)
-  );
+  assign dut_rst_n      = rst_n;
+  assign walk_req_valid = i_walk_req_valid;
+  assign rd_ready       = i_rd_ready;
+  assign inv_valid      = i_inv_valid;
 
   // WALK REQUESTS
   // One Sv39 context (ASID 0, S mode) and two pages. A request is held until
@@ -341,8 +315,6 @@ module hs_walker_pool_stale_formal
       if (rst_n) begin
         for (int line = 0; line < LINES; line++) begin
           if (u_dut.u_pwc.valid_r[line] || u_dut.u_pwc.filling_r[line]) begin
-            assert (!u_dut.u_pwc.key_r[line].v && u_dut.u_pwc.key_r[line].asid == '0 && u_dut.u_pwc.key_r[line].vmid == '0);
-            assert (u_dut.u_pwc.key_r[line].level != LEVEL_4K);
             for (int slot = 0; slot < SLOTS_PER_LINE; slot++) begin
               if (u_dut.u_pwc.slot_valid_r[line][slot]) begin
                 assert (pwc_word[line][slot] == {1'b0, pointer_at(line_word(u_dut.u_pwc.key_r[line].line, SLOT_W'(slot)))});
@@ -354,33 +326,28 @@ module hs_walker_pool_stale_formal
         if (u_dut.u_pwc.write_valid_r) begin
           assert (u_dut.u_pwc.write_pte_r
                   == pte_at(line_word(u_dut.u_pwc.key_r[u_dut.u_pwc.write_line_r].line, u_dut.u_pwc.write_slot_r), 1'b0));
-          assert (u_dut.u_pwc.filling_r[u_dut.u_pwc.write_line_r]);
         end
         if (u_dut.fill_beat_valid_r) begin
           assert (u_dut.fill_beat_pte_r
                   == pte_at(line_word(u_dut.u_pwc.key_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]].line,
                                       u_dut.fill_beat_count_r), 1'b0));
-          assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[u_dut.fill_beat_index_r]]);
         end
         for (int k = 0; k < NUM_WALKERS; k++) begin
-          if ((u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) && u_dut.rd_line_r[k]) begin
-            assert (u_dut.u_pwc.filling_r[u_dut.fill_line_r[k]]);
-            assert (u_dut.u_pwc.key_r[u_dut.fill_line_r[k]].line == u_dut.state_r[k].s1_addr[GPA_W-1:LINE_OFFSET_W]);
-            assert (u_dut.state_r[k].s1_level != LEVEL_4K);
-          end
           if (open_r[k] && open_line_r[k]) assert (32'(open_count_r[k]) == 32'(u_dut.beat_count_r[k]));
-          for (int j = 0; j < NUM_WALKERS; j++) begin
-            if (j != k && (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) && u_dut.rd_line_r[k]
-                && (u_dut.status_r[j] == STATUS_ISSUE || u_dut.status_r[j] == STATUS_WAIT) && u_dut.rd_line_r[j]) begin
-              assert (u_dut.fill_line_r[k] != u_dut.fill_line_r[j]);
-            end
-          end
           if (open_r[k] && !open_line_r[k]) assert (open_count_r[k] == '0 && u_dut.beat_count_r[k] == '0);
           if (open_r[k]) assert (u_dut.fill_ok_r[k]);
         end
       end
     end
   end
+
+  // The step pipeline's and walk cache's invariants are shared with the
+  // contract harness.
+  logic inv_on;
+
+  assign inv_on = rst_n && HELPERS;
+
+  `include "hs_walker_pool_inv.svh"
 
   if (HELPERS) begin : g_helpers
     always @(posedge i_clk) begin
@@ -401,7 +368,7 @@ module hs_walker_pool_stale_formal
           if (u_dut.status_r[k] != STATUS_IDLE) begin
             assert (u_dut.state_r[k].ctx == ctx_normalize(walk_ctx));
             assert (u_dut.state_r[k].vpn == VPN_W'(page_r) || u_dut.state_r[k].vpn == VPN_W'(other_page_r));
-            assert (u_dut.state_r[k].phase != PHASE_G);
+            assert (u_dut.state_r[k].phase inside {PHASE_START, PHASE_S1} && !u_dut.state_r[k].g_final);
             assert (!u_dut.state_r[k].s1_leaf && !u_dut.state_r[k].is_global);
             assert (u_dut.state_r[k].s1_level <= LEVEL_1G);
             if (u_dut.state_r[k].phase == PHASE_S1) begin
@@ -424,15 +391,7 @@ module hs_walker_pool_stale_formal
             assert (u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b0)
                     || u_dut.beat_r[k].data == pte_at(u_dut.state_r[k].rd_addr, 1'b1));
           end
-          if (u_dut.status_r[k] == STATUS_ISSUE || u_dut.status_r[k] == STATUS_WAIT) begin
-            assert (u_dut.state_r[k].phase == PHASE_S1);
-          end
           if (u_dut.status_r[k] == STATUS_WAIT && u_dut.beat_count_r[k] != '0) assert (!u_dut.beat_r[k].error);
-          if (u_dut.status_r[k] == STATUS_CACHE) begin
-            assert ((u_dut.cache_valid_r1 && u_dut.cache_index_r1 == k) || (u_dut.cache_valid_r2 && u_dut.cache_index_r2 == k));
-            assert (u_dut.state_r[k].phase == PHASE_S1);
-          end
-          assert (u_dut.status_r[k] <= STATUS_CACHE);
           if (u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)) begin
             assert (u_dut.rd_r.addr == (u_dut.rd_r.line ? {u_dut.state_r[k].rd_addr[PA_W-1:6], 6'b0}
                                                         : u_dut.state_r[k].rd_addr));
@@ -448,25 +407,37 @@ module hs_walker_pool_stale_formal
           if (u_dut.status_r[k] == STATUS_WAIT) begin
             assert (open_r[k] != (u_dut.rd_valid_r && u_dut.rd_r.id == AXI_ID_W'(k)));
           end
-
-          if (u_dut.status_r[k] == STATUS_PIPE) begin
-            assert ((u_dut.check_valid_r && u_dut.check_index_r == k) || (u_dut.look_valid_r && u_dut.look_index_r == k)
-                    || (u_dut.wb_valid_r && u_dut.wb_index_r == k));
-          end
         end
         if (u_dut.rd_valid_r) assert (u_dut.rd_r.id < NUM_WALKERS);
         if (u_dut.rd_valid_r) assert (u_dut.status_r[u_dut.rd_r.id[0]] == STATUS_WAIT && !open_r[u_dut.rd_r.id[0]]);
         if (u_dut.check_valid_r) begin
-          assert (u_dut.status_r[u_dut.check_index_r] == STATUS_PIPE);
-          assert (u_dut.check_state_r == u_dut.state_r[u_dut.check_index_r]);
           if (!u_dut.check_from_cache_r) assert (u_dut.check_beat_r == u_dut.beat_r[u_dut.check_index_r]);
+          if (u_dut.check_state_r.phase == PHASE_S1) begin
+            assert (!u_dut.check_beat_r.error);
+            assert (u_dut.check_beat_r.data == pte_at(u_dut.check_state_r.rd_addr, 1'b0)
+                    || u_dut.check_beat_r.data == pte_at(u_dut.check_state_r.rd_addr, 1'b1));
+          end
           assert (u_dut.check_from_cache_r == u_dut.from_cache_r[u_dut.check_index_r]);
         end
-        if (u_dut.look_valid_r) assert (u_dut.status_r[u_dut.look_index_r] == STATUS_PIPE);
-        if (u_dut.wb_valid_r) assert (u_dut.status_r[u_dut.wb_index_r] == STATUS_PIPE);
-        if (u_dut.check_valid_r && u_dut.look_valid_r) assert (u_dut.check_index_r != u_dut.look_index_r);
-        if (u_dut.check_valid_r && u_dut.wb_valid_r) assert (u_dut.check_index_r != u_dut.wb_index_r);
-        if (u_dut.look_valid_r && u_dut.wb_valid_r) assert (u_dut.look_index_r != u_dut.wb_index_r);
+        // a finished step's frame belongs to its page, a read goes to its table
+        for (int stage = 0; stage < 2; stage++) begin
+          if (stage_valid[stage]) begin
+            if (stage_step[stage].finish && stage_step[stage].result.fault == FAULT_NONE) begin
+              if (stage_step[stage].result.xlate.ppn inside {OLD_FRAME, NEW_FRAME}) assert (stage_state[stage].vpn == VPN_W'(page_r));
+              else assert (stage_step[stage].result.xlate.ppn == OTHER_FRAME && stage_state[stage].vpn == VPN_W'(other_page_r));
+            end
+            if (!stage_step[stage].finish) begin
+              assert (stage_step[stage].state.s1_addr
+                      == GPA_W'(expected_addr(stage_step[stage].state.vpn, stage_step[stage].state.s1_level)));
+              assert (stage_step[stage].state.rd_addr
+                      == expected_addr(stage_step[stage].state.vpn, stage_step[stage].state.s1_level));
+            end
+          end
+        end
+        if (u_dut.cache_valid_r1 && u_dut.status_r[u_dut.cache_index_r1] == STATUS_CACHE) begin
+          assert (pwc_word[u_dut.u_pwc.read_line_r][u_dut.u_pwc.read_slot_r]
+                  == {1'b0, pointer_at(u_dut.state_r[u_dut.cache_index_r1].rd_addr)});
+        end
       end
     end
   end

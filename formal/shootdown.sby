@@ -6,12 +6,13 @@ cover
 [options]
 prove: mode prove
 bound: mode prove
+bound: depth 28
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
-bound: abc pdr
+bound: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
@@ -25,3 +26,5 @@ rtl/hs_pkg.sv
 rtl/hs_first_one.sv
 rtl/hs_shootdown.sv
 formal/hs_shootdown_formal.sv
+formal/hs_shootdown_dut.svh
+formal/hs_shootdown_inputs.svh

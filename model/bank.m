@@ -83,7 +83,6 @@ var
   step: Step;  -- cycles since the broadcast
   compare: Compare;
   answer: Answer;          -- bank answer register
-  report: record valid: boolean; dropped: boolean; end;
 
   -- response network and L1
   l1_fill: Answer;
@@ -237,8 +236,6 @@ begin
   clear_compare();
   undefine answer;
   answer.valid := false;
-  undefine report;
-  report.valid := false;
   undefine l1_fill;
   l1_fill.valid := false;
   l1_epoch := 0;
@@ -343,10 +340,6 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
     l1_fill := answer;
 
     -- BANK OUTPUT
-    if report.valid then
-      undefine report;
-      report.valid := false;
-    end;
     undefine answer;
     answer.valid := false;
 
@@ -381,11 +374,8 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       answer.page := compare.page;
       answer.version := compare.version;
       answer.epoch := compare.epoch;
-      report.valid := true;
-      report.dropped := false;
     case SLOT_DROP:
-      report.valid := true;
-      report.dropped := true;
+      -- the fill report to the tracker is not modelled
     case SLOT_CLEAN:
       for w: WayId do
         if table[compare.set][w].valid & covers(clean_kind, compare.data[w].page) then
@@ -434,7 +424,9 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       if shifted & fill_held < BANK_HISTORY then
         fill_held := fill_held + 1;
       end;
-      fill_distance := epoch_distance(walk_ans.epoch, fill_epoch);
+      if walk_ans.age < AGE_LIMIT then
+        fill_distance := epoch_distance(walk_ans.epoch, fill_epoch);
+      end;
       if walk_ans.age >= AGE_LIMIT then
         fill_keep := false;
       elsif fill_distance > fill_held then
@@ -529,8 +521,10 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
     if incoming then
       for i: HistoryIndex do
         if BANK_HISTORY - 1 - i > 0 then
-          if BANK_HISTORY - 2 - i < history_count then
+          if BANK_HISTORY - 2 - i < history_count & !isundefined(history[BANK_HISTORY - 2 - i]) then
             history[BANK_HISTORY - 1 - i] := history[BANK_HISTORY - 2 - i];
+          else
+            undefine history[BANK_HISTORY - 1 - i];
           end;
         end;
       end;
@@ -540,6 +534,12 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       end;
       if walk_ans.valid & walk_ans.age < AGE_LIMIT then
         walk_ans.age := walk_ans.age + 1;
+        -- the bank drops it whatever it holds
+        if walk_ans.age = AGE_LIMIT then
+          undefine walk_ans.page;
+          undefine walk_ans.version;
+          undefine walk_ans.epoch;
+        end;
       end;
       engine_epoch := new_epoch;
       engine_busy := true;
@@ -548,6 +548,16 @@ ruleset input: 0..2; lookup_page: PageId; broadcast: boolean; victim: WayId do
       cleaning := true;
       clean_kind := raised_kind;
       step := 1;
+    end;
+
+    -- HISTORY IN USE
+    -- Only the broadcasts since the waiting answer's epoch can be read, so the
+    -- model forgets the others to keep its state space small.
+    for i: HistoryIndex do
+      if !walk_ans.valid | walk_ans.age >= AGE_LIMIT |
+         i >= epoch_distance(walk_ans.epoch, epoch) then
+        undefine history[i];
+      end;
     end;
 
     compare := next;
@@ -572,8 +582,5 @@ invariant "at most one valid way per page"
     end
   end;
 
-liveness "every fence retires"
-  !raised;
-
-liveness "every walk answer is written or dropped"
-  !walk_ans.valid & compare.kind != SLOT_FILL;
+liveness "every fence retires and every walk answer is written or dropped"
+  !raised & !walk_ans.valid & compare.kind != SLOT_FILL;

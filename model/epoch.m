@@ -6,11 +6,16 @@ const
   EPOCH_MOD: 8;
   ACK_DEPTH: 3;
   FAR: 1;
+  ANSWER_AGE_LIMIT: 3;
+  AGE_MAX: 7;
 
 type
   ClusterId: 0..1;  -- cluster 0 has real agents, cluster 1 only its engine
   CoreId: 0..1;
+  MshrId: 0..MSHRS-1;
   PageId: 0..NUM_PAGES-1;
+  Level: 0..1;  -- both pages lie in the region of the level-1 PTE
+  Age: 0..AGE_MAX;
   Epoch: 0..EPOCH_MOD-1;
   Bit: 0..1;
   FenceCount: 0..MAX_FENCES;
@@ -25,19 +30,22 @@ type
     page: PageId;  -- FENCE_ADDR only
   end;
 
-  -- page tables: one non-leaf PTE, a leaf per page, the G-stage leaf of the
-  -- guest page-table page; each field counts writes
+  -- page tables: one level-1 PTE, a leaf per page, the G-stage leaf of the
+  -- guest page-table page; each field counts writes. The level-1 PTE is a
+  -- pointer, or with FAULTS invalid before its write and a 2 MiB leaf after.
   Memory: record
     nonleaf: Bit;
     leaf: array[PageId] of Bit;
     gstage: Bit;
   end;
 
-  -- what a translation was built from
+  -- what an answer was built from, and where its walk stopped
   Version: record
     nonleaf: Bit;
-    leaf: Bit;
+    leaf: Bit;    -- level 0 only
     gstage: Bit;
+    level: Level;
+    fault: boolean;
   end;
 
   Entry: record
@@ -78,7 +86,6 @@ type
     rx_seen: boolean;  -- the request held at the input was taken
     rx_fell: boolean;  -- that request was withdrawn before its acknowledge
     rx_state: RxState;
-    rx_resync: boolean;
     rx_toggle: Bit;
     rx_fence: Fence;
     rx_core: CoreId;
@@ -114,10 +121,11 @@ type
     version: Version;
     overtaken: boolean;
     pending: array[PageId] of boolean;  -- address fences seen during a first-stage read
-    fence_seen: boolean;                -- a broadcast landed during the read
+    fence_seen: boolean;                -- a broadcast landed during the read (storm only)
   end;
 
-  TrackState: enum { TRACK_FREE, TRACK_WALK, TRACK_FILL };
+  TrackState: enum { TRACK_FREE, TRACK_WALK, TRACK_OFFER, TRACK_REPORT };
+  Waiters: array[MshrId] of boolean;
 
 -- STATE
 var
@@ -127,42 +135,53 @@ var
   engine: array[ClusterId] of Engine;
   ackq: array[ClusterId] of AckQueue;  -- acknowledges travelling to a cluster
 
-  -- lookup in the single L1 MSHR
-  lookup: record
+  -- lookups in the L1 MSHRs
+  lookup: array[MshrId] of record
     busy: boolean;
+    sent: boolean;   -- its miss is on the way or answered
     page: PageId;
-    least: Version;
+    least: Version;  -- oldest answer it may take
   end;
 
   l1: record
     epoch: Epoch;
     entry: array[PageId] of Entry;
-    ack_owed: boolean;
   end;
 
-  miss_msg: record valid: boolean; page: PageId; end;
-  bank_ans: record valid: boolean; page: PageId; version: Version; epoch: Epoch; end;
+  miss_msg: record valid: boolean; page: PageId; mshr: MshrId; end;
+  bank_ans: record valid: boolean; page: PageId; version: Version; epoch: Epoch; waiters: Waiters; end;
 
   bank: record
     epoch: Epoch;
     entry: array[PageId] of Entry;
     cleaning: boolean;
     inv: Fence;
+    last: Fence;  -- history of one broadcast
   end;
 
-  bank_miss: record valid: boolean; page: PageId; end;
+  bank_miss: record valid: boolean; page: PageId; mshr: MshrId; end;
 
   tracker: record
     state: TrackState;
     page: PageId;
+    waiters: Waiters;
   end;
 
-  fill: record valid: boolean; page: PageId; version: Version; epoch: Epoch; end;
+  -- walk answer held by the tracker, on offer to the bank
+  fill: record
+    valid: boolean;
+    page: PageId;
+    version: Version;
+    epoch: Epoch;
+    age: Age;
+    snooped: boolean;  -- a broadcast not yet applied
+    snoop_covers: boolean;
+    snoop_epoch: Epoch;
+  end;
   report: record valid: boolean; dropped: boolean; end;
 
   walker: record
     epoch: Epoch;
-    ack_owed: boolean;
     walk: Walk;
     pwc_valid: boolean;
     pwc: Bit;
@@ -171,9 +190,43 @@ var
   end;
 
 -- HELPERS
-function covers(f: Fence; page: PageId): boolean;
+-- An address fence covers a leaf of its page, and a fault or a 2 MiB leaf
+-- whose level-1 region holds the fenced address, which both pages do.
+function covers(f: Fence; page: PageId; v: Version): boolean;
 begin
-  return f.kind != FENCE_ADDR | f.page = page;
+  if f.kind != FENCE_ADDR | f.page = page then
+    return true;
+  end;
+  if v.fault & FAULT_PAGE_ONLY then
+    return false;
+  end;
+  return v.level = 1;
+end;
+
+function older(v: Version; least: Version): boolean;
+begin
+  return v.nonleaf < least.nonleaf | v.gstage < least.gstage |
+         (v.level = 0 & v.leaf < least.leaf);
+end;
+
+function stale(v: Version; p: PageId): boolean;
+begin
+  return v.nonleaf < legal.nonleaf | v.gstage < legal.gstage |
+         (v.level = 0 & v.leaf < legal.leaf[p]);
+end;
+
+function least_for(p: PageId): Version;
+var v: Version;
+begin
+  v.nonleaf := legal.nonleaf;
+  v.leaf := legal.leaf[p];
+  v.gstage := legal.gstage;
+  return v;
+end;
+
+function prev_epoch(e: Epoch): Epoch;
+begin
+  return (e + EPOCH_MOD - 1) % EPOCH_MOD;
 end;
 
 function newer(a: Bit; b: Bit): Bit;
@@ -205,6 +258,40 @@ begin
   return !miss_msg.valid & !bank_ans.valid & !bank_miss.valid & !fill.valid & !report.valid;
 end;
 
+function lookups_idle(): boolean;
+begin
+  return forall m: MshrId do !lookup[m].busy end;
+end;
+
+-- The tracker applies a broadcast two cycles after it, and the engine's next
+-- broadcast comes two cycles after the last at the earliest.
+function tracker_applying(): boolean;
+begin
+  return fill.valid & fill.snooped;
+end;
+
+-- a fenced address in the region of the walk's leaf or fault
+function pending_covers(): boolean;
+var f: Fence;
+begin
+  f.kind := FENCE_ADDR;
+  for p: PageId do
+    f.page := p;
+    if walker.walk.pending[p] & covers(f, walker.walk.page, walker.walk.version) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure send_miss(m: MshrId);
+begin
+  miss_msg.valid := true;
+  miss_msg.page := lookup[m].page;
+  miss_msg.mshr := m;
+  lookup[m].sent := true;
+end;
+
 function read_outstanding(): boolean;
 begin
   return walker.walk.state = WALK_GREAD | walker.walk.state = WALK_NLREAD | walker.walk.state = WALK_LEAFREAD;
@@ -215,7 +302,7 @@ begin
   if c = FAR then
     return !engine[c].agents_busy;
   end;
-  return !l1.ack_owed & !bank.cleaning & !walker.ack_owed;
+  return !bank.cleaning;
 end;
 
 procedure clear_entry(var e: Entry);
@@ -260,10 +347,37 @@ begin
   walker.walk.fence_seen := false;
 end;
 
--- restart keeps nothing the walk has read
+-- an overtaken walk restarts once its read is back, and keeps nothing
+procedure walk_overtaken();
+begin
+  walker.walk.overtaken := true;
+  undefine walker.walk.epoch;
+  undefine walker.walk.read_epoch;
+  undefine walker.walk.version;
+  undefine walker.walk.pending;
+end;
+
 procedure walk_restart();
 begin
   walk_begin(walker.walk.page);
+end;
+
+-- memory as the fence finds it, in the fields it covers
+procedure take_snapshot(var k: CoreState; kind: FenceKind; page: PageId);
+begin
+  undefine k.snapshot;
+  switch kind
+  case FENCE_ADDR:
+    k.snapshot.leaf[page] := mem.leaf[page];
+    if FAULTS then
+      k.snapshot.nonleaf := mem.nonleaf;
+    end;
+  case FENCE_WIDE:
+    k.snapshot.nonleaf := mem.nonleaf;
+    k.snapshot.leaf := mem.leaf;
+  case FENCE_GVMA:
+    k.snapshot.gstage := mem.gstage;
+  endswitch;
 end;
 
 -- the request held at the input of cluster c falls
@@ -281,42 +395,68 @@ begin
   if walker.walk.state = WALK_IDLE then
     return;
   end;
-  if read_outstanding() then
+  if STORM & read_outstanding() then
     walker.walk.fence_seen := true;
   end;
+  if walker.walk.overtaken then
+    return;
+  end;
   if f.kind != FENCE_ADDR then
-    walker.walk.overtaken := true;
+    walk_overtaken();
   elsif walker.walk.state = WALK_HAVE then
-    if f.page = walker.walk.page then
-      walker.walk.overtaken := true;
+    if covers(f, walker.walk.page, walker.walk.version) then
+      walk_overtaken();
     else
       walker.walk.epoch := walker.epoch;
     end;
   elsif OLD_SNOOP then
     -- before the leaf is known, compare at the largest page the walk can still
     -- produce, which covers every page of the model
-    walker.walk.overtaken := true;
+    walk_overtaken();
   else
-    if walker.walk.state = WALK_NLREAD | walker.walk.state = WALK_LEAFREAD then
+    -- Only marks that can replay the walk are kept. A pointer is never
+    -- covered, so a non-leaf read keeps marks only when it may end the walk.
+    if (walker.walk.state = WALK_NLREAD & FAULTS) |
+       (walker.walk.state = WALK_LEAFREAD & f.page = walker.walk.page) then
       walker.walk.pending[f.page] := true;
     end;
     walker.walk.epoch := walker.epoch;
   end;
 end;
 
+-- the tracker compares the broadcast with its answer on offer
+procedure snoop_answer(f: Fence; e: Epoch);
+begin
+  if !fill.valid | fill.age >= ANSWER_AGE_LIMIT then
+    return;
+  end;
+  assert !fill.snooped "broadcast before the last one was applied";
+  fill.age := fill.age + 1;
+  fill.snooped := true;
+  fill.snoop_covers := covers(f, fill.page, fill.version);
+  fill.snoop_epoch := e;
+end;
+
 procedure broadcast_local(f: Fence; e: Epoch);
 begin
   l1.epoch := e;
   for p: PageId do
-    if covers(f, p) then
+    if l1.entry[p].valid & covers(f, p, l1.entry[p].version) then
       clear_entry(l1.entry[p]);
     end;
   end;
-  l1.ack_owed := true;
 
+  -- The bank's history is read only for a fill one broadcast old, which only
+  -- an answer on offer can be, so it is kept only while there is one.
   bank.epoch := e;
   bank.cleaning := true;
   bank.inv := f;
+  if fill.valid then
+    bank.last := f;
+  else
+    undefine bank.last;
+  end;
+  snoop_answer(f, e);
 
   walker.epoch := e;
   if f.kind != FENCE_ADDR then
@@ -328,7 +468,6 @@ begin
     undefine walker.gtlb;
   end;
   snoop_walk(f);
-  walker.ack_owed := true;
 end;
 
 procedure broadcast(c: ClusterId; f: Fence);
@@ -366,10 +505,11 @@ end;
 procedure reset_local_agents();
 begin
   undefine lookup;
-  lookup.busy := false;
+  for m: MshrId do
+    lookup[m].busy := false;
+  end;
   undefine l1;
   l1.epoch := 0;
-  l1.ack_owed := false;
   for p: PageId do
     clear_entry(l1.entry[p]);
     clear_entry(bank.entry[p]);
@@ -381,6 +521,7 @@ begin
   bank.epoch := 0;
   bank.cleaning := false;
   undefine bank.inv;
+  undefine bank.last;
   undefine bank_miss;
   bank_miss.valid := false;
   undefine tracker;
@@ -390,7 +531,6 @@ begin
   undefine report;
   report.valid := false;
   walker.epoch := 0;
-  walker.ack_owed := false;
   walk_clear();
   walker.pwc_valid := false;
   undefine walker.pwc;
@@ -446,84 +586,112 @@ begin
 end;
 
 -- LOOKUPS
-ruleset p: PageId do
+ruleset m: MshrId; p: PageId do
   rule "lookup"
-    LOOKUPS & !lookup.busy & (!STORM | p = 0)
+    LOOKUPS & !lookup[m].busy & p < LOOKUP_PAGES
   ==>
   begin
     if l1.entry[p].valid then
-      assert l1.entry[p].version.nonleaf >= legal.nonleaf &
-             l1.entry[p].version.leaf >= legal.leaf[p] &
-             l1.entry[p].version.gstage >= legal.gstage "L1 hit older than a completed fence";
+      assert !stale(l1.entry[p].version, p) "L1 hit older than a completed fence";
     else
-      lookup.busy := true;
-      lookup.page := p;
-      lookup.least.nonleaf := legal.nonleaf;
-      lookup.least.leaf := legal.leaf[p];
-      lookup.least.gstage := legal.gstage;
-      assert !miss_msg.valid "second miss from one MSHR";
-      miss_msg.valid := true;
-      miss_msg.page := p;
+      lookup[m].busy := true;
+      lookup[m].page := p;
+      lookup[m].least := least_for(p);
+      lookup[m].sent := false;
+      if !miss_msg.valid then
+        send_miss(m);
+      end;
     end;
+  end;
+end;
+
+ruleset m: MshrId do
+  rule "L1 sends miss"
+    lookup[m].busy & !lookup[m].sent & !miss_msg.valid
+  ==>
+  begin
+    send_miss(m);
   end;
 end;
 
 rule "bank lookup hit"
   miss_msg.valid & bank.entry[miss_msg.page].valid &
-  !(bank.cleaning & covers(bank.inv, miss_msg.page)) & !bank_ans.valid
+  !(bank.cleaning & covers(bank.inv, miss_msg.page, bank.entry[miss_msg.page].version)) &
+  !bank_ans.valid
 ==>
 begin
   bank_ans.valid := true;
   bank_ans.page := miss_msg.page;
   bank_ans.version := bank.entry[miss_msg.page].version;
   bank_ans.epoch := bank.epoch;
+  for m: MshrId do
+    bank_ans.waiters[m] := m = miss_msg.mshr;
+  end;
   undefine miss_msg;
   miss_msg.valid := false;
 end;
 
 rule "bank lookup miss"
   miss_msg.valid &
-  (!bank.entry[miss_msg.page].valid | (bank.cleaning & covers(bank.inv, miss_msg.page))) &
+  (!bank.entry[miss_msg.page].valid |
+   (bank.cleaning & covers(bank.inv, miss_msg.page, bank.entry[miss_msg.page].version))) &
   !bank_miss.valid
 ==>
 begin
   bank_miss.valid := true;
   bank_miss.page := miss_msg.page;
+  bank_miss.mshr := miss_msg.mshr;
   undefine miss_msg;
   miss_msg.valid := false;
 end;
 
+-- An answer of an older epoch is dropped and its waiters miss again. Faults
+-- are answered and never cached.
 rule "L1 takes answer"
   bank_ans.valid
 ==>
 begin
-  assert lookup.busy & lookup.page = bank_ans.page "answer the L1 does not expect";
-  if bank_ans.epoch != l1.epoch then
-    assert !miss_msg.valid "second miss from one MSHR";
-    miss_msg.valid := true;
-    miss_msg.page := lookup.page;
-  else
-    assert bank_ans.version.nonleaf >= lookup.least.nonleaf &
-           bank_ans.version.leaf >= lookup.least.leaf &
-           bank_ans.version.gstage >= lookup.least.gstage "answer older than a completed fence";
+  for m: MshrId do
+    if bank_ans.waiters[m] then
+      assert lookup[m].busy & lookup[m].sent & lookup[m].page = bank_ans.page "answer the L1 does not expect";
+      if bank_ans.epoch != l1.epoch then
+        lookup[m].sent := false;
+        if !miss_msg.valid then
+          send_miss(m);
+        end;
+      else
+        assert !older(bank_ans.version, lookup[m].least) "answer older than a completed fence";
+        undefine lookup[m];
+        lookup[m].busy := false;
+      end;
+    end;
+  end;
+  if bank_ans.epoch = l1.epoch & !bank_ans.version.fault then
     l1.entry[bank_ans.page].valid := true;
     l1.entry[bank_ans.page].version := bank_ans.version;
-    undefine lookup;
-    lookup.busy := false;
   end;
   undefine bank_ans;
   bank_ans.valid := false;
 end;
 
 -- MISS PATH
+-- A miss of the page walked or on offer joins it.
 rule "tracker takes miss"
-  bank_miss.valid & tracker.state = TRACK_FREE
+  bank_miss.valid &
+  (tracker.state = TRACK_FREE |
+   (tracker.page = bank_miss.page & (tracker.state = TRACK_WALK | tracker.state = TRACK_OFFER)))
 ==>
 begin
-  assert walker.walk.state = WALK_IDLE "walk context busy without a tracker entry";
-  tracker.state := TRACK_WALK;
-  tracker.page := bank_miss.page;
-  walk_begin(bank_miss.page);
+  if tracker.state = TRACK_FREE then
+    assert walker.walk.state = WALK_IDLE "walk context busy without a tracker entry";
+    tracker.state := TRACK_WALK;
+    tracker.page := bank_miss.page;
+    for m: MshrId do
+      tracker.waiters[m] := false;
+    end;
+    walk_begin(bank_miss.page);
+  end;
+  tracker.waiters[bank_miss.mshr] := true;
   undefine bank_miss;
   bank_miss.valid := false;
 end;
@@ -587,6 +755,19 @@ rule "non-leaf read returns"
 begin
   if walker.walk.overtaken then
     walk_restart();
+  elsif FAULTS then
+    -- the walk stops at the level-1 PTE, with a fault or a 2 MiB leaf
+    walker.walk.version.level := 1;
+    walker.walk.version.fault := walker.walk.version.nonleaf = 0;
+    undefine walker.walk.read_epoch;
+    if pending_covers() then
+      walk_restart();
+    else
+      for p: PageId do
+        walker.walk.pending[p] := false;
+      end;
+      walker.walk.state := WALK_HAVE;
+    end;
   else
     -- a valid pointer is not covered by an address fence
     for p: PageId do
@@ -606,6 +787,8 @@ rule "walk reads leaf"
 ==>
 begin
   walker.walk.version.leaf := mem.leaf[walker.walk.page];
+  walker.walk.version.level := 0;
+  walker.walk.version.fault := false;
   walker.walk.read_epoch := walker.epoch;
   walker.walk.fence_seen := false;
   walker.walk.state := WALK_LEAFREAD;
@@ -615,7 +798,7 @@ rule "leaf read returns"
   walker.walk.state = WALK_LEAFREAD & (!STORM | walker.walk.fence_seen)
 ==>
 begin
-  if walker.walk.overtaken | walker.walk.pending[walker.walk.page] then
+  if walker.walk.overtaken | pending_covers() then
     walk_restart();
   else
     for p: PageId do
@@ -627,43 +810,79 @@ begin
 end;
 
 rule "walk done"
-  walker.walk.state = WALK_HAVE & !walker.walk.overtaken & !fill.valid
+  walker.walk.state = WALK_HAVE & !walker.walk.overtaken
 ==>
 begin
-  assert tracker.state = TRACK_WALK "walk done without a tracker entry";
+  assert tracker.state = TRACK_WALK & !fill.valid "walk done without a tracker entry";
   fill.valid := true;
   fill.page := walker.walk.page;
   fill.version := walker.walk.version;
   fill.epoch := walker.walk.epoch;
-  tracker.state := TRACK_FILL;
+  fill.age := 0;
+  fill.snooped := false;
+  tracker.state := TRACK_OFFER;
   walk_clear();
 end;
 
+rule "tracker applies broadcast"
+  tracker_applying()
+==>
+begin
+  if fill.snoop_covers then
+    -- the bank drops it whatever it holds
+    fill.age := AGE_MAX;
+    undefine fill.version;
+    undefine fill.epoch;
+  else
+    fill.epoch := fill.snoop_epoch;
+    fill.age := fill.age - 1;
+  end;
+  fill.snooped := false;
+  undefine fill.snoop_covers;
+  undefine fill.snoop_epoch;
+  undefine bank.last;
+end;
+
+-- The scheduler places the answer and the bank checks it in one step. A
+-- broadcast the tracker has not applied yet is judged by the bank's history.
 rule "bank fill"
   fill.valid & !report.valid & !bank_ans.valid
 ==>
+var keep: boolean;
 begin
-  report.valid := true;
-  if fill.epoch != bank.epoch then
-    report.dropped := true;
+  if fill.age >= ANSWER_AGE_LIMIT then
+    keep := false;
+  elsif fill.epoch = bank.epoch then
+    keep := true;
   else
-    report.dropped := false;
-    bank.entry[fill.page].valid := true;
-    bank.entry[fill.page].version := fill.version;
+    assert fill.epoch = prev_epoch(bank.epoch) "fill older than the bank history at its check";
+    keep := !covers(bank.last, fill.page, fill.version);
+  end;
+  report.valid := true;
+  report.dropped := !keep;
+  if keep then
+    if !fill.version.fault then
+      bank.entry[fill.page].valid := true;
+      bank.entry[fill.page].version := fill.version;
+    end;
     bank_ans.valid := true;
     bank_ans.page := fill.page;
     bank_ans.version := fill.version;
     bank_ans.epoch := bank.epoch;
+    bank_ans.waiters := tracker.waiters;
   end;
+  assert tracker.state = TRACK_OFFER "fill the tracker does not offer";
+  tracker.state := TRACK_REPORT;
   undefine fill;
   fill.valid := false;
+  undefine bank.last;
 end;
 
 rule "tracker takes fill report"
   report.valid
 ==>
 begin
-  assert tracker.state = TRACK_FILL "fill report the tracker does not expect";
+  assert tracker.state = TRACK_REPORT "fill report the tracker does not expect";
   if report.dropped then
     assert walker.walk.state = WALK_IDLE "walk context busy at a dropped fill";
     tracker.state := TRACK_WALK;
@@ -677,45 +896,19 @@ begin
 end;
 
 -- AGENT CLEANUP
--- with no traffic the three agents finish together
-rule "local agents acknowledge together"
-  !LOOKUPS & l1.ack_owed
-==>
-begin
-  l1.ack_owed := false;
-  for p: PageId do
-    clear_entry(bank.entry[p]);
-  end;
-  bank.cleaning := false;
-  undefine bank.inv;
-  walker.ack_owed := false;
-end;
-
-rule "L1 acknowledges"
-  LOOKUPS & l1.ack_owed
-==>
-begin
-  l1.ack_owed := false;
-end;
-
+-- The L1 and the walker pool act on a broadcast at once, so the engine
+-- waits only for the bank.
 rule "bank set read or sweep done"
-  LOOKUPS & bank.cleaning
+  bank.cleaning
 ==>
 begin
   for p: PageId do
-    if covers(bank.inv, p) then
+    if bank.entry[p].valid & covers(bank.inv, p, bank.entry[p].version) then
       clear_entry(bank.entry[p]);
     end;
   end;
   bank.cleaning := false;
   undefine bank.inv;
-end;
-
-rule "walker pool acknowledges"
-  LOOKUPS & walker.ack_owed
-==>
-begin
-  walker.ack_owed := false;
 end;
 
 rule "far agents acknowledge"
@@ -744,7 +937,7 @@ ruleset c: ClusterId; k: CoreId; kind: FenceKind; p: PageId do
     else
       undefine core[c][k].fence.page;
     end;
-    core[c][k].snapshot := mem;
+    take_snapshot(core[c][k], kind, p);
     if !STORM then
       core[c][k].issued := core[c][k].issued + 1;
     end;
@@ -755,6 +948,7 @@ end;
 ruleset c: ClusterId; k: CoreId do
   rule "engine takes local fence"
     engine[c].serve = SERVE_NONE & core[c][k].busy & !engine[c].local_done[k] &
+    (c = FAR | !tracker_applying()) &
     (!STORM | (messages_idle() & !(read_outstanding() & walker.walk.fence_seen)))
   ==>
   begin
@@ -766,7 +960,8 @@ end;
 
 ruleset c: ClusterId do
   rule "engine takes remote fence"
-    engine[c].serve = SERVE_NONE & engine[c].rx_state = RX_QUEUED
+    engine[c].serve = SERVE_NONE & engine[c].rx_state = RX_QUEUED &
+    (c = FAR | !tracker_applying())
   ==>
   begin
     engine[c].serve := SERVE_REMOTE;
@@ -792,6 +987,8 @@ ruleset c: ClusterId do
         push_ack(1-c, false, engine[c].rx_toggle);
       end;
       engine[c].rx_state := RX_NONE;
+      engine[c].rx_fell := false;
+      undefine engine[c].rx_toggle;
       undefine engine[c].rx_fence;
       undefine engine[c].rx_core;
       undefine engine[c].rx_seq;
@@ -811,6 +1008,10 @@ ruleset c: ClusterId; k: CoreId do
       switch core[c][k].fence.kind
       case FENCE_ADDR:
         legal.leaf[core[c][k].fence.page] := newer(legal.leaf[core[c][k].fence.page], s.leaf[core[c][k].fence.page]);
+        -- the level-1 PTE is no pointer here, so the fence covers its region
+        if FAULTS then
+          legal.nonleaf := newer(legal.nonleaf, s.nonleaf);
+        end;
       case FENCE_WIDE:
         legal.nonleaf := newer(legal.nonleaf, s.nonleaf);
         for p: PageId do
@@ -864,12 +1065,11 @@ ruleset c: ClusterId do
   begin
     engine[c].rx_seen := true;
     engine[c].rx_fell := false;
-    engine[c].rx_resync := engine[1-c].tx_resync;
-    engine[c].rx_toggle := engine[1-c].tx_toggle;
     if engine[1-c].tx_resync then
       push_ack(1-c, true, engine[1-c].tx_toggle);
     else
       engine[c].rx_state := RX_QUEUED;
+      engine[c].rx_toggle := engine[1-c].tx_toggle;
       engine[c].rx_fence := core[1-c][engine[1-c].tx_core].fence;
       engine[c].rx_core := engine[1-c].tx_core;
       engine[c].rx_seq := engine[1-c].tx_seq;
@@ -933,28 +1133,22 @@ invariant "one broadcast at a time"
 
 invariant "cached translations are not older than completed fences"
   forall p: PageId do
-    (l1.entry[p].valid ->
-      (l1.entry[p].version.leaf >= legal.leaf[p] &
-       l1.entry[p].version.nonleaf >= legal.nonleaf &
-       l1.entry[p].version.gstage >= legal.gstage)) &
-    ((bank.entry[p].valid & !(bank.cleaning & covers(bank.inv, p))) ->
-      (bank.entry[p].version.leaf >= legal.leaf[p] &
-       bank.entry[p].version.nonleaf >= legal.nonleaf &
-       bank.entry[p].version.gstage >= legal.gstage))
+    (l1.entry[p].valid -> !stale(l1.entry[p].version, p)) &
+    ((bank.entry[p].valid & !(bank.cleaning & covers(bank.inv, p, bank.entry[p].version))) ->
+      !stale(bank.entry[p].version, p))
   end;
 
-liveness "every fence retires"
+liveness "every miss is answered"
+  lookups_idle();
+
+-- every fence retires, and every queue, walk and port drains
+liveness "everything drains"
+  messages_idle() & tracker.state = TRACK_FREE & walker.walk.state = WALK_IDLE &
   forall c: ClusterId do
     forall k: CoreId do
       !core[c][k].busy
     end
-  end;
-
-liveness "every miss is answered"
-  !lookup.busy;
-
-liveness "everything drains"
-  messages_idle() & tracker.state = TRACK_FREE & walker.walk.state = WALK_IDLE &
+  end &
   forall c: ClusterId do
     engine[c].serve = SERVE_NONE & agents_idle(c) & ackq[c].count = 0 &
     engine[c].rx_state = RX_NONE & !engine[c].tx_valid &

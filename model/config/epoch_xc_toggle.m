@@ -20,3 +20,7 @@ const
   WRITE_GSTAGE: false;
   RESET_LOCAL: true;
   RESET_FAR: true;
+  MSHRS: 1;
+  LOOKUP_PAGES: 2;
+  FAULTS: false;
+  FAULT_PAGE_ONLY: false;

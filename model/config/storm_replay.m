@@ -20,3 +20,7 @@ const
   WRITE_GSTAGE: false;
   RESET_LOCAL: false;
   RESET_FAR: false;
+  MSHRS: 1;
+  LOOKUP_PAGES: 1;
+  FAULTS: false;
+  FAULT_PAGE_ONLY: false;

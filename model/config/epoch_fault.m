@@ -1,0 +1,26 @@
+-- A fault at the invalid level-1 PTE, the PTE rewritten as a 2 MiB leaf, address fences of either page, two MSHRs on page 0.
+-- expect: No error found.
+const
+  FENCE_CORES: 1;
+  MAX_FENCES: 2;
+  FAR_FENCES: 0;
+  MAX_RESETS: 0;
+  ACKS_DIE_AT_RESET: true;
+  SUPPRESS: false;
+  RESYNC: true;
+  OLD_SNOOP: false;
+  STORM: false;
+  XC_ENABLE: false;
+  ALLOW_ADDR: true;
+  ALLOW_WIDE: false;
+  ALLOW_GVMA: false;
+  LOOKUPS: true;
+  WRITE_LEAF: false;
+  WRITE_NONLEAF: true;
+  WRITE_GSTAGE: false;
+  RESET_LOCAL: false;
+  RESET_FAR: false;
+  MSHRS: 2;
+  LOOKUP_PAGES: 1;
+  FAULTS: true;
+  FAULT_PAGE_ONLY: false;

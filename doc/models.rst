@@ -14,10 +14,10 @@ Epoch and acknowledge model
 ---------------------------
 
 The near cluster has the shootdown engine, two cores on the fence bus, one
-L1 with one MSHR, one bank, a miss tracker with one entry and the walker pool
-with one walk context, a VS-stage walk cache line and a G-stage TLB entry. The
-far cluster has only its engine, one core and an abstract set of agents that
-finish some time after each broadcast. The cross-cluster port carries the
+L1 with one MSHR (two in the fault runs), one bank, a miss tracker with one
+entry and the walker pool with one walk context, a VS-stage walk cache line
+and a G-stage TLB entry. The far cluster has only its engine, one core and
+an abstract set of agents that finish some time after each broadcast. The cross-cluster port carries the
 toggle and resync bits both ways, and acknowledges travel in order through a
 link of three places. Acknowledges that the link still holds when a cluster
 is reset either die there, as the link rule requires, or survive it. A
@@ -26,22 +26,44 @@ for a request the reset withdrew and sends late. Each configuration also
 sets whether a receiver still answers a request that was withdrawn before
 its acknowledge, or leaves it unanswered as the engine does.
 
-Memory holds one non-leaf PTE, a leaf PTE for each of two guest pages, and the
-G-stage leaf of the guest page-table page. A page-table write bumps one of
-them. Every translation carries the versions it was built from. A fence
-records memory when its core raises it, and when it completes it raises the
-oldest version that a later lookup may return, for the fields it covers:
+Memory holds one level-1 PTE, a leaf PTE for each of two guest pages, and
+the G-stage leaf of the guest page-table page. Both guest pages lie in the
+2 MiB region of the level-1 PTE. A page-table write bumps one of them. Every
+answer carries the versions it was built from, and the level of the PTE
+where its walk stopped. A fence records memory when its core raises it, and
+when it completes it raises the oldest version that a later lookup may
+return, for the fields it covers:
 
-* an address fence covers the leaf of its page,
-* a fence without address covers the non-leaf and both leaves,
+* an address fence covers the leaf of its page, and the level-1 PTE when
+  that PTE is not a pointer,
+* a fence without address covers the level-1 PTE and both leaves,
 * HFENCE.GVMA covers the G-stage leaf.
 
-A walk translates the table page, reads the non-leaf PTE and then the leaf,
+In the fault runs the level-1 PTE is invalid until its write, which turns
+it into a 2 MiB leaf. A walk then stops at level 1 with a fault or a
+translation, and every agent judges both by the region rule: an address
+fence covers a fault or a 2 MiB leaf when the fenced address lies in the
+level-1 region, which both pages do. The walker pool applies it to a walk
+in flight, the tracker to its answer, and the bank to a fill it checks
+against its history. Faults are answered and never cached.
+
+A walk translates the table page, reads the level-1 PTE and then the leaf,
 each through a read that samples memory when it is issued. It follows the
 snoop rules of the architecture (Invalidation and epochs) with the adopted
 address rule: an address fence during an outstanding first-stage read marks
-the walk pending, a non-leaf answer clears the mark, and a leaf of the fenced
-page replays the walk. Epochs count modulo eight.
+the walk pending, a valid pointer clears the mark, and a leaf or fault whose
+region holds a fenced address replays the walk. Epochs count modulo eight.
+
+The tracker holds a finished walk as an answer on offer, which the bank
+takes as a fill at any later step. A miss of the same page joins the walk
+or the answer, and the answer goes to every waiter. The tracker compares
+each broadcast with the answer, counts it in ``age`` and applies the result
+in a later step, before the engine's next broadcast. A broadcast that misses
+the answer moves its epoch to the broadcast's, and one that covers it sets
+``age`` to seven. The bank drops a fill with ``age`` at the limit of three,
+keeps one of its own epoch, and keeps one a broadcast older when its
+history of one broadcast does not cover it. A dropped fill is walked again.
+The L1 drops every answer of an older epoch and sends the miss again.
 
 A message that its receiver does not expect stops the run. The model checks:
 
@@ -51,7 +73,8 @@ A message that its receiver does not expect stops the run. The model checks:
   request (not an earlier one from the same core);
 * every fence retires, every miss is answered, and every queue, walk and
   port drains, from every reachable state (rumur liveness);
-* no acknowledge queue overflows and no MSHR sends a second miss.
+* no acknowledge queue overflows, every answer goes to an MSHR that waits
+  for it, and no fill reaches the bank older than its history.
 
 Bank pipeline model
 -------------------
@@ -99,10 +122,26 @@ What the models leave out
 
 * Timing. Apart from the bank model, any number of steps may pass between
   two events, which covers every latency but says nothing of the targets.
-* Sizes. One MSHR, one tracker entry and one walk context, so coalescing and
-  the pending queue are not modelled. Two guest pages of one 2 MiB region,
-  one table page and one VMID and ASID. No superpage array, no global bit and
-  no faults.
+  The epoch model keeps one timing rule of the block: the tracker applies a
+  broadcast to its answer before the engine's next broadcast, because it
+  applies it two cycles after the broadcast and broadcasts are at least two
+  cycles apart. An answer on offer is therefore at most one broadcast
+  behind, and the epoch model's bank keeps a history of one broadcast.
+* Acknowledge delays of the L1 and the walker pool. Both act on a
+  broadcast in the step of the broadcast and the engine waits only for the
+  bank, so the model does not order their acknowledges against other
+  events.
+* Sizes. One tracker entry and one walk context, so the pending queue and
+  two walks of one page are not modelled. One MSHR, and two in the fault
+  runs, where only page 0 is looked up. Two guest pages of one 2 MiB
+  region, one table page and one VMID and ASID. No superpage array and no
+  global bit.
+* Faults other than the invalid level-1 PTE. The fault runs have no leaf,
+  G-stage or access fault, no fault region larger than the two pages, and
+  no leaf writes or G-stage remaps.
+* The L1's history. The L1 drops every answer of an older epoch instead of
+  checking its own last two broadcasts, so its keep decision and its cover
+  compares for held answers and faults are not modelled.
 * The scheduler's walk answer placement and its one-answer-per-L1 rule.
 * The far cluster's translations. Its agents are one flag.
 * Epoch wrap. Fences are few enough between resets that epochs never wrap,
@@ -112,75 +151,64 @@ What the models leave out
   request, so liveness shows a path to retirement, not fairness. The turn
   after reset is tested in the engine's unit test instead.
 * The far end as a pipeline. The model's far engine takes one request at a
-  time, like the engine, and a far end that takes a request while it still owes an
-  answer is stood in for by acknowledges that survive the near reset
-  (``epoch_xc_late_answer``).
+  time, like the engine, and a far end that takes a request while it still
+  owes an answer is stood in for by acknowledges that survive the near
+  reset (``epoch_xc_late_answer``).
 * Resets. Only ``epoch_xc_late_answer`` and ``epoch_xc_near_twice`` reset
-  one cluster twice, and only the near one.
-* The bank's sizes. The model keeps two broadcasts of history and an age
-  limit of two (one and one in ``bank_sweep``), where the bank keeps four
-  and the limit is three. The rule checked is the same: an answer under the
-  limit meets at most one more broadcast at the check in the model, and at
-  most two in the block (in the walk-done's path to the tracker and in the
-  cycle after the scheduler takes it), so the history reaches back far
-  enough in both.
-* Faults and the L1's history. Fills carry no fault, so the rule that every
-  fence of a fault's context covers it is not modelled, and the L1 drops
-  every answer of an older epoch instead of checking its own two broadcasts.
-* The bank model was cut down to finish within 300 seconds. With the fill
-  history, the age limit and every kind of fence in one run it passed 2.4
-  million states with half a million still queued after 229 seconds on two
-  threads. The runs therefore split the fences: ``bank`` has the V=1 address
-  fence and the fence covering every V=1 entry, and ``bank_sweep`` has the
-  sweep and the V=0 address fence. A sweep or a V=0 fence never meets a V=1
-  fence in one run. With two broadcasts of history, and a sweep that read
-  every set, ``bank_sweep`` passed once in 262 seconds (2,417,715 states) and gave no verdict within 300
-  seconds in the next run, so it keeps one broadcast and an age limit of
-  one, and only ``bank`` checks a fill against two broadcasts.
-* The tracker's own age check. An answer that reaches the limit is dropped
-  at the bank input, which is where the model's tracker would also give it
+  one cluster twice, and only the near one. ``epoch_remote`` and the fault
+  runs have no reset. With one near reset ``epoch_remote`` passed in 123
+  seconds (2,277,440 states) at a load average of 6 to 9, which leaves too
+  little margin under a heavier load.
+* The bank's sizes. The bank model keeps two broadcasts of history and an
+  age limit of two (one and one in ``bank_sweep``), where the bank keeps
+  four and the limit is three. The rule checked is the same: an answer
+  under the limit meets at most one more broadcast at the check in the
+  model, and at most two in the block (in the walk-done's path to the
+  tracker and in the cycle after the scheduler takes it), so the history
+  reaches back far enough in both.
+* Fences in one bank run. With the fill history, the age limit and every
+  kind of fence in one run the bank model passed 2.4 million states with
+  half a million still queued after 229 seconds, so the runs split the
+  fences: ``bank`` has the V=1 address fence and the fence covering every
+  V=1 entry, and ``bank_sweep`` has the sweep and the V=0 address fence. A
+  sweep or a V=0 fence never meets a V=1 fence in one run. With two
+  broadcasts of history ``bank_sweep`` came close to the limit, so it keeps
+  one broadcast and an age limit of one, and only ``bank`` checks a fill
+  against two broadcasts.
+* The fill report in the bank model. A dropped fill only takes its slot.
+  The tracker's own age check is left out too: an answer that reaches the
+  limit is dropped at the bank input, where the tracker would also give it
   up.
-* The tracker's snoop of answers on offer. The tracker moves the epoch of an
-  answer on offer forward when a broadcast does not cover it, and counts only
-  the broadcasts it has not yet applied. The model's answer keeps the epoch
-  of its walk and counts every broadcast while it waits, so it reaches the
-  bank older than the tracker lets it. The tracker's rule is checked in its
-  unit testbench and its formal harness instead (Verification).
-* The epoch model was cut down to finish within 300 seconds. With two
-  fencing cores, three kinds of fence and every write in one run it passed
-  48 million states without finishing, so the runs split the traffic:
-  leaf and non-leaf writes with address and wide fences in ``epoch_leaf``,
-  G-stage remaps with address fences and HFENCE.GVMA in ``epoch_gvma``, far
-  fences against local traffic in ``epoch_remote``, and the port protocol
-  with two cores and wide fences but no lookups in ``epoch_xc``. There is one
-  reset per cluster in each, except ``epoch_remote``, which has none because
-  with a reset it did not finish within 300 seconds.
+* Traffic in one epoch run. With two fencing cores, three kinds of fence
+  and every write in one run the epoch model passed 48 million states
+  without finishing, so the runs split the traffic: leaf and non-leaf
+  writes with address and wide fences in ``epoch_leaf``, G-stage remaps
+  with address fences and HFENCE.GVMA in ``epoch_gvma``, far fences against
+  local traffic in ``epoch_remote``, the port protocol with two cores and
+  wide fences but no lookups in ``epoch_xc``, and the fault region in
+  ``epoch_fault``.
+
+Both models forget state that no later step can read, which does not
+change what they check. The bank model forgets the broadcasts of its
+history that are older than the waiting answer's epoch, and the fields of
+an answer that has reached the age limit. The epoch model keeps only the
+fields of memory that a fence covers in its snapshot, and forgets what an
+overtaken walk has read.
 
 Results
 -------
 
-The figures below are from ``make model`` on two verifier threads, on an
-eight-core machine that other jobs kept at a load average of 10 to 20.
-Seconds are the verifier's own time, liveness included. A run that takes
-more than about 200 seconds here may miss the limit on a busier machine.
+The figures below are from one ``make model`` run on two verifier threads,
+on the eight-core machine that other jobs shared, at a load average of 5.8
+to 11.1 during the run. Seconds are the verifier's own time, liveness
+included. Every configuration gave its expected verdict, and the longest
+run took 105 seconds of the 300-second limit. Run again beside another
+model run, at a load average of 10 to 17, ``bank`` took 147 seconds and
+``bank_sweep`` 139.
 
-The six bank configurations were run again after the sweep was changed to
-read only the sets held at the broadcast, on the same two threads under a
-heavier load, with the time limit raised above 300 seconds. Their rows give
-that run. ``bank`` took 333 seconds and ``bank_sweep`` 394, so under that
-load ``make model`` with its limit of 300 seconds fails both for giving no
-verdict in time. We put this down to the load and not to the model,
-because the bank model before the change took 457 seconds under the same
-load. Neither has been run at the earlier load.
-
-The last full ``make model`` on the release tree ran beside layout,
-synthesis and the test suite, at a load average of 15 to 27. It passed 15
-of the 19 configurations and failed four for giving no verdict within 300
-seconds: ``bank``, ``bank_sweep``, ``epoch_gvma`` and ``epoch_leaf``.
-``bank`` was run again alone on four verifier threads at the same load and
-again gave no verdict in time. The other passing runs matched their rows
-below. So ``make model`` is not a pass on this tree, and the four runs are
-not decided at the 300-second limit.
+Before the cuts above, ``bank``, ``bank_sweep``, ``epoch_gvma`` and
+``epoch_leaf`` gave no verdict within the limit beside layout at a load
+average of 15 to 27.
 
 .. list-table::
    :header-rows: 1
@@ -193,148 +221,191 @@ not decided at the 300-second limit.
    * - ``bank``
      - bank pipeline with fill history (two broadcasts) and age limit (two), V=1 fences
      - no error
-     - 1,391,242
-     - 333, over the limit
+     - 613,455
+     - 79
    * - ``bank_sweep``
      - as bank with sweeps of the held sets and the V=0 address fence, history of one and age limit of one
      - no error
-     - 2,135,181
-     - 394, over the limit
+     - 1,020,222
+     - 105
    * - ``bank_answer_incoming``
      - hit in the broadcast cycle stamped with the incoming epoch
      - counterexample, as expected
-     - 258,678
-     - 12
+     - 198,260
+     - 4
    * - ``bank_fill_registered``
      - fill in the broadcast cycle checked against the registered epoch
      - counterexample, as expected
-     - 12,836
+     - 10,853
      - 1
    * - ``bank_history_short``
      - history of one broadcast under an age limit of two
      - counterexample, as expected
-     - 27,202
+     - 20,830
      - 1
    * - ``bank_history_uncovered``
      - older fill kept without checking the broadcasts since its epoch
      - counterexample, as expected
-     - 12,162
+     - 5,833
+     - 0
+   * - ``epoch_fault``
+     - fault at the invalid level-1 PTE, PTE made a 2 MiB leaf, address fences of both pages, two MSHRs
+     - no error
+     - 48,936
+     - 2
+   * - ``epoch_fault_page``
+     - as epoch_fault, a fault covered only by a fence of its own page
+     - counterexample, as expected
+     - 20,588
      - 0
    * - ``epoch_gvma``
      - G-stage remap, address fences and HFENCE.GVMA, one reset
      - no error
-     - 4,266,074
-     - 193
+     - 823,250
+     - 31
    * - ``epoch_leaf``
      - leaf and non-leaf writes, address and wide fences, one reset
      - no error
-     - 4,778,311
-     - 173
+     - 1,138,373
+     - 45
    * - ``epoch_remote``
      - far fences against local lookups, walks and leaf writes, no reset
      - no error
-     - 1,510,328
-     - 91
+     - 567,520
+     - 30
    * - ``epoch_xc``
      - port protocol with resync, acknowledges lost at the receiving reset
      - no error
-     - 1,611,642
-     - 94
+     - 1,279,878
+     - 62
    * - ``epoch_xc_late_answer``
      - two near resets, answers to withdrawn requests arriving late
      - counterexample, as expected
-     - 248,169
-     - 5
+     - 182,117
+     - 3
    * - ``epoch_xc_near``
      - resync, only the near cluster reset
      - no error
-     - 297,532
-     - 15
+     - 248,864
+     - 11
    * - ``epoch_xc_near_twice``
      - two near resets, withdrawn requests unanswered
      - no error
-     - 1,227,063
-     - 62
+     - 946,675
+     - 44
    * - ``epoch_xc_resync_only``
      - resync, acknowledges kept across the receiving reset
      - counterexample, as expected
-     - 393,994
-     - 8
+     - 401,236
+     - 4
    * - ``epoch_xc_suppress``
      - as above, acknowledge dropped once its request is withdrawn
      - counterexample, as expected
-     - 446,438
-     - 7
+     - 458,499
+     - 6
    * - ``epoch_xc_toggle``
      - toggle bit alone
      - counterexample, as expected
-     - 11,141
+     - 37,026
      - 0
    * - ``epoch_xc_toggle_die``
      - toggle bit alone, acknowledges lost at the receiving reset
      - counterexample, as expected
-     - 25,466
+     - 31,517
      - 0
    * - ``storm``
      - unrelated address fences during every walk read
      - no error
-     - 1,589
+     - 725
      - 0
    * - ``storm_replay``
      - as storm, replay on every address fence before the leaf
      - counterexample, as expected
-     - 1,237
-     - 1
-
-In an earlier full run, at a load average near 20, ``epoch_gvma`` gave no
-verdict within 300 seconds and passed in 174 seconds when run alone. It is
-the run most likely to miss the limit.
+     - 285
+     - 0
 
 Findings
 --------
 
-* The resync request alone does not protect against stale acknowledges. If
-  the far end is reset while it holds a request that it has already
-  acknowledged, it takes the request again and acknowledges it twice. A near
-  reset that follows, with that duplicate still in the link, lets a resync
-  take the duplicate as its own acknowledge, and the next fence then retires
-  on an acknowledge meant for the request before the reset
-  (``epoch_xc_resync_only``). Dropping an acknowledge whose request was
-  withdrawn does not help, because the duplicate is already in flight
-  (``epoch_xc_suppress``). The protocol holds once every acknowledge launched
-  before a cluster's reset reaches it while it is still in reset
-  (``epoch_xc``), so the acknowledge path between the clusters must be
-  shorter than the reset pulse. With only the near cluster reset the resync
-  rule holds as specified (``epoch_xc_near``), and the toggle bit alone fails
-  even with that link rule (``epoch_xc_toggle_die``).
-* Two near resets defeat the resync when the far end answers requests that
-  a reset withdrew. The first resync after the second reset is matched by
-  the late answer to the resync before it, so its own answer is still owed.
-  A fence that leaves next is taken by the far end, and a third reset then
-  withdraws it. The owed resync answer matches the resync after that reset,
-  and the fence answer matches the next fence, which retires although the
-  far end never saw it (``epoch_xc_late_answer``). One near reset is not
-  enough (``epoch_xc_near``). The protocol holds with two near resets once a
-  receiver leaves a request withdrawn before its acknowledge unanswered and
-  acknowledges in flight die at the reset (``epoch_xc_near_twice``).
-* The bank's fill history must reach back as far as the age limit lets a
-  fill through. With one broadcast of history and an age limit of two, an
-  answer that has seen one broadcast meets a second in its fill cycle and is
-  older than the history (``bank_history_short``).
-* An older fill kept without checking the broadcasts since its epoch writes
-  a translation that a completed fence removed (``bank_history_uncovered``).
-* With the leaf-only address rule a walk completes under an endless stream
-  of unrelated address fences, one landing during each of its reads
-  (``storm``). Replaying on every address fence before the leaf is known
-  starves it (``storm_replay``).
-* In the broadcast cycle a fill must be checked against the incoming epoch.
-  Checked against the registered epoch, an old fill is written in the same
-  cycle as the one-cycle clear of the V copy and survives it
-  (``bank_fill_registered``).
-* A hit compared in the broadcast cycle must carry the registered epoch,
-  because the filter only sees the invalidation from the next cycle on.
-  Stamped with the incoming epoch it reaches the L1 as current
-  (``bank_answer_incoming``).
+Each configuration that expects a counterexample holds a rule that the
+models showed to be wrong. The table gives what the counterexample found
+and the rule that the design follows instead, and the configuration that
+passes with that rule. The last section turns them into top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Found
+     - Rule adopted (passing configuration)
+   * - ``epoch_xc_toggle``, ``epoch_xc_toggle_die``
+     - With the toggle bit alone, an acknowledge held across a near reset
+       matches the first fence after it, which retires before the far end
+       has seen it. Losing acknowledges at the receiving reset does not help.
+     - After reset a cluster sends a resync request first, and an
+       acknowledge must match both the toggle and the resync bit
+       (``epoch_xc``, and ``epoch_xc_near`` with only the near cluster
+       reset).
+   * - ``epoch_xc_resync_only``
+     - A far end reset while it holds an acknowledged request takes it again
+       and acknowledges it twice. A near reset with the duplicate still in
+       the link lets the resync take the duplicate, and the next fence
+       retires on an acknowledge meant for the request before the reset.
+     - Every acknowledge launched before a cluster's reset reaches it while
+       it is still in reset, so the path between the clusters must be
+       shorter than the reset pulse (``epoch_xc``).
+   * - ``epoch_xc_suppress``
+     - Dropping an acknowledge whose request was withdrawn does not cure
+       ``epoch_xc_resync_only``, because the duplicate is already in flight.
+     - As above (``epoch_xc``).
+   * - ``epoch_xc_late_answer``
+     - With two near resets, a far end that answers requests withdrawn by
+       a reset matches the first resync after the second reset with the
+       late answer to the one before. A fence taken next is withdrawn by a
+       third reset, and its late answer retires the following fence,
+       which the far end never saw.
+     - A receiver leaves a request withdrawn before its acknowledge
+       unanswered, and acknowledges in flight die at the reset
+       (``epoch_xc_near_twice``).
+   * - ``storm_replay``
+     - A walk replayed by every address fence before its leaf is known
+       starves under an endless stream of unrelated address fences, one
+       landing during each read.
+     - An address fence during a read marks the walk pending, a valid
+       non-leaf PTE clears the mark, and only a leaf (or a fault) whose
+       region holds the fenced address replays the walk (``storm``).
+   * - ``epoch_fault_page``
+     - A fault from an invalid level-1 PTE that is covered only by an
+       address fence of its own page survives a fence of the other page
+       after the PTE was made a 2 MiB leaf. A lookup accepted after that
+       fence completed joins the held answer and gets the old fault.
+     - A fault carries the level where its walk stopped and is covered by
+       an address fence inside the region that PTE maps, in the walker
+       pool, the tracker and the bank (``epoch_fault``).
+   * - ``bank_fill_registered``
+     - A fill in the broadcast cycle checked against the registered epoch
+       is written in the cycle of the one-cycle clear of the V copy and
+       survives it.
+     - A fill in the broadcast cycle is checked against the incoming epoch
+       (``bank``).
+   * - ``bank_answer_incoming``
+     - A hit compared in the broadcast cycle and stamped with the incoming
+       epoch reaches the L1 as current, although the filter sees the
+       invalidation only from the next cycle.
+     - Such a hit carries the registered epoch and the L1 drops it
+       (``bank``).
+   * - ``bank_history_short``
+     - With one broadcast of history and an age limit of two, an answer
+       that has seen one broadcast meets a second in its fill cycle and is
+       older than the history.
+     - The bank's history reaches back as far as the age limit lets a fill
+       through (``bank``, and four broadcasts against a limit of three in
+       the block).
+   * - ``bank_history_uncovered``
+     - An older fill kept without checking the broadcasts since its epoch
+       writes a translation that a completed fence removed.
+     - An older fill is kept only when the history holds every broadcast
+       since its epoch and none covers it (``bank``).
 
 Decisions taken in the models
 -----------------------------
@@ -355,8 +426,13 @@ Decisions taken in the models
 * A local fence is sent to the far end independently of its local broadcast,
   and completes when both are done.
 * A walk with an address fence pending clears it on a valid non-leaf PTE and
-  replays only when its leaf page contains a fenced address. The walk's
-  epoch moves forward when the mark is set.
+  replays only when the region of its leaf, or of the PTE where it faulted,
+  contains a fenced address. The walk's epoch moves forward when the mark
+  is set.
+* An answer on offer follows the broadcasts like a walk in flight. One that
+  misses it moves its epoch forward, one that covers it makes the bank drop
+  the fill. A fill taken before the tracker applied a broadcast is judged by
+  the bank's history.
 * Walk-cache and G-stage TLB fills are dropped when the pool's epoch changed
   since the read was issued.
 * A fill that arrives in the broadcast cycle is compared with the incoming
@@ -495,3 +571,38 @@ cycles than a reset pulse.
    broadcast of a fence covering every V=1 entry.
 3. Expected: the hit answer carries the old epoch and the L1 drops it and
    misses again, so it never caches the old mapping.
+
+**Fault from an invalid level-1 PTE and a fence of another page**
+(``epoch_fault_page``).
+
+1. One address space (Sv39, V=0, one ASID). The level-1 PTE of a 2 MiB
+   region is invalid. Page A and page B are two 4 KiB pages of that region.
+2. Port 0 looks up page A. The walk stops at the level-1 PTE with a page
+   fault (``fault_level`` 1), and the answer waits at the tracker (hold the
+   scheduler's walk answer ready low).
+3. The level-1 PTE is rewritten as a valid 2 MiB leaf.
+4. A core raises SFENCE.VMA with the address of page B and the ASID, and
+   waits for ``o_fence_done``.
+5. After ``o_fence_done``, port 1 looks up page A. It misses and joins the
+   waiting answer. The answer is then released.
+6. Expected: the bank drops the fault fill and reports it dropped, the
+   tracker walks again, and port 1 gets the translation of the 2 MiB leaf.
+   Port 0, accepted before the fence completed, may get either. In the
+   model with a fault covered only by a fence of its own page, port 1 got
+   the page fault.
+7. Run it also with the broadcast of step 4 landing while the walk of step
+   2 still has its level-1 read outstanding, and while the walk is done but
+   not yet handed to the tracker. The expected result is the same.
+
+**Answer on offer and a covering fence.**
+
+1. As above up to step 3, with the answer of step 2 on offer.
+2. A core raises SFENCE.VMA with the address of page A and waits for
+   ``o_fence_done``. The answer stays on offer across the broadcast and the
+   two cycles after it.
+3. After ``o_fence_done``, port 1 looks up page A and joins the answer,
+   which is then released.
+4. Expected: the tracker sets the answer's ``age`` to seven, the bank drops
+   the fill, and port 1 gets the translation of the 2 MiB leaf. A tracker
+   that moves the epoch of a covered answer forward (tried on a copy of the
+   model) gives port 1 the page fault.

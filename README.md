@@ -282,11 +282,10 @@ None of them returns a wrong or stale translation in simulation.
 - Rows 11 and 15 of the mutant table are caught by the elaboration check
   (they make latches), not by a test. Row 10 is caught by the tracker test's
   check that control outputs are known after reset.
-- `make model` is not a pass on the release tree. Run beside layout and
-  the test suite at a load average of 15 to 27, it passed 15 of its 19
-  configurations, and `bank`, `bank_sweep`, `epoch_gvma` and `epoch_leaf`
-  gave no verdict within the 300-second limit. The models are cut to
-  finish within five minutes on a quiet machine: the bank model runs at a
-  history of two broadcasts and an age limit of two, sweeps and V=0 fences
-  never meet V=1 fences in one run, and faults and the L1's own history are
-  not modelled. `doc/models.rst` lists what the models leave out.
+- `make model` passes its 21 configurations, the longest in 105 s of the
+  300-second limit at a load average of 6 to 11, after the models were cut
+  further. They still leave much out: the bank model runs at a history of
+  two broadcasts and an age limit of two, sweeps and V=0 fences never meet
+  V=1 fences in one run, the only fault is one from an invalid level-1 PTE,
+  and the L1's own history is not modelled. `doc/models.rst` lists what the
+  models leave out.

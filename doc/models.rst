@@ -137,8 +137,10 @@ What the models leave out
   region, one table page and one VMID and ASID. No superpage array and no
   global bit.
 * Faults other than the invalid level-1 PTE. The fault runs have no leaf,
-  G-stage or access fault, no fault region larger than the two pages, and
-  no leaf writes or G-stage remaps.
+  G-stage or access fault and no leaf writes or G-stage remaps. No page
+  lies outside the level-1 region, so every address fence covers a fault.
+  A fault whose epoch moves forward, and the endless walks that a fault
+  covered by every fence of its address space allowed, are not modelled.
 * The L1's history. The L1 drops every answer of an older epoch instead of
   checking its own last two broadcasts, so its keep decision and its cover
   compares for held answers and faults are not modelled.

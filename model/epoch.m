@@ -2,7 +2,8 @@
 
 -- SIZES
 const
-  NUM_PAGES: 2;
+  REGION_PAGES: 2;  -- pages in the region of the level-1 PTE
+  NUM_PAGES: REGION_PAGES + OUTSIDE_PAGES;
   EPOCH_MOD: 8;
   ACK_DEPTH: 3;
   FAR: 1;
@@ -14,7 +15,7 @@ type
   CoreId: 0..1;
   MshrId: 0..MSHRS-1;
   PageId: 0..NUM_PAGES-1;
-  Level: 0..1;  -- both pages lie in the region of the level-1 PTE
+  Level: 0..1;
   Age: 0..AGE_MAX;
   Epoch: 0..EPOCH_MOD-1;
   Bit: 0..1;
@@ -191,7 +192,7 @@ var
 
 -- HELPERS
 -- An address fence covers a leaf of its page, and a fault or a 2 MiB leaf
--- whose level-1 region holds the fenced address, which both pages do.
+-- whose level-1 region holds the fenced address.
 function covers(f: Fence; page: PageId; v: Version): boolean;
 begin
   if f.kind != FENCE_ADDR | f.page = page then
@@ -200,7 +201,7 @@ begin
   if v.fault & FAULT_PAGE_ONLY then
     return false;
   end;
-  return v.level = 1;
+  return v.level = 1 & f.page < REGION_PAGES;
 end;
 
 function older(v: Version; least: Version): boolean;
@@ -369,7 +370,7 @@ begin
   switch kind
   case FENCE_ADDR:
     k.snapshot.leaf[page] := mem.leaf[page];
-    if FAULTS then
+    if FAULTS & page < REGION_PAGES then
       k.snapshot.nonleaf := mem.nonleaf;
     end;
   case FENCE_WIDE:
@@ -1008,8 +1009,8 @@ ruleset c: ClusterId; k: CoreId do
       switch core[c][k].fence.kind
       case FENCE_ADDR:
         legal.leaf[core[c][k].fence.page] := newer(legal.leaf[core[c][k].fence.page], s.leaf[core[c][k].fence.page]);
-        -- the level-1 PTE is no pointer here, so the fence covers its region
-        if FAULTS then
+        -- the level-1 PTE is no pointer here, so a fence in its region covers it
+        if FAULTS & core[c][k].fence.page < REGION_PAGES then
           legal.nonleaf := newer(legal.nonleaf, s.nonleaf);
         end;
       case FENCE_WIDE:

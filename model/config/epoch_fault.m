@@ -1,8 +1,8 @@
--- A fault at the invalid level-1 PTE, the PTE rewritten as a 2 MiB leaf, address fences of either page, two MSHRs on page 0.
+-- A fault at the invalid level-1 PTE, the PTE rewritten as a 2 MiB leaf, address fences inside and outside its region, two MSHRs on page 0.
 -- expect: No error found.
 const
   FENCE_CORES: 1;
-  MAX_FENCES: 2;
+  MAX_FENCES: 3;
   FAR_FENCES: 0;
   MAX_RESETS: 0;
   ACKS_DIE_AT_RESET: true;
@@ -22,5 +22,6 @@ const
   RESET_FAR: false;
   MSHRS: 2;
   LOOKUP_PAGES: 1;
+  OUTSIDE_PAGES: 1;
   FAULTS: true;
   FAULT_PAGE_ONLY: false;

@@ -2,7 +2,7 @@
 -- expect: answer older than a completed fence
 const
   FENCE_CORES: 1;
-  MAX_FENCES: 2;
+  MAX_FENCES: 3;
   FAR_FENCES: 0;
   MAX_RESETS: 0;
   ACKS_DIE_AT_RESET: true;
@@ -22,5 +22,6 @@ const
   RESET_FAR: false;
   MSHRS: 2;
   LOOKUP_PAGES: 1;
+  OUTSIDE_PAGES: 1;
   FAULTS: true;
   FAULT_PAGE_ONLY: true;

@@ -22,5 +22,6 @@ const
   RESET_FAR: false;
   MSHRS: 1;
   LOOKUP_PAGES: 2;
+  OUTSIDE_PAGES: 0;
   FAULTS: false;
   FAULT_PAGE_ONLY: false;

@@ -28,7 +28,9 @@ its acknowledge, or leaves it unanswered as the engine does.
 
 Memory holds one level-1 PTE, a leaf PTE for each of two guest pages, and
 the G-stage leaf of the guest page-table page. Both guest pages lie in the
-2 MiB region of the level-1 PTE. A page-table write bumps one of them. Every
+2 MiB region of the level-1 PTE, and the fault runs add a third page
+outside that region, which is only fenced. A page-table write bumps one of
+them. Every
 answer carries the versions it was built from, and the level of the PTE
 where its walk stopped. A fence records memory when its core raises it, and
 when it completes it raises the oldest version that a later lookup may
@@ -43,9 +45,11 @@ In the fault runs the level-1 PTE is invalid until its write, which turns
 it into a 2 MiB leaf. A walk then stops at level 1 with a fault or a
 translation, and every agent judges both by the region rule: an address
 fence covers a fault or a 2 MiB leaf when the fenced address lies in the
-level-1 region, which both pages do. The walker pool applies it to a walk
-in flight, the tracker to its answer, and the bank to a fill it checks
-against its history. Faults are answered and never cached.
+level-1 region. A fence of the page outside the region misses them, so
+such an answer keeps its place and its epoch moves forward. The walker
+pool applies the rule to a walk in flight, the tracker to its answer, and
+the bank to a fill it checks against its history. Faults are answered and
+never cached.
 
 A walk translates the table page, reads the level-1 PTE and then the leaf,
 each through a read that samples memory when it is issued. It follows the
@@ -134,13 +138,14 @@ What the models leave out
 * Sizes. One tracker entry and one walk context, so the pending queue and
   two walks of one page are not modelled. One MSHR, and two in the fault
   runs, where only page 0 is looked up. Two guest pages of one 2 MiB
-  region, one table page and one VMID and ASID. No superpage array and no
+  region (and a third page outside it in the fault runs), one table page
+  and one VMID and ASID. No superpage array and no
   global bit.
 * Faults other than the invalid level-1 PTE. The fault runs have no leaf,
-  G-stage or access fault and no leaf writes or G-stage remaps. No page
-  lies outside the level-1 region, so every address fence covers a fault.
-  A fault whose epoch moves forward, and the endless walks that a fault
-  covered by every fence of its address space allowed, are not modelled.
+  G-stage or access fault and no leaf writes or G-stage remaps. The endless
+  walks that a fault covered by every fence of its address space allowed
+  are not checked, because no run has that rule or an endless stream of
+  fences outside the region.
 * The L1's history. The L1 drops every answer of an older epoch instead of
   checking its own last two broadcasts, so its keep decision and its cover
   compares for held answers and faults are not modelled.
@@ -201,12 +206,13 @@ Results
 -------
 
 The figures below are from one ``make model`` run on two verifier threads,
-on the eight-core machine that other jobs shared, at a load average of 5.8
-to 11.1 during the run. Seconds are the verifier's own time, liveness
+on the eight-core machine that other jobs shared, at a load average of 4.4
+to 10.0 during the run. Seconds are the verifier's own time, liveness
 included. Every configuration gave its expected verdict, and the longest
-run took 105 seconds of the 300-second limit. Run again beside another
-model run, at a load average of 10 to 17, ``bank`` took 147 seconds and
-``bank_sweep`` 139.
+run took 90 seconds of the 300-second limit. The states explored before a
+counterexample vary from run to run on two threads. Run again beside
+another model run, at a load average of 10 to 17, ``bank`` took 147
+seconds and ``bank_sweep`` 139.
 
 Before the cuts above, ``bank``, ``bank_sweep``, ``epoch_gvma`` and
 ``epoch_leaf`` gave no verdict within the limit beside layout at a load
@@ -224,96 +230,96 @@ average of 15 to 27.
      - bank pipeline with fill history (two broadcasts) and age limit (two), V=1 fences
      - no error
      - 613,455
-     - 79
+     - 71
    * - ``bank_sweep``
      - as bank with sweeps of the held sets and the V=0 address fence, history of one and age limit of one
      - no error
      - 1,020,222
-     - 105
+     - 90
    * - ``bank_answer_incoming``
      - hit in the broadcast cycle stamped with the incoming epoch
      - counterexample, as expected
-     - 198,260
-     - 4
+     - 67,409
+     - 1
    * - ``bank_fill_registered``
      - fill in the broadcast cycle checked against the registered epoch
      - counterexample, as expected
-     - 10,853
-     - 1
+     - 6,307
+     - 0
    * - ``bank_history_short``
      - history of one broadcast under an age limit of two
      - counterexample, as expected
-     - 20,830
-     - 1
+     - 11,955
+     - 0
    * - ``bank_history_uncovered``
      - older fill kept without checking the broadcasts since its epoch
      - counterexample, as expected
-     - 5,833
-     - 0
+     - 10,805
+     - 1
    * - ``epoch_fault``
-     - fault at the invalid level-1 PTE, PTE made a 2 MiB leaf, address fences of both pages, two MSHRs
+     - fault at the invalid level-1 PTE, PTE made a 2 MiB leaf, three address fences inside and outside its region, two MSHRs
      - no error
-     - 48,936
-     - 2
+     - 149,645
+     - 7
    * - ``epoch_fault_page``
      - as epoch_fault, a fault covered only by a fence of its own page
      - counterexample, as expected
-     - 20,588
-     - 0
+     - 62,480
+     - 1
    * - ``epoch_gvma``
      - G-stage remap, address fences and HFENCE.GVMA, one reset
      - no error
      - 823,250
-     - 31
+     - 29
    * - ``epoch_leaf``
      - leaf and non-leaf writes, address and wide fences, one reset
      - no error
      - 1,138,373
-     - 45
+     - 40
    * - ``epoch_remote``
      - far fences against local lookups, walks and leaf writes, no reset
      - no error
      - 567,520
-     - 30
+     - 25
    * - ``epoch_xc``
      - port protocol with resync, acknowledges lost at the receiving reset
      - no error
      - 1,279,878
-     - 62
+     - 55
    * - ``epoch_xc_late_answer``
      - two near resets, answers to withdrawn requests arriving late
      - counterexample, as expected
-     - 182,117
-     - 3
+     - 164,740
+     - 1
    * - ``epoch_xc_near``
      - resync, only the near cluster reset
      - no error
      - 248,864
-     - 11
+     - 10
    * - ``epoch_xc_near_twice``
      - two near resets, withdrawn requests unanswered
      - no error
      - 946,675
-     - 44
+     - 41
    * - ``epoch_xc_resync_only``
      - resync, acknowledges kept across the receiving reset
      - counterexample, as expected
-     - 401,236
-     - 4
+     - 311,278
+     - 5
    * - ``epoch_xc_suppress``
      - as above, acknowledge dropped once its request is withdrawn
      - counterexample, as expected
-     - 458,499
-     - 6
+     - 294,834
+     - 4
    * - ``epoch_xc_toggle``
      - toggle bit alone
      - counterexample, as expected
-     - 37,026
+     - 6,249
      - 0
    * - ``epoch_xc_toggle_die``
      - toggle bit alone, acknowledges lost at the receiving reset
      - counterexample, as expected
-     - 31,517
+     - 7,576
      - 0
    * - ``storm``
      - unrelated address fences during every walk read
@@ -595,6 +601,9 @@ cycles than a reset pulse.
 7. Run it also with the broadcast of step 4 landing while the walk of step
    2 still has its level-1 read outstanding, and while the walk is done but
    not yet handed to the tracker. The expected result is the same.
+8. With the fence of step 4 at a page outside the 2 MiB region instead,
+   the answer stays on offer and is not walked again, and port 1 may get
+   the page fault, because no completed fence covers the rewritten PTE.
 
 **Answer on offer and a covering fence.**
 

@@ -282,8 +282,8 @@ None of them returns a wrong or stale translation in simulation.
 - Rows 11 and 15 of the mutant table are caught by the elaboration check
   (they make latches), not by a test. Row 10 is caught by the tracker test's
   check that control outputs are known after reset.
-- `make model` passes its 21 configurations, the longest in 105 s of the
-  300-second limit at a load average of 6 to 11, after the models were cut
+- `make model` passes its 21 configurations, the longest in 90 s of the
+  300-second limit at a load average of 4 to 10, after the models were cut
   further. They still leave much out: the bank model runs at a history of
   two broadcasts and an age limit of two, sweeps and V=0 fences never meet
   V=1 fences in one run, the only fault is one from an invalid level-1 PTE,

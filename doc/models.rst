@@ -139,8 +139,7 @@ What the models leave out
   two walks of one page are not modelled. One MSHR, and two in the fault
   runs, where only page 0 is looked up. Two guest pages of one 2 MiB
   region (and a third page outside it in the fault runs), one table page
-  and one VMID and ASID. No superpage array and no
-  global bit.
+  and one VMID and ASID. No superpage array and no global bit.
 * Faults other than the invalid level-1 PTE. The fault runs have no leaf,
   G-stage or access fault and no leaf writes or G-stage remaps. The endless
   walks that a fault covered by every fence of its address space allowed
@@ -186,9 +185,10 @@ What the models leave out
   The tracker's own age check is left out too: an answer that reaches the
   limit is dropped at the bank input, where the tracker would also give it
   up.
-* Traffic in one epoch run. With two fencing cores, three kinds of fence
-  and every write in one run the epoch model passed 48 million states
-  without finishing, so the runs split the traffic: leaf and non-leaf
+* Traffic in one epoch run. Before the reductions below, with two fencing
+  cores, three kinds of fence and every write in one run, the epoch model
+  passed 48 million states without finishing, so the runs split the
+  traffic: leaf and non-leaf
   writes with address and wide fences in ``epoch_leaf``, G-stage remaps
   with address fences and HFENCE.GVMA in ``epoch_gvma``, far fences against
   local traffic in ``epoch_remote``, the port protocol with two cores and

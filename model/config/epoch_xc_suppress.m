@@ -20,3 +20,8 @@ const
   WRITE_GSTAGE: false;
   RESET_LOCAL: true;
   RESET_FAR: true;
+  MSHRS: 1;
+  LOOKUP_PAGES: 2;
+  OUTSIDE_PAGES: 0;
+  FAULTS: false;
+  FAULT_PAGE_ONLY: false;

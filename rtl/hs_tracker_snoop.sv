@@ -1,7 +1,7 @@
 // Broadcast snoop of the walk answers held in the miss tracker.
 module hs_tracker_snoop
   import hs_pkg::EPOCH_W, hs_pkg::FAULT_NONE, hs_pkg::level_e, hs_pkg::entry_tag_t;
-  import hs_pkg::inv_t, hs_pkg::fence_t, hs_pkg::walk_done_t, hs_pkg::LEVEL_4K;
+  import hs_pkg::inv_t, hs_pkg::walk_done_t;
 #(
     parameter int unsigned ENTRIES = 32
 ) (
@@ -14,7 +14,7 @@ module hs_tracker_snoop
 
     // ENTRIES
     input entry_tag_t [ENTRIES-1:0] i_tag,  // stable while an answer is held
-    input logic [ENTRIES-1:0] i_held,  // answer done or on offer
+    input logic [ENTRIES-1:0] i_held,  // answer done, on offer or taken
     input logic [ENTRIES-1:0] i_walk_done,  // one-hot, walk-done this cycle
     input walk_done_t i_done,
     input logic [ENTRIES-1:0] i_follow,  // entries whose epoch may move now
@@ -29,6 +29,7 @@ module hs_tracker_snoop
   // rules read are kept here, written with the walk-done.
   level_e [ENTRIES-1:0] level_r;
   level_e [ENTRIES-1:0] guest_level_r;
+  level_e [ENTRIES-1:0] fault_level_r;
   logic   [ENTRIES-1:0] global_r;
   logic   [ENTRIES-1:0] fault_r;
 
@@ -37,6 +38,7 @@ module hs_tracker_snoop
       if (i_walk_done[entry]) begin
         level_r[entry]       <= i_done.result.xlate.level;
         guest_level_r[entry] <= i_done.result.xlate.guest_level;
+        fault_level_r[entry] <= i_done.result.fault_level;
         global_r[entry]      <= i_done.result.xlate.is_global;
         fault_r[entry]       <= i_done.result.fault != FAULT_NONE;
       end
@@ -69,29 +71,22 @@ module hs_tracker_snoop
   end
 
   // COVERAGE COMPARE
-  // Same rules as the bank's fill check. A fault has no size, so its address
-  // is ignored and it is never global.
+  // Same rules as the bank's fill check. A fault is compared at the region
+  // of the PTE where its walk stopped.
   logic [ENTRIES-1:0] covered;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_compare
-    fence_t fence;
-
-    always_comb begin
-      fence          = inv_r.fence;
-      fence.has_addr = inv_r.fence.has_addr && !fault_r[entry];
-    end
-
     hs_fence_cover u_fence_match (
-        .i_fence      (fence),
+        .i_fence      (inv_r.fence),
         .i_vpn        (i_tag[entry].vpn),
         .i_v          (i_tag[entry].v),
         .i_asid       (i_tag[entry].asid),
         .i_vmid       (i_tag[entry].vmid),
         .i_level      (level_r[entry]),
         .i_guest_level(guest_level_r[entry]),
-        .i_global     (global_r[entry] && !fault_r[entry]),
-        .i_fault      (1'b0),
-        .i_fault_level(LEVEL_4K),
+        .i_global     (global_r[entry]),
+        .i_fault      (fault_r[entry]),
+        .i_fault_level(fault_level_r[entry]),
         .o_covered    (covered[entry])
     );
   end

@@ -129,7 +129,8 @@ module tb_miss_tracker_env
   endfunction
 
   // Coverage of a held answer, from the fill report rules of the
-  // specification. A fault is covered by every fence of its context.
+  // specification. A fault is compared at the region that the PTE where its
+  // walk stopped maps.
   function automatic bit model_covers(fence_t fence, key_t key, walk_result_t result);
     entry_tag_t tag;
     bit         fault;
@@ -139,8 +140,12 @@ module tb_miss_tracker_env
     bit         vmid_ok;
     tag = model_tag(key);
     fault = (result.fault != FAULT_NONE);
-    size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
-    addr_ok = !fence.has_addr || fault ||
+    if (fault) begin
+      size = LEVEL_VPN_W * int'(result.fault_level);
+    end else begin
+      size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
+    end
+    addr_ok = !fence.has_addr ||
         ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size));
     asid_ok = !fence.has_asid || (!(result.xlate.is_global && !fault) && fence.asid == tag.asid);
     vmid_ok = !fence.has_vmid || (fence.vmid == tag.vmid);
@@ -914,7 +919,8 @@ module tb_miss_tracker_env
             end else begin
               snoop_covers_done++;
             end
-            if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr) begin
+            if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr &&
+                VPN_W'(snoop_apply.fence.addr >> PAGE_OFFSET_W) != model_tag(entry_key[entry]).vpn) begin
               fault_covers++;
             end
           end else if (age_before < ANSWER_AGE_LIMIT) begin
@@ -1114,7 +1120,7 @@ module tb_miss_tracker_env
       check(snoop_covers_done > 20, "covering broadcasts before the offer");
       check(snoop_covers_offered > 5, "covering broadcasts on offer");
       check(snoop_passes > 200, "broadcasts that move a done answer forward");
-      check(fault_covers > 5, "faults covered by an address fence elsewhere");
+      check(fault_covers > 5, "faults covered by an address fence of another page in their region");
       check(global_passes > 5, "global answers kept under an ASID fence");
       check(fills_kept_old > 50, "fills older than the bank kept by its history");
       check(fills_dropped_history > 20, "fills dropped by the bank rule");

@@ -47,7 +47,7 @@ module hs_miss_tracker
     ENTRY_WALKING = 3'd3,
     ENTRY_DONE    = 3'd4,  // walk result stored, answer not yet offered
     ENTRY_OFFERED = 3'd5,  // in the answer register
-    ENTRY_FILLING = 3'd6   // answer taken, waiting for the fill report
+    ENTRY_FILLING = 3'd6   // answer taken, waiting for the fill report, late waiters may join
   } entry_state_e;
 
   typedef struct packed {
@@ -100,6 +100,10 @@ module hs_miss_tracker
   logic          [  ENTRIES-1:0] offered;
   logic          [  ENTRIES-1:0] open_r;  // open to joins, registered for the join path
   logic          [  ENTRIES-1:0] open_nxt;
+  logic          [  ENTRIES-1:0] taken_r;  // filling, registered for the join path
+  logic          [  ENTRIES-1:0] taken_nxt;
+  logic [ENTRIES-1:0][MAX_PORTS-1:0] late_r;  // waiters that joined after the answer was taken
+  logic [ENTRIES-1:0][MAX_PORTS-1:0] late_nxt;
 
   // BANK INTAKE
   logic          [NUM_BANKS-1:0] bank_grant;
@@ -120,6 +124,11 @@ module hs_miss_tracker
   tracked_miss_t                 next_miss;
   logic          [MISS_BITS-1:0] next_bits;
   logic                          retry_load;
+  logic                          pending_empty;
+  logic [PENDING_DEPTH-1:0]      pending_join;  // stored words that join the last allocated entry
+  logic                          pending_join_next;
+  logic [PENDING_DEPTH-1:0]                stored_valid;
+  logic [PENDING_DEPTH-1:0][MISS_BITS-1:0] stored_bits;
 
   // COMPARE AND DECIDE
   typedef struct packed {
@@ -195,6 +204,8 @@ module hs_miss_tracker
   // FILL REPORTS
   logic [ENTRIES-1:0] report_free;
   logic [ENTRIES-1:0] report_retry;
+  logic [ENTRIES-1:0] freed;  // written and no late waiters
+  logic [ENTRIES-1:0] late_keep;  // late waiters are left at the fill report
 
   // STATE VECTORS
   always_comb begin
@@ -206,6 +217,7 @@ module hs_miss_tracker
       filling[entry] = (state_r[entry] == ENTRY_FILLING);
       offered[entry] = (state_r[entry] == ENTRY_OFFERED);
       open_nxt[entry] = (state_nxt[entry] != ENTRY_FREE) && (state_nxt[entry] != ENTRY_FILLING);
+      taken_nxt[entry] = state_nxt[entry] == ENTRY_FILLING;
     end
   end
 
@@ -213,9 +225,11 @@ module hs_miss_tracker
   // takes the entry state off the path from the key compare to the waiters.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r <= '0;
+      open_r  <= '0;
+      taken_r <= '0;
     end else begin
-      open_r <= open_nxt;
+      open_r  <= open_nxt;
+      taken_r <= taken_nxt;
     end
   end
 
@@ -297,15 +311,16 @@ module hs_miss_tracker
       .o_next      (next_bits),
       .o_head_load (retry_load),
       .i_pop       (retry_pop),
-      .o_count     (pending_count)
+      .o_count     (pending_count),
+      .o_empty     (pending_empty),
+      .o_word_valid(stored_valid),
+      .o_words     (stored_bits),
+      .i_join_words(pending_join),
+      .i_join_next (pending_join_next)
   );
 
   assign retry_miss = tracked_miss_t'(retry_bits);
   assign next_miss  = tracked_miss_t'(next_bits);
-
-  // Only the key of the next word is looked at before it becomes the head.
-  logic unused_next_fields;
-  assign unused_next_fields = ^{next_miss.port, next_miss.mshr};
 
   // KEY COMPARE
   // The miss behind the registered one and the word behind the pending head
@@ -339,10 +354,23 @@ module hs_miss_tracker
   // JOIN, ALLOCATE OR WAIT
   // The pending head is older than the registered miss, so it has the first
   // claim on a free entry, and the registered miss queues behind it whenever
-  // the FIFO is not empty. The answer taken in this cycle closes its entry at
-  // once, so a miss compared now either is already in it or starts a new
-  // entry. Both outcomes are decided, and the scheduler's ready only selects
-  // one, which keeps it off the decision.
+  // the FIFO is not empty. A registered miss of the head's page joins the
+  // entry that the head allocates.
+  //
+  // A taken answer keeps its entry open to the registered miss while the
+  // pending FIFO is empty, so a miss taken just before the scheduler took the
+  // answer is offered the stored result again. While a miss waits in the
+  // FIFO, a taken answer closes its entry at once, because late waiters could
+  // otherwise keep every entry busy and the pending head would never get one.
+  // Both outcomes of the scheduler's ready are decided, and the ready only
+  // selects one, which keeps it off the decision.
+  logic               late_open;  // a taken answer still takes waiters
+  logic [ENTRIES-1:0] new_late_match;
+  logic               new_same_head;
+
+  assign late_open      = pending_empty;
+  assign new_late_match = new_match_r & taken_r & {ENTRIES{late_open}};
+  assign new_same_head  = new_miss_r.key == retry_miss.key;
 
   for (genvar taken = 0; taken < 2; taken++) begin : g_decide
     logic [ENTRIES-1:0] new_hits;
@@ -351,10 +379,13 @@ module hs_miss_tracker
     logic [ENTRIES-1:0] retry_first;
     logic               new_any;
     logic               retry_any;
+    logic               retry_alloc_case;
+    logic               new_with_head;
 
     // The lanes are masked by their valid before the select, because the
     // match registers hold unknown bits while a lane is empty.
-    assign new_hits = {ENTRIES{new_valid_r}} & ((taken != 0) ? (new_match & ~answer_onehot_r) : new_match);
+    assign new_hits = {ENTRIES{new_valid_r}} &
+        (((taken != 0) && !late_open) ? (new_match & ~answer_onehot_r) : (new_match | new_late_match));
     assign retry_hits = {ENTRIES{retry_valid}} &
         ((taken != 0) ? (retry_match & ~answer_onehot_r) : retry_match);
 
@@ -374,14 +405,18 @@ module hs_miss_tracker
         .o_any  (retry_any)
     );
 
+    assign retry_alloc_case = retry_valid && !retry_any && (|free);
+    assign new_with_head    = new_valid_r && !new_any && retry_alloc_case && new_same_head;
+
     always_comb begin
-      decide_case[taken].new_join = new_first;
+      decide_case[taken].new_join = new_with_head ? free_pick_r : new_first;
       decide_case[taken].retry_join = retry_first;
-      decide_case[taken].retry_alloc = retry_valid && !retry_any && (|free);
+      decide_case[taken].retry_alloc = retry_alloc_case;
       decide_case[taken].retry_pop = retry_valid && (retry_any || (|free));
       decide_case[taken].new_alloc = new_valid_r && !new_any && !retry_valid && !next_valid &&
           (pending_count == '0) && (|free);
-      decide_case[taken].new_push = new_valid_r && !new_any && !decide_case[taken].new_alloc;
+      decide_case[taken].new_push = new_valid_r && !new_any && !new_with_head &&
+          !decide_case[taken].new_alloc;
     end
   end
 
@@ -399,6 +434,7 @@ module hs_miss_tracker
   // The entry to allocate is chosen a cycle ahead. An entry freed now is
   // picked only when no other entry is free.
   assign free_behind = free & ~free_pick_r;
+  assign freed       = report_free & ~late_keep;
 
   logic [ENTRIES-1:0] free_behind_first;
   logic [ENTRIES-1:0] report_free_first;
@@ -416,7 +452,7 @@ module hs_miss_tracker
   hs_first_one #(
       .WIDTH(ENTRIES)
   ) u_report_free_first (
-      .i_bits (report_free),
+      .i_bits (freed),
       .o_first(report_free_first),
       .o_any  (report_free_any)
   );
@@ -441,6 +477,66 @@ module hs_miss_tracker
   // valid, so the write data does not wait for the decision.
   assign alloc_miss = retry_valid ? retry_miss : new_miss_r;
 
+  // PENDING JOIN
+  // When a miss allocates an entry, the stored pending words of its page join
+  // that entry a cycle later. The words are compared with the allocated key
+  // in the allocate cycle and the result is registered with the entry. The
+  // word read in that cycle is then the next word, and it is found by its
+  // own compare with the entry keys. The head behind the allocating one has
+  // already joined through its match register. A joined word stays in the
+  // FIFO until it reaches the head, which drops it.
+  logic [PENDING_DEPTH-1:0] pending_key_hit;
+  logic [PENDING_DEPTH-1:0] pending_hit_r;
+  logic [      ENTRIES-1:0] pending_entry_r;  // the entry allocated in the last cycle
+  logic                     pending_alloc_r;
+  waiters_t                 pending_waiters;  // ports of the words that join now
+
+  tracked_miss_t [PENDING_DEPTH-1:0] stored_miss;
+
+  always_comb begin
+    for (int word = 0; word < PENDING_DEPTH; word++) begin
+      stored_miss[word]     = tracked_miss_t'(stored_bits[word]);
+      pending_key_hit[word] = stored_valid[word] && (stored_miss[word].key == alloc_miss.key);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_alloc_r <= 1'b0;
+    end else begin
+      pending_alloc_r <= alloc_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_hit_r   <= pending_key_hit;
+    pending_entry_r <= free_pick_r;
+  end
+
+  assign pending_join      = pending_alloc_r ? (pending_hit_r & stored_valid) : '0;
+  assign pending_join_next = pending_alloc_r && next_valid && (|(next_hit & pending_entry_r));
+
+  always_comb begin
+    logic [MAX_PORTS-1:0] port;
+    pending_waiters = '0;
+    for (int word = 0; word < PENDING_DEPTH; word++) begin
+      port = port_onehot(stored_miss[word].port);
+      for (int index = 0; index < MAX_PORTS; index++) begin
+        if (pending_join[word] && port[index]) begin
+          pending_waiters.valid[index] = 1'b1;
+          pending_waiters.mshr[index]  = pending_waiters.mshr[index] | stored_miss[word].mshr;
+        end
+      end
+    end
+    port = port_onehot(next_miss.port);
+    for (int index = 0; index < MAX_PORTS; index++) begin
+      if (pending_join_next && port[index]) begin
+        pending_waiters.valid[index] = 1'b1;
+        pending_waiters.mshr[index]  = pending_waiters.mshr[index] | next_miss.mshr;
+      end
+    end
+  end
+
   // WAITERS
   // The entry to allocate next is free, so nothing reads its waiters or its
   // key. Both are written whenever a miss is present, which keeps the late
@@ -448,6 +544,39 @@ module hs_miss_tracker
   logic alloc_write;
 
   assign alloc_write = new_valid_r || retry_valid;
+
+  // A report that frees a taken answer keeps only its late waiters, which
+  // get the stored result offered again. Only the registered miss joins a
+  // taken answer, and its choice of entry does not depend on the scheduler's
+  // ready for a taken entry, so the keep decision is taken from the first
+  // case and the ready stays off the free pick.
+  logic [ENTRIES-1:0][MAX_PORTS-1:0] join_ports;
+  logic [ENTRIES-1:0]                late_window;  // a join now is not in the taken answer
+
+  always_comb begin
+    logic [MAX_PORTS-1:0] new_port;
+    logic [MAX_PORTS-1:0] retry_port;
+    new_port   = port_onehot(new_miss_r.port);
+    retry_port = port_onehot(retry_miss.port);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      join_ports[entry]  = (new_join[entry] ? new_port : '0) | (retry_join[entry] ? retry_port : '0);
+      late_window[entry] = filling[entry] || (answer_take && answer_onehot_r[entry]);
+      late_keep[entry]   = (|late_r[entry]) || decide_case[0].new_join[entry];
+      if (free[entry] || report_free[entry] || report_retry[entry]) begin
+        late_nxt[entry] = '0;
+      end else begin
+        late_nxt[entry] = late_r[entry] | (late_window[entry] ? join_ports[entry] : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+    end else begin
+      late_r <= late_nxt;
+    end
+  end
 
   always_comb begin
     logic [MAX_PORTS-1:0] new_port;
@@ -458,6 +587,17 @@ module hs_miss_tracker
     alloc_port = port_onehot(alloc_miss.port);
     for (int entry = 0; entry < ENTRIES; entry++) begin
       waiters_nxt[entry] = waiters_r[entry];
+      if (report_free[entry]) begin
+        waiters_nxt[entry].valid = waiters_r[entry].valid & late_r[entry];
+      end
+      if (pending_alloc_r && pending_entry_r[entry]) begin
+        waiters_nxt[entry].valid = waiters_nxt[entry].valid | pending_waiters.valid;
+        for (int port = 0; port < MAX_PORTS; port++) begin
+          if (pending_waiters.valid[port]) begin
+            waiters_nxt[entry].mshr[port] = pending_waiters.mshr[port];
+          end
+        end
+      end
       if (free_pick_r[entry] && alloc_write) begin
         waiters_nxt[entry].valid = alloc_port;
         waiters_nxt[entry].mshr  = '0;
@@ -605,6 +745,7 @@ module hs_miss_tracker
       .i_tag         (entry_tag),
       .i_done        (done),
       .i_offered     (offered),
+      .i_filling     (filling),
       .i_done_nxt    (done_nxt),
       .i_walk_done   (walk_done_onehot),
       .i_walk_data   (i_walk_done),
@@ -733,7 +874,7 @@ module hs_miss_tracker
         end
         ENTRY_FILLING: begin
           if (report_free[entry]) begin
-            state_nxt[entry] = ENTRY_FREE;
+            state_nxt[entry] = late_keep[entry] ? ENTRY_DONE : ENTRY_FREE;
           end else if (report_retry[entry]) begin
             state_nxt[entry] = ENTRY_QUEUED;
           end
@@ -906,10 +1047,17 @@ module hs_miss_tracker
       answer_entry_r
   ));
   // Done entries at the age limit leave the arbitration, so only those under
-  // it must find a pick.
+  // it must find a pick. An answer offered again after its fill report
+  // enters the arbitration a cycle after it is done.
+  logic [ENTRIES-1:0] redone_r;
+
+  always_ff @(posedge i_clk) begin
+    redone_r <= report_free & late_keep;
+  end
+
   a_answer_pick_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((answer_pick & ~done) == '0) && ((|(done & ~at_limit_r)) -> (|answer_pick)));
+    ((answer_pick & ~done) == '0) && ((|(done & ~at_limit_r & ~redone_r)) -> (|answer_pick)));
   a_answer_waiters_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_walk_ans_valid |-> o_walk_ans.waiters == waiters_r[answer_entry_r]);

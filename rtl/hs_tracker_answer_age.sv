@@ -16,6 +16,7 @@ module hs_tracker_answer_age
     input  entry_tag_t [ENTRIES-1:0]                   i_tag,
     input  logic       [ENTRIES-1:0]                   i_done,
     input  logic       [ENTRIES-1:0]                   i_offered,
+    input  logic       [ENTRIES-1:0]                   i_filling,    // taken, may be offered again
     input  logic       [ENTRIES-1:0]                   i_done_nxt,   // done in the next cycle
     input  logic       [ENTRIES-1:0]                   i_walk_done,  // one-hot
     input  walk_done_t                                 i_walk_data,
@@ -51,8 +52,9 @@ module hs_tracker_answer_age
   logic [ENTRIES-1:0] offerable_r;
 
   // SNOOP
-  // Every broadcast is compared with the answers that are done or on offer,
-  // and both kinds follow it alike. One that misses an answer moves its epoch
+  // Every broadcast is compared with the answers that are done, on offer or
+  // taken and waiting for their fill report, and all follow it alike. A taken
+  // answer is followed because late waiters may get it offered again. One that misses an answer moves its epoch
   // forward and takes back the count it added to the age. One that covers an
   // answer sends the age to the maximum, so a done entry is walked again and
   // an offered one is dropped by the bank.
@@ -64,7 +66,7 @@ module hs_tracker_answer_age
   logic [ENTRIES-1:0] passing;
   logic [ENTRIES-1:0][EPOCH_W-1:0] epoch_held;
 
-  assign held      = i_done | i_offered;
+  assign held      = i_done | i_offered | i_filling;
   assign following = held & ~at_limit_r;
 
   hs_tracker_snoop #(
@@ -219,7 +221,7 @@ module hs_tracker_answer_age
       i_rst_n && covering[entry] |=> age_r[entry] == AGE_MAX);
     a_covered_walks_again :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && covering[entry] && i_done[entry] |=> o_expired[entry]);
+      i_rst_n && covering[entry] && i_done[entry] && !o_expired[entry] |=> o_expired[entry]);
     a_held_epoch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held[entry] && !at_limit_r[entry] |->

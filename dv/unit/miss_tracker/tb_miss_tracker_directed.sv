@@ -433,7 +433,7 @@ module tb_miss_tracker_directed
           "ports %b answered, expected ports 12, 13 and 14", count_of(waiter_seen, vpn)));
   endtask
 
-  // A miss that arrives while its page's answer is on offer must join it,
+  // A miss that arrives while its page's answer is on offer shares its walk,
   // even when the scheduler takes the answer before the miss is decided.
   task automatic case_race(input int unsigned delay);
     int unsigned vpn;
@@ -457,9 +457,8 @@ module tb_miss_tracker_directed
   endtask
 
   // Two misses on one page wait in the pending queue with other pages
-  // between them. The first starts a walk whose answer leaves before the
-  // second reaches the head, which then starts a second walk, although both
-  // arrived before the first walk began.
+  // between them. The first one's walk answers both, although its answer
+  // leaves before the second would reach the head.
   task automatic case_pending_gap();
     int unsigned vpn;
     scenario        = "misses on one page apart in the pending queue";

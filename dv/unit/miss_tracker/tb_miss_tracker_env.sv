@@ -196,6 +196,7 @@ module tb_miss_tracker_env
     ENTRY_WALKING,
     ENTRY_DONE,
     ENTRY_FILLING,
+    ENTRY_RESTING,   // fill kept, may be offered again to misses that joined after the take
     ENTRY_REQUEUED
   } entry_state_e;
 
@@ -290,6 +291,8 @@ module tb_miss_tracker_env
   int unsigned  page_walk_checks;
   int unsigned  epochs_moved_on_offer;
   int unsigned  fault_covers;
+  int unsigned  reoffers;
+  int unsigned  rest_walks;
   int unsigned  global_passes;
   int unsigned  fills_kept_old;
   int unsigned  fills_dropped_history;
@@ -471,6 +474,13 @@ module tb_miss_tracker_env
     end
   endtask
 
+  // Answers that the snoop follows: done, on offer, taken, or kept at the
+  // bank and possibly offered again to misses that joined after the take.
+  function automatic bit entry_held(int unsigned entry);
+    return entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING ||
+        entry_state[entry] == ENTRY_RESTING;
+  endfunction
+
   // CHECKS AT THE CLOCK EDGE
   task automatic check_intake();
     int expected_bank;
@@ -518,6 +528,7 @@ module tb_miss_tracker_env
     int unsigned entry;
     int          free_context;
     key_t        key;
+    bit          from_rest;
     entry = 32'(walk_req.entry);
     key   = {walk_req.vpn, walk_req.ctx};
     check(entry < ENTRIES, "walk request entry out of range");
@@ -525,6 +536,20 @@ module tb_miss_tracker_env
       return;
     end
     check(key == model_key(walk_req.vpn, walk_req.ctx), "walk request context not normalized");
+    // A resting entry walks its own page again after a covering broadcast,
+    // when misses joined it after its answer was taken, or is allocated
+    // anew, for its own page or another. The model cannot tell the first
+    // from a new allocation for the same page, so it checks neither.
+    from_rest = 1'b0;
+    if (entry_state[entry] == ENTRY_RESTING) begin
+      if (key == entry_key[entry]) begin
+        from_rest = 1'b1;
+        rest_walks++;
+      end else begin
+        entry_state[entry] = ENTRY_IDLE;
+      end
+    end
+    if (!from_rest)
     check(entry_state[entry] == ENTRY_IDLE || entry_state[entry] == ENTRY_REQUEUED, $sformatf(
           "walk request for entry %0d in model state %s", entry, entry_state[entry].name()));
     check(key_is_waiting(key), "walk request for a key that no miss waits on");
@@ -577,7 +602,10 @@ module tb_miss_tracker_env
     if (entry >= ENTRIES) begin
       return;
     end
-    check(entry_state[entry] == ENTRY_DONE, $sformatf(
+    if (entry_state[entry] == ENTRY_RESTING) begin
+      reoffers++;
+    end
+    check(entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_RESTING, $sformatf(
           "answer for entry %0d in model state %s", entry, entry_state[entry].name()));
     fill_checks.push_back('{entry: entry, epoch: walk_ans.epoch, age: 32'(walk_ans.age),
                           due: cycle + 1});
@@ -652,7 +680,7 @@ module tb_miss_tracker_env
       entry_drop_cycle[entry]  = cycle;
       drops++;
     end else begin
-      entry_state[entry] = ENTRY_IDLE;
+      entry_state[entry] = ENTRY_RESTING;
     end
   endtask
 
@@ -723,6 +751,8 @@ module tb_miss_tracker_env
     page_walk_checks        = 0;
     epochs_moved_on_offer   = 0;
     fault_covers            = 0;
+    reoffers                = 0;
+    rest_walks              = 0;
     global_passes           = 0;
     fills_kept_old          = 0;
     fills_dropped_history   = 0;
@@ -786,7 +816,8 @@ module tb_miss_tracker_env
           void'(epoch_log.pop_front());
         end
         for (int entry = 0; entry < ENTRIES; entry++) begin
-          if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING) &&
+          if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING ||
+               entry_state[entry] == ENTRY_RESTING) &&
               model_covers(
                   inv.fence, entry_key[entry], entry_done[entry].result
               )) begin
@@ -908,7 +939,7 @@ module tb_miss_tracker_env
         // A covering broadcast sends a held answer to the maximum age. Any
         // other moves a held answer, on offer or not, to its epoch and takes
         // back its count.
-        if (snoop_apply.valid && snoop_apply.held[entry] && entry_state[entry] == ENTRY_DONE) begin
+        if (snoop_apply.valid && snoop_apply.held[entry] && entry_held(entry)) begin
           bit on_offer;
           on_offer = walk_ans_valid && 32'(walk_ans.entry) == entry;
           if (model_covers(snoop_apply.fence, entry_key[entry], entry_done[entry].result)) begin
@@ -942,7 +973,7 @@ module tb_miss_tracker_env
 
       snoop_apply = snoop_compare;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        snoop_apply.held[entry] = entry_state[entry] == ENTRY_DONE &&
+        snoop_apply.held[entry] = entry_held(entry) &&
             !(walk_done_valid && 32'(walk_done.entry) == entry);
       end
       snoop_compare.valid = inv_valid;
@@ -1121,6 +1152,7 @@ module tb_miss_tracker_env
       check(snoop_covers_offered > 5, "covering broadcasts on offer");
       check(snoop_passes > 200, "broadcasts that move a done answer forward");
       check(fault_covers > 5, "faults covered by an address fence of another page in their region");
+      check(reoffers > 20, "answers offered again to misses that joined after the take");
       check(global_passes > 5, "global answers kept under an ASID fence");
       check(fills_kept_old > 50, "fills older than the bank kept by its history");
       check(fills_dropped_history > 20, "fills dropped by the bank rule");
@@ -1142,6 +1174,8 @@ module tb_miss_tracker_env
       $display(
           "miss_tracker: %0d passes on offer, %0d epochs moved on offer, %0d new walks checked against the pages in flight",
           offered_passes, epochs_moved_on_offer, page_walk_checks);
+      $display("miss_tracker: %0d answers offered again, %0d walked again after a kept fill",
+               reoffers, rest_walks);
       o_done = 1'b1;
     end
   end

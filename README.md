@@ -114,17 +114,6 @@ None of them returns a wrong or stale translation in simulation.
   is stated in `doc/interface.rst`. Narrowing it needs the level where the
   walk stopped in every fault answer and in the coverage compares of the
   L1s, banks and tracker, which this release does not have.
-- `miss_tracker:coalesce_race` (known failure): two races still start a
-  second walk for a page. A miss that arrives while its page's answer is on
-  offer walks again when the scheduler takes the answer one or two cycles
-  after the miss is taken, because the tracker decides a miss two cycles
-  after intake. Two misses on one page that wait in the pending queue of a
-  full tracker, with other pages between them, walk once each. Both answers
-  are correct. `doc/interface.rst` states which misses share one walk. A fix
-  that reopens a taken entry for late joiners passed the unit tests but
-  broke the induction of the tracker's 40-cycle answer bound, so it was left
-  out. The top-level walk monitor lets a miss taken within three cycles of
-  its page's answer leaving walk again, so it does not see the first race.
 - Timing: the whole-block synthesis of the release RTL misses setup in the
   netlist timing by 36.2 ps (total -785.6 ps) and meets it by 31 ps in the
   layout estimate, the same in both runs (`make synth`). The scheduler's

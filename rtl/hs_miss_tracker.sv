@@ -304,6 +304,7 @@ module hs_miss_tracker
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (new_push),
+      .i_push_soon (new_valid_r),
       .i_push_data (new_miss_r),
       .o_head_valid(retry_valid),
       .o_head      (retry_bits),
@@ -354,8 +355,8 @@ module hs_miss_tracker
   // JOIN, ALLOCATE OR WAIT
   // The pending head is older than the registered miss, so it has the first
   // claim on a free entry, and the registered miss queues behind it whenever
-  // the FIFO is not empty. A registered miss of the head's page joins the
-  // entry that the head allocates.
+  // the FIFO holds a word that has not joined an entry. A registered miss of
+  // the head's page joins the entry that the head allocates.
   //
   // A taken answer keeps its entry open to the registered miss while the
   // pending FIFO is empty, so a miss taken just before the scheduler took the
@@ -414,7 +415,7 @@ module hs_miss_tracker
       decide_case[taken].retry_alloc = retry_alloc_case;
       decide_case[taken].retry_pop = retry_valid && (retry_any || (|free));
       decide_case[taken].new_alloc = new_valid_r && !new_any && !retry_valid && !next_valid &&
-          (pending_count == '0) && (|free);
+          (stored_valid == '0) && (|free);
       decide_case[taken].new_push = new_valid_r && !new_any && !new_with_head &&
           !decide_case[taken].new_alloc;
     end

@@ -1,109 +1,162 @@
-// Pending-miss FIFO in flops with a registered head, the following word and every stored word on view.
+// Pending-miss queue: stored words in flops, oldest first, with a registered head and the following word on view.
 module hs_tracker_pending #(
     parameter  int unsigned DEPTH   = 32,
     parameter  int unsigned WIDTH   = 64,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_push,
+    input  logic                        i_push_soon,    // a push may come now, known early
     input  logic [           WIDTH-1:0] i_push_data,
     output logic                        o_head_valid,   // a head that has not joined an entry
     output logic [           WIDTH-1:0] o_head,
-    output logic                        o_next_valid,
+    output logic                        o_next_valid,   // a next word that has not joined an entry
     output logic [           WIDTH-1:0] o_next,         // the word behind the head
     output logic                        o_head_load,    // the next word becomes the head on this edge
     input  logic                        i_pop,
     output logic [         COUNT_W-1:0] o_count,        // stored words, the head and next word excluded
     output logic                        o_empty,
-    output logic [           DEPTH-1:0] o_word_valid,   // stored words that have not joined an entry
+    output logic [           DEPTH-1:0] o_word_valid,   // stored words
     output logic [DEPTH-1:0][WIDTH-1:0] o_words,
     input  logic [           DEPTH-1:0] i_join_words,   // stored words that join an entry now
     input  logic                        i_join_next     // the next word joins an entry now
 );
 
-  logic [  PTR_W-1:0]            write_ptr_r;
-  logic [  PTR_W-1:0]            read_ptr_r;
   logic [COUNT_W-1:0]            count_r;
   logic                          next_valid_r;
   logic                          next_joined_r;
+  logic                          next_live;
   logic                          head_valid_r;
   logic                          head_joined_r;
   logic [  WIDTH-1:0]            head_r;
   logic [  WIDTH-1:0]            next_r;
   logic [  DEPTH-1:0][WIDTH-1:0] mem_r;
-  logic [  DEPTH-1:0]            stored_r;  // written and not yet read
-  logic [  DEPTH-1:0]            joined_r;
-  logic [  DEPTH-1:0]            joined_now;
+  logic [  DEPTH-1:0]            stored_r;
+  logic [  DEPTH-1:0]            push_pick_r;  // the free word to write next
+  logic [  DEPTH-1:0]            push_pick_nxt;
+  logic [  DEPTH-1:0]            candidates;
+  logic [  DEPTH-1:0]            oldest;
+  logic [  DEPTH-1:0]            read_word;
+  logic [  DEPTH-1:0]            push_word;
+  logic [  DEPTH-1:0]            released;  // read or joined now
+  logic [  WIDTH-1:0]            read_data;
   logic                          pop;
   logic                          head_load;
   logic                          read;
 
-  function automatic logic [PTR_W-1:0] ptr_next(logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
   // HEAD REFILL
-  // A word that joined an entry while it waited leaves the head by itself.
+  // A word that joined an entry while it waited leaves the head or the next
+  // register by itself, so it never holds up the words behind it.
+  assign next_live = next_valid_r && !next_joined_r;
   assign pop       = i_pop || (head_valid_r && head_joined_r);
-  assign head_load = next_valid_r && (!head_valid_r || pop);
-  assign read      = (count_r != '0) && (!next_valid_r || head_load);
+  assign head_load = next_live && (!head_valid_r || pop);
+  assign read      = (candidates != '0) && (!next_live || head_load);
 
-  assign joined_now = joined_r | i_join_words;
+  // OLDEST STORED WORD
+  // Stored words are kept in any free word and read oldest first. A word that
+  // joins an entry now leaves at once, so it is never read.
+  // The age matrix and the data take the word to write next whenever a push
+  // may come. The word is free until then and is rewritten when it is really
+  // pushed, so the late push decision stays off their wide enables.
+  logic [DEPTH-1:0] write_word;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_ptr_r  <= '0;
-      read_ptr_r   <= '0;
-      count_r      <= '0;
-      next_valid_r <= 1'b0;
-      head_valid_r <= 1'b0;
-      stored_r     <= '0;
-      joined_r     <= '0;
-      next_joined_r <= 1'b0;
-      head_joined_r <= 1'b0;
-    end else begin
-      if (i_push) begin
-        write_ptr_r <= ptr_next(write_ptr_r);
-      end
-      if (read) begin
-        read_ptr_r <= ptr_next(read_ptr_r);
-      end
-      count_r      <= count_r + COUNT_W'(i_push) - COUNT_W'(read);
-      next_valid_r <= read || (next_valid_r && !head_load);
-      head_valid_r <= head_load || (head_valid_r && !pop);
-      for (int word = 0; word < DEPTH; word++) begin
-        if (i_push && write_ptr_r == PTR_W'(word)) begin
-          stored_r[word] <= 1'b1;
-          joined_r[word] <= 1'b0;
-        end else begin
-          joined_r[word] <= joined_now[word];
-          if (read && read_ptr_r == PTR_W'(word)) begin
-            stored_r[word] <= 1'b0;
-          end
-        end
-      end
-      if (read) begin
-        next_joined_r <= joined_now[read_ptr_r];
-      end else begin
-        next_joined_r <= next_joined_r || i_join_next;
-      end
-      if (head_load) begin
-        head_joined_r <= next_joined_r || i_join_next;
+  assign candidates = stored_r & ~i_join_words;
+  assign push_word  = (i_push && i_rst_n) ? push_pick_r : '0;
+  assign write_word = (i_push_soon && i_rst_n) ? push_pick_r : '0;
+
+  hs_tracker_age #(
+      .ENTRIES(DEPTH)
+  ) u_age (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enqueue(write_word),
+      .i_queued (candidates),
+      .o_oldest (oldest)
+  );
+
+  assign read_word = read ? oldest : '0;
+  assign released  = read_word | (stored_r & i_join_words);
+
+  always_comb begin
+    read_data = '0;
+    for (int word = 0; word < DEPTH; word++) begin
+      if (oldest[word]) begin
+        read_data = read_data | mem_r[word];
       end
     end
   end
 
+  // PUSH PICK
+  // The word to write is chosen a cycle ahead, like the tracker's free entry.
+  // A word released now is picked only when no other word is free.
+  logic [DEPTH-1:0] free_behind;
+  logic [DEPTH-1:0] free_behind_first;
+  logic [DEPTH-1:0] released_first;
+  logic             free_behind_any;
+  logic             released_any;
+
+  assign free_behind = ~stored_r & ~push_pick_r;
+
+  hs_first_one #(
+      .WIDTH(DEPTH)
+  ) u_free_behind_first (
+      .i_bits (free_behind),
+      .o_first(free_behind_first),
+      .o_any  (free_behind_any)
+  );
+
+  hs_first_one #(
+      .WIDTH(DEPTH)
+  ) u_released_first (
+      .i_bits (released),
+      .o_first(released_first),
+      .o_any  (released_any)
+  );
+
+  always_comb begin
+    push_pick_nxt = push_pick_r;
+    if (i_push) begin
+      push_pick_nxt = free_behind_any ? free_behind_first : (released_any ? released_first : '0);
+    end else if (push_pick_r == '0) begin
+      push_pick_nxt = released_first;
+    end
+  end
+
+  // COUNT AND STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r       <= '0;
+      next_valid_r  <= 1'b0;
+      head_valid_r  <= 1'b0;
+      next_joined_r <= 1'b0;
+      head_joined_r <= 1'b0;
+      stored_r      <= '0;
+      push_pick_r   <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+    end else begin
+      count_r       <= count_r + COUNT_W'(i_push) - COUNT_W'(read) - COUNT_W'($countones(stored_r & i_join_words));
+      next_valid_r  <= read || (next_live && !head_load);
+      head_valid_r  <= head_load || (head_valid_r && !pop);
+      next_joined_r <= !read && i_join_next;
+      if (head_load) begin
+        head_joined_r <= i_join_next;
+      end
+      stored_r    <= (stored_r & ~released) | push_word;
+      push_pick_r <= push_pick_nxt;
+    end
+  end
+
   // STORAGE
+  // Words are written only out of reset, so a push during reset leaves them
+  // as they were.
   always_ff @(posedge i_clk) begin
     for (int word = 0; word < DEPTH; word++) begin
-      if (i_push && write_ptr_r == PTR_W'(word)) begin
+      if (write_word[word]) begin
         mem_r[word] <= i_push_data;
       end
     end
-    if (read) begin
-      next_r <= mem_r[read_ptr_r];
+    if (read && i_rst_n) begin
+      next_r <= read_data;
     end
     if (head_load) begin
       head_r <= next_r;
@@ -112,28 +165,31 @@ module hs_tracker_pending #(
 
   assign o_head_valid = head_valid_r && !head_joined_r;
   assign o_head       = head_r;
-  assign o_next_valid = next_valid_r;
+  assign o_next_valid = next_live;
   assign o_next       = next_r;
   assign o_head_load  = head_load;
   assign o_count      = count_r;
   assign o_empty      = !head_valid_r && !next_valid_r && (count_r == '0);
-  assign o_word_valid = stored_r & ~joined_r;
+  assign o_word_valid = stored_r;
   assign o_words      = mem_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push && (count_r == COUNT_W'(DEPTH))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push && (push_pick_r == '0)));
   a_pop_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && !o_head_valid));
-  a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
-  a_join_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_join_words & ~o_word_valid) == '0);
-  a_join_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_next |-> next_valid_r && !next_joined_r);
-  a_stored_count :
+  a_count_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(stored_r) == 32'(count_r));
+  a_push_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(push_pick_r) && ((push_pick_r & stored_r) == '0) && ((push_pick_r == '0) == (stored_r == '1)));
+  a_join_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_join_words & ~stored_r) == '0);
+  a_push_soon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_push_soon);
+  a_join_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_next |-> next_live);
 `endif
 
 endmodule

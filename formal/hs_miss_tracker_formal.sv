@@ -361,26 +361,40 @@ module hs_miss_tracker_formal
   logic [ENTRIES-1:0]             entry_open;
 
   for (genvar word = 0; word < PENDING_DEPTH; word++) begin : g_ram_word
-    assign ram_word[word] = held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word]);
+    assign ram_word[word] = held_miss_t'(u_dut.u_pending.mem_r[word]);
   end
 
   assign head_word = held_miss_t'(u_dut.u_pending.head_r);
-  assign next_word = held_miss_t'(u_dut.u_pending.u_ram.o_rdata);
+  assign next_word = held_miss_t'(u_dut.u_pending.next_r);
+
+  // A word that joined an entry waits in the head or next register only to
+  // be dropped, and a filling entry holds only its late waiters for a later
+  // offer. Of two stored words the older is read first.
+  logic                     head_live;
+  logic                     next_live;
+  logic [PENDING_DEPTH-1:0] ram_word_first;
+
+  assign head_live = u_dut.u_pending.head_valid_r && !u_dut.u_pending.head_joined_r;
+  assign next_live = u_dut.u_pending.next_valid_r && !u_dut.u_pending.next_joined_r;
 
   always_comb begin
     for (int word = 0; word < PENDING_DEPTH; word++) begin
-      ram_word_valid[word] = 1'b0;
-      for (int ahead = 0; ahead < PENDING_DEPTH; ahead++) begin
-        if (ahead < 32'(u_dut.u_pending.count_r)
-            && (32'(u_dut.u_pending.read_ptr_r) + ahead) % PENDING_DEPTH == word) begin
-          ram_word_valid[word] = 1'b1;
-        end
+      ram_word_valid[word] = u_dut.u_pending.stored_r[word];
+      ram_word_first[word] = u_dut.u_pending.stored_r[word];
+      for (int other = 0; other < PENDING_DEPTH; other++) begin
+        if (other != word && u_dut.u_pending.stored_r[other] && u_dut.u_pending.u_age.older_r[other][word])
+          ram_word_first[word] = 1'b0;
       end
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_open[entry] = u_dut.state_r[entry] != 3'd0 && u_dut.state_r[entry] != 3'd6;
     end
   end
+
+  function automatic logic entry_holds(int entry, int port);
+    return (entry_open[entry] || (u_dut.state_r[entry] == 3'd6 && u_dut.late_r[entry][port]))
+        && u_dut.waiters_r[entry].valid[port];
+  endfunction
 
   function automatic logic names_slot(logic valid, logic [PORT_W-1:0] port, logic [MSHR_W-1:0] mshr, int slot);
     return valid && 32'(port) == slot / NUM_MSHRS && 32'(mshr) == slot % NUM_MSHRS;
@@ -403,8 +417,8 @@ module hs_miss_tracker_formal
       slot_page_ok[slot] = 1'b1;
       slot_place[slot][0] = names_slot(u_dut.compare_valid_r, u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr, slot);
       slot_place[slot][1] = names_slot(u_dut.new_valid_r, u_dut.new_miss_r.port, u_dut.new_miss_r.mshr, slot);
-      slot_place[slot][2] = names_slot(u_dut.u_pending.head_valid_r, head_word.port, head_word.mshr, slot);
-      slot_place[slot][3] = names_slot(u_dut.u_pending.next_valid_r, next_word.port, next_word.mshr, slot);
+      slot_place[slot][2] = names_slot(head_live, head_word.port, head_word.mshr, slot);
+      slot_place[slot][3] = names_slot(next_live, next_word.port, next_word.mshr, slot);
       if (slot_place[slot][0] && !page_ok(u_dut.compare_miss_r.key.vpn, u_dut.compare_miss_r.key.ctx, slot_page_r[slot]))
         slot_page_ok[slot] = 1'b0;
       if (slot_place[slot][1] && !page_ok(u_dut.new_miss_r.key.vpn, u_dut.new_miss_r.key.ctx, slot_page_r[slot]))
@@ -417,8 +431,7 @@ module hs_miss_tracker_formal
           slot_page_ok[slot] = 1'b0;
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        slot_place[slot][4+PENDING_DEPTH+entry] = entry_open[entry]
-            && u_dut.waiters_r[entry].valid[slot/NUM_MSHRS]
+        slot_place[slot][4+PENDING_DEPTH+entry] = entry_holds(entry, slot / NUM_MSHRS)
             && 32'(u_dut.waiters_r[entry].mshr[slot/NUM_MSHRS]) == slot % NUM_MSHRS;
         if (slot_place[slot][4+PENDING_DEPTH+entry]
             && !page_ok(u_dut.key_r[entry].vpn, u_dut.key_r[entry].ctx, slot_page_r[slot]))
@@ -484,8 +497,8 @@ module hs_miss_tracker_formal
       end
       if (u_dut.compare_valid_r) assert (names_any(u_dut.compare_miss_r.port, u_dut.compare_miss_r.mshr));
       if (u_dut.new_valid_r) assert (names_any(u_dut.new_miss_r.port, u_dut.new_miss_r.mshr));
-      if (u_dut.u_pending.head_valid_r) assert (names_any(head_word.port, head_word.mshr));
-      if (u_dut.u_pending.next_valid_r) assert (names_any(next_word.port, next_word.mshr));
+      if (head_live) assert (names_any(head_word.port, head_word.mshr));
+      if (next_live) assert (names_any(next_word.port, next_word.mshr));
       for (int word = 0; word < PENDING_DEPTH; word++) begin
         if (ram_word_valid[word]) assert (names_any(ram_word[word].port, ram_word[word].mshr));
       end
@@ -493,7 +506,9 @@ module hs_miss_tracker_formal
         if (entry_open[entry]) assert (u_dut.waiters_r[entry].valid[NUM_PORTS-1:0] != '0);
         for (int port = 0; port < NUM_PORTS; port++) begin
           if (entry_open[entry] && u_dut.waiters_r[entry].valid[port]) assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
-          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port]) begin
+          if (u_dut.late_r[entry][port]) assert (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port]
+                                                 && 32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
+          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port] && !u_dut.late_r[entry][port]) begin
             assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS
                     && slot_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS] == SLOT_ANSWERED
                     && 32'(slot_entry_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS]) == entry);
@@ -505,14 +520,16 @@ module hs_miss_tracker_formal
           assert (reports_due[entry] == 0);
         end
         assert ((u_dut.state_r[entry] == 3'd5) == (u_dut.answer_valid_r && 32'(u_dut.answer_entry_r) == entry));
-        assert (u_dut.open_r[entry] == entry_open[entry]);
+        assert (u_dut.open_r[entry] == entry_open[entry] && u_dut.taken_r[entry] == (u_dut.state_r[entry] == 3'd6));
+        assert ((u_dut.late_r[entry] & ~u_dut.waiters_r[entry].valid) == '0
+                && (u_dut.state_r[entry] == 3'd6 || u_dut.late_r[entry] == '0));
         assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (u_dut.new_valid_r && u_dut.state_r[entry] != 3'd0) begin
           assert (u_dut.new_match_r[entry] == (u_dut.key_r[entry] == u_dut.new_miss_r.key));
         end
-        if (u_dut.u_pending.head_valid_r && u_dut.state_r[entry] != 3'd0) begin
+        if (head_live && u_dut.state_r[entry] != 3'd0) begin
           assert (u_dut.retry_match_r[entry] == (u_dut.key_r[entry] == u_dut.retry_miss.key));
         end
       end
@@ -534,9 +551,24 @@ module hs_miss_tracker_formal
                 && u_dut.offerable_r[entry] == (u_dut.done[entry] && !u_dut.at_limit_r[entry]));
       end
       if (!u_dut.u_pending.next_valid_r) a_pending_read : assert (32'(u_dut.u_pending.count_r) <= 1);
-      a_pending_count : assert (32'(u_dut.u_pending.count_r) <= PENDING_DEPTH
-                                && 32'(u_dut.u_pending.write_ptr_r) == (32'(u_dut.u_pending.read_ptr_r)
-                                                                         + 32'(u_dut.u_pending.count_r)) % PENDING_DEPTH);
+      a_pending_count : assert (32'(u_dut.u_pending.count_r) == 32'($countones(u_dut.u_pending.stored_r))
+                                && (u_dut.u_pending.push_pick_r & (u_dut.u_pending.push_pick_r - 1'b1)) == '0
+                                && (u_dut.u_pending.push_pick_r & u_dut.u_pending.stored_r) == '0
+                                && (u_dut.u_pending.push_pick_r == '0) == (u_dut.u_pending.stored_r == '1));
+      // two stored words are ordered one way
+      if (u_dut.u_pending.stored_r == '1)
+        a_pending_order : assert (u_dut.u_pending.u_age.older_r[0][1] != u_dut.u_pending.u_age.older_r[1][0]);
+      // the words compared with the entry allocated in the last cycle
+      if (u_dut.pending_alloc_r) begin
+        a_pending_entry : assert ((u_dut.pending_entry_r & (u_dut.pending_entry_r - 1'b1)) == '0
+                                  && (u_dut.pending_entry_r & ~u_dut.queued) == '0 && u_dut.pending_entry_r != '0);
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          for (int word = 0; word < PENDING_DEPTH; word++) begin
+            if (u_dut.pending_entry_r[entry] && u_dut.pending_hit_r[word] && ram_word_valid[word])
+              assert (ram_word[word].vpn == u_dut.key_r[entry].vpn && ram_word[word].ctx == u_dut.key_r[entry].ctx);
+          end
+        end
+      end
     end
   end
 
@@ -564,7 +596,7 @@ module hs_miss_tracker_formal
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      held_now[entry] = u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5;
+      held_now[entry] = u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5 || u_dut.state_r[entry] == 3'd6;
     end
   end
 
@@ -585,12 +617,12 @@ module hs_miss_tracker_formal
         finished_r[entry] <= 1'b0;
         covered_r[entry]  <= 1'b0;
         dropped_r[entry]  <= 1'b0;
-      end else if (report_now && report_entry == TRACKER_W'(entry) && !i_report_dropped) begin
+      end else if (report_now && report_entry == TRACKER_W'(entry) && !i_report_dropped && !u_dut.late_keep[entry]) begin
         finished_r[entry] <= 1'b0;
         covered_r[entry]  <= 1'b0;
       end else begin
         if (cover_now && finished_r[entry]) covered_r[entry] <= 1'b1;
-        if (report_now && report_entry == TRACKER_W'(entry)) dropped_r[entry] <= 1'b1;
+        if (report_now && report_entry == TRACKER_W'(entry) && i_report_dropped) dropped_r[entry] <= 1'b1;
       end
     end
   end
@@ -615,7 +647,7 @@ module hs_miss_tracker_formal
         if (u_dut.state_r[entry] == 3'd3) assert (!finished_r[entry] && !covered_r[entry]);
         if (u_dut.state_r[entry] == 3'd1 || u_dut.state_r[entry] == 3'd2)
           assert (!finished_r[entry] || covered_r[entry] || dropped_r[entry]);
-        if (held_now[entry] || u_dut.state_r[entry] == 3'd6) assert (finished_r[entry]);
+        if (held_now[entry]) assert (finished_r[entry]);
         if (held_now[entry]) begin
           assert (u_dut.u_answer_age.u_snoop.level_r[entry] == hs_pkg::LEVEL_4K && !u_dut.u_answer_age.u_snoop.global_r[entry]
                   && !u_dut.u_answer_age.u_snoop.fault_r[entry]);
@@ -658,7 +690,8 @@ module hs_miss_tracker_formal
     $error("hs_miss_tracker_formal: the answer bound invariants need two entries, banks and pending slots");
   end
 
-  logic [ENTRIES-1:0][1:0]          state_time_r;  // cycles in the current state
+  logic [ENTRIES-1:0][2:0]          state_time_r;  // cycles in the current state
+  logic [ENTRIES-1:0]               reoffer_r;  // done again after a fill report, for late waiters
   logic [ENTRIES-1:0][1:0]          fill_stage;
   logic [ENTRIES-1:0][RANK_W-1:0]   entry_rank;
   logic [RANK_W-1:0]                rank_low;
@@ -676,6 +709,8 @@ module hs_miss_tracker_formal
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (!i_rst_n || u_dut.state_nxt[entry] != u_dut.state_r[entry]) state_time_r[entry] <= '0;
       else if (state_time_r[entry] != '1) state_time_r[entry] <= state_time_r[entry] + 1'b1;
+      if (!i_rst_n || u_dut.state_nxt[entry] != 3'd4) reoffer_r[entry] <= 1'b0;
+      else if (u_dut.state_r[entry] == 3'd6) reoffer_r[entry] <= 1'b1;
     end
   end
 
@@ -707,6 +742,15 @@ module hs_miss_tracker_formal
     endcase
   endfunction
 
+  // cycles until a done entry is fetched into the answer register, at most
+  function automatic logic [RANK_W-1:0] done_wait(logic picked, logic offer, logic [2:0] offer_age);
+    if (picked) return offer ? RANK_W'(TAKE_WAIT) - RANK_W'(offer_age) : '0;
+    // Picked in the next cycle, or after the other done entry is fetched now
+    // and its offer taken.
+    if (offer) return (RANK_W'(offer_age) < RANK_W'(TAKE_WAIT)) ? RANK_W'(TAKE_WAIT) - RANK_W'(offer_age) : RANK_W'(1);
+    return RANK_W'(TAKE_WAIT + 1);
+  endfunction
+
   // ENTRY RANKS
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -718,9 +762,10 @@ module hs_miss_tracker_formal
         3'd1: entry_rank[entry] = RANK_W'(QUEUED_RANK);
         3'd2: entry_rank[entry] = RANK_W'(REQUEST_RANK);
         3'd3: entry_rank[entry] = RANK_W'(WALK_RANK) - RANK_W'(walk_age_r[entry]);
-        3'd4: entry_rank[entry] = RANK_W'(DONE_RANK) - RANK_W'(state_time_r[entry]);
+        3'd4: entry_rank[entry] = RANK_W'(OFFER_RANK + 1) + done_wait(u_dut.answer_pick[entry], u_dut.answer_valid_r, offer_age_r);
         3'd5: entry_rank[entry] = RANK_W'(OFFER_RANK) - RANK_W'(offer_age_r);
-        3'd6: entry_rank[entry] = RANK_W'(FILL_RANK) - RANK_W'(fill_stage[entry]);
+        3'd6: entry_rank[entry] = RANK_W'(FILL_RANK) - RANK_W'(fill_stage[entry])
+                                  + ((u_dut.late_r[entry] != '0) ? RANK_W'(DONE_RANK + 1) : '0);
         default: entry_rank[entry] = '0;
       endcase
     end
@@ -735,8 +780,10 @@ module hs_miss_tracker_formal
     logic [RANK_W-1:0]      turn;
     logic [3:0]             ahead;
 
-    line_valid[0] = u_dut.u_pending.head_valid_r;
-    line_valid[1] = u_dut.u_pending.next_valid_r;
+    // Words that joined an entry keep their places in the FIFO but take no
+    // entry.
+    line_valid[0] = head_live;
+    line_valid[1] = next_live;
     line_valid[2] = u_dut.u_pending.count_r != '0;
     line_valid[3] = 32'(u_dut.u_pending.count_r) > 1;
     line_valid[4] = u_dut.new_valid_r;
@@ -785,14 +832,17 @@ module hs_miss_tracker_formal
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_rank[slot] = RANK_MAX;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (slot_place[slot][4+PENDING_DEPTH+entry] || (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry))
-          slot_rank[slot] = entry_rank[entry] - 1'b1;
+        // A late waiter gets the offer after the fill report, an answered
+        // miss is done with the report itself.
+        if (slot_place[slot][4+PENDING_DEPTH+entry]) slot_rank[slot] = entry_rank[entry] - 1'b1;
+        if (slot_r[slot] == SLOT_ANSWERED && 32'(slot_entry_r[slot]) == entry)
+          slot_rank[slot] = RANK_W'(FILL_RANK) - RANK_W'(fill_stage[entry]) - 1'b1;
       end
       if (slot_place[slot][2]) slot_rank[slot] = line_alloc[0] + RANK_W'(LIFE - 1);
       if (slot_place[slot][3]) slot_rank[slot] = line_alloc[1] + RANK_W'(LIFE - 1);
       for (int word = 0; word < PENDING_DEPTH; word++) begin
         if (slot_place[slot][4+word])
-          slot_rank[slot] = ((32'(u_dut.u_pending.read_ptr_r) == word) ? line_alloc[2] : line_alloc[3]) + RANK_W'(LIFE - 1);
+          slot_rank[slot] = (ram_word_first[word] ? line_alloc[2] : line_alloc[3]) + RANK_W'(LIFE - 1);
       end
       if (slot_place[slot][1]) slot_rank[slot] = line_alloc[4] + RANK_W'(LIFE - 1);
       if (slot_place[slot][0]) slot_rank[slot] = line_alloc[5] + RANK_W'(LIFE - 1);
@@ -812,7 +862,8 @@ module hs_miss_tracker_formal
                               && (!u_dut.answer_valid_r || u_dut.answer_age_r == '0));
       a_bound_bank_turn : assert (u_dut.u_bank_rr.above_mask_r[0] == 1'b0);
       a_bound_queued : assert ((u_dut.queued & (u_dut.queued - 1'b1)) == '0);
-      a_bound_done : assert ((u_dut.done & (u_dut.done - 1'b1)) == '0);
+      // Two entries are done only with no answer on offer.
+      if (u_dut.answer_valid_r) a_bound_done : assert ((u_dut.done & (u_dut.done - 1'b1)) == '0);
       a_bound_offer_age : assert (!walk_ans_valid || 32'(offer_age_r) <= TAKE_WAIT);
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (u_dut.state_r[entry] == 3'd1 || u_dut.state_r[entry] == 3'd2) assert (state_time_r[entry] == '0);
@@ -824,12 +875,14 @@ module hs_miss_tracker_formal
             end
           end
         end
-        // a done entry is the answer pick and leaves with the offer ahead of it
-        if (u_dut.state_r[entry] == 3'd4) begin
-          assert (u_dut.answer_pick == ENTRIES'(1) << entry);
-          if (u_dut.answer_valid_r) assert (32'(state_time_r[entry]) <= 32'(offer_age_r));
-          else assert (state_time_r[entry] == '0);
+        // A done entry is the answer pick and leaves with the offer ahead of
+        // it. An answer offered again is picked a cycle after it is done, and
+        // of two done entries one is fetched first.
+        if (u_dut.state_r[entry] == 3'd4 && !u_dut.answer_pick[entry]) begin
+          if (u_dut.answer_valid_r) assert (reoffer_r[entry] && state_time_r[entry] == '0);
+          else assert ((reoffer_r[entry] && state_time_r[entry] == '0) || u_dut.answer_pick != '0);
         end
+        if (reoffer_r[entry]) assert (u_dut.state_r[entry] == 3'd4);
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot_r[slot] != SLOT_FREE) assert (32'(slot_age_r[slot]) + 32'(slot_rank[slot]) < BOUND);

@@ -360,11 +360,11 @@ module hs_miss_tracker_stale_formal
         && 32'(held.mshr) < NUM_MSHRS;
   endfunction
 
-  // The pending RAM is not reset. Its words start as misses the banks could
+  // The pending words are not reset. They start as misses the banks could
   // send, which changes nothing, because a word is read only after a write.
   always_comb begin
     for (int word = 0; word < PENDING_DEPTH; word++) begin
-      if (start_r) assume (known_miss(held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word])));
+      if (start_r) assume (known_miss(held_miss_t'(u_dut.u_pending.mem_r[word])));
     end
   end
 
@@ -374,7 +374,7 @@ module hs_miss_tracker_stale_formal
         if (u_dut.compare_valid_r) assert (known_miss(held_miss_t'(u_dut.compare_miss_r)));
         if (u_dut.new_valid_r) assert (known_miss(held_miss_t'(u_dut.new_miss_r)));
         if (u_dut.u_pending.head_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.head_r)));
-        if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.u_ram.o_rdata)));
+        if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.next_r)));
 
         if (walk_req_valid) assert (32'(walk_req.entry) < ENTRIES);
         if (walk_req_valid) assert (u_dut.walk_req_key == u_dut.key_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
@@ -397,7 +397,7 @@ module hs_miss_tracker_stale_formal
           end
         end
         for (int word = 0; word < PENDING_DEPTH; word++) begin
-          assert (known_miss(held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word])));
+          assert (known_miss(held_miss_t'(u_dut.u_pending.mem_r[word])));
         end
       end
     end
@@ -431,7 +431,7 @@ module hs_miss_tracker_stale_formal
             assert (u_dut.key_r[entry].ctx == hs_pkg::ctx_normalize(miss[0].miss.ctx));
           end
           if (walking_r[entry]) assert (walk_page_r[entry] == u_dut.key_r[entry].vpn[PAGE_W-1:0]);
-          if (u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) begin
+          if (u_dut.state_r[entry] >= 3'd4) begin
             assert (!u_dut.u_answer_age.u_snoop.fault_r[entry] && !u_dut.u_answer_age.u_snoop.global_r[entry]);
             assert (u_dut.u_answer_age.u_snoop.level_r[entry] == LEVEL_4K && u_dut.u_answer_age.u_snoop.guest_level_r[entry] == LEVEL_4K);
             if (old_r[entry]) assert (u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r);
@@ -440,7 +440,7 @@ module hs_miss_tracker_stale_formal
                         old_r[entry] ? OLD_FRAME : u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r ? NEW_FRAME : OTHER_FRAME,
                         4'b1110, 4'b1111});
           end
-          if ((u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) && u_dut.age_r[entry] < AGE_LIMIT) begin
+          if (u_dut.state_r[entry] >= 3'd4 && u_dut.age_r[entry] < AGE_LIMIT) begin
             assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] == EPOCH_W'(u_dut.age_r[entry]));
             assert (32'(u_dut.age_r[entry]) == 32'(u_dut.u_answer_age.u_snoop.inv_valid_r) + 32'(u_dut.u_answer_age.u_snoop.hit_r[entry]));
             if (watched_r && old_r[entry]) assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] > since_r);

@@ -5,14 +5,14 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 3
 bound: mode prove
 bound: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 

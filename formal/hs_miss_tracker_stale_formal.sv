@@ -398,6 +398,10 @@ module hs_miss_tracker_stale_formal
         end
         for (int word = 0; word < PENDING_DEPTH; word++) begin
           assert (known_miss(held_miss_t'(u_dut.u_pending.mem_r[word])));
+          for (int other = 0; other < PENDING_DEPTH; other++) begin
+            if (other != word && u_dut.u_pending.stored_r[word] && u_dut.u_pending.stored_r[other])
+              assert (u_dut.u_pending.u_age.older_r[word][other] != u_dut.u_pending.u_age.older_r[other][word]);
+          end
         end
       end
     end

@@ -493,18 +493,27 @@ Where requests meet
   back to walk. Broadcasts that cover nothing of a miss, in any number and at
   any rate, never make it walk twice, and its answer waits at the scheduler
   for at most two usable slots of its home bank.
-* Several misses on one page and context: a miss that the tracker takes
-  from a bank while the page's walk is in flight joins that walk, so
-  exactly one walk starts for the misses taken before and during it, and
-  every waiter gets its answer. The tracker takes one miss a cycle, so two
-  cores that miss on one page in one cycle reach it in turn and share the
-  walk when the second is taken before the walk is done. A miss taken after the walk is
-  done may join its answer on offer or start a new walk, and a miss taken
-  after the answer has left the tracker starts a new walk unless its bank
-  lookup hit the fill. Two misses that wait in the pending queue of a full
-  tracker, with other pages between them, may start a walk each. An answer
-  whose fill is dropped is walked again from its own entry, beside any
-  entry that a later miss of the page has opened.
+* Several misses on one page and context: the tracker decides a miss two
+  cycles after it takes it from a bank. A miss decided while an entry of
+  its page is queued, walking, done or on offer joins that entry, and one
+  walk answers every waiter. A miss decided in the cycle in which the
+  scheduler takes the entry's answer or later, up to the cycle in which its
+  fill report arrives, joins the entry too while no miss waits in the
+  pending queue. After a written
+  fill report the stored result is offered again to these late waiters,
+  with the age and epoch that the answer has followed since its walk-done,
+  so only a broadcast that covers the answer sends them to walk again.
+  When a miss from the pending queue takes an entry, every other miss of
+  its page in the pending queue and in the two intake registers joins that
+  entry. The tracker takes one miss a cycle, so two cores that miss on one
+  page in one cycle reach it in turn and share the walk.
+* A second walk of a page starts in three cases only. A miss decided after
+  the fill report freed its page's entry walks unless its bank lookup hit
+  the fill. A miss decided from the take of the answer on while another
+  miss waits in the pending queue goes to the queue, and it walks unless its
+  page has an entry not yet taken when it reaches the head. An answer whose
+  fill is dropped is walked again from its own entry, beside any entry that
+  a later miss of the page has opened.
 * A walk done and a broadcast in one cycle: the tracker judges the
   broadcast against the answer, counts it in the answer's ``age`` and applies
   it two cycles later like any other.
@@ -547,12 +556,12 @@ Where requests meet
   broadcast cycle, because the bank writes no fill that the fence covers
   until it acknowledges.
 * A walk answer held by the tracker and a broadcast: the tracker compares
-  them whether the answer is done or on offer, and applies the result two
-  cycles after the broadcast. A broadcast that covers the answer makes the
-  bank drop its fill and the tracker walk the miss again, and any other
-  moves the answer's epoch forward. An answer that the scheduler takes
-  before the result is applied is judged by the bank's fill check against
-  its history of broadcasts.
+  them whether the answer is done, on offer or taken and waiting for its
+  fill report, and applies the result two cycles after the broadcast. A
+  broadcast that covers the answer makes the bank drop its fill and the
+  tracker walk the miss again, and any other moves the answer's epoch
+  forward. An answer that the scheduler takes before the result is applied
+  is judged by the bank's fill check against its history of broadcasts.
 
 Targets
 -------
@@ -666,10 +675,13 @@ broadcast that covers it is removed by that broadcast.
        ``sched:1``).
        Waiters can join an answer on offer, so ``waiters`` may grow while
        valid is high and ready low. The tracker compares every broadcast with
-       the answers it holds, on offer or not, under the coverage rules of the
-       fill report, and applies the result two cycles after the broadcast
-       arrives. A broadcast that misses an answer sets its ``epoch`` to the
-       broadcast's epoch and is not counted in its ``age``, so ``epoch`` may
+       the answers it holds, done, on offer or taken and waiting for the fill
+       report, under the coverage rules of the fill report (a fault at the
+       region of the PTE where its walk stopped), and applies the result two
+       cycles after the broadcast arrives. A taken answer may be offered
+       again, with the same ``entry``, tag and result, to waiters that joined
+       after the take. A broadcast that misses an answer sets its ``epoch``
+       to the broadcast's epoch and is not counted in its ``age``, so ``epoch`` may
        advance while the answer is on offer. ``age`` counts, saturating, the
        broadcasts since ``epoch`` that the tracker has not yet applied. A
        broadcast that covers a held answer sets its ``age`` to seven, so the

@@ -522,8 +522,10 @@ Environment of each harness
   was sent to walk. The answer's bank reports the fill three cycles after
   the scheduler takes it, and the report may be dropped, which sends the
   entry to walk again. Broadcasts with any operands may come in any cycle,
-  so answers, done or on offer, age, may be covered and may be walked
-  again. The bound
+  so answers, done, on offer or taken, age, may be covered and may be
+  walked again. Misses may join a taken answer and get it offered again,
+  and pending misses join the entry that a miss of their page allocates.
+  The bound
   task adds that a walk ends in every cycle in which some walk has run for
   2 cycles (one walk ends per cycle, so it may be the other walk), that the
   scheduler takes an answer after at most 2 cycles on offer, and that no
@@ -694,11 +696,11 @@ Results
      - pass
    * - An answer names only misses that wait for it, on its page, never a
        miss already answered, and never an empty waiter set; the pending
-       FIFO never overflows
+       queue never overflows
      - ``hs_miss_tracker``
      - 2 banks, 2 entries, 2 pending
      - k-induction (``miss_tracker-prove``)
-     - 4
+     - 3
      - pass
    * - An entry is walked again only after a broadcast that covers its page
        since its walk-done, or after a dropped fill, and an answer on offer
@@ -706,7 +708,7 @@ Results
      - ``hs_miss_tracker``
      - 2 banks, 2 entries, 2 pending
      - k-induction (``miss_tracker-prove``)
-     - 4
+     - 3
      - pass
    * - Every miss is answered within 40 cycles when walks, takes and
        reports come in time
@@ -781,21 +783,28 @@ minutes, so it cannot stand in for the induction.
 
 The tracker's safety properties are now a full proof. The harness states
 where every L1 miss is held (a bank offer, the two intake registers, the
-pending head, the word behind it, the RAM words, or the waiters of an open
-entry), that an answered miss has exactly one fill report on its way, that
-the registered key matches agree with the keys of busy entries, and that
-the request, answer and pick registers agree with the entry states.
-With these the properties are 4-inductive.
+pending head, the word behind it, the stored pending words, the waiters of
+an open entry, or the late waiters of a taken one), that an answered miss
+has exactly one fill report on its way, that the registered key matches
+agree with the keys of busy entries, that the words compared in an
+allocate cycle hold the allocated key, and that the request, answer, pick
+and push registers agree with the entry and word states. A pending word
+that joined an entry holds no miss. With these the properties are
+3-inductive, and Bitwuzla closes them in under a minute (37 s and 55 s in
+two runs on the shared machine). At depth 4 on Yices the same proof took
+479 s.
 
 The harness also keeps its own record of which broadcasts since an entry's
 walk-done cover that entry's page, with the coverage rule written out for
 the harness's one context. The tracker may walk an entry again only after
 such a broadcast or a dropped fill, and an answer on offer may reach the
-age limit only after such a broadcast. Invariants tie each answer's age to
-the broadcasts that the snoop has not yet applied. The three tracker tasks
-of ``make formal`` (``miss_tracker-prove``, ``miss_tracker-bound`` and
-``miss_tracker-cover``) were run again on the split tracker and passed, in
-171 s, 391 s and 204 s on the shared machine.
+age limit only after such a broadcast. The record lasts until the entry
+is freed, because a taken answer may be offered again. Invariants tie each
+held answer's age to the broadcasts that the snoop has not yet applied.
+The three tracker tasks of ``make formal`` (``miss_tracker-prove``,
+``miss_tracker-bound`` and ``miss_tracker-cover``) were run again after the
+late waiters and pending joins went in and passed, in 55 s, 210 s and 46 s
+on the shared machine, one or two at a time.
 
 The tracker's answer bound of 40 cycles is proved by 3-induction on top of
 the same invariants. Under the bound task's environment every entry state
@@ -805,13 +814,18 @@ until it is free:
 * 15 cycles when queued and 14 in the request register;
 * 13 when its walk starts, because a walk ends within four cycles when the
   other walk may end first;
-* 9 when done, because a done entry is the answer pick and leaves with the
-  take of the offer ahead of it;
-* 6 when offered and 3 when the fill report is on its way.
+* 7 when done and fetched now, plus the cycles until the offer ahead of it
+  is taken; a done entry that is not yet the pick is fetched at the take
+  of the other entry's offer, which covers an answer offered again beside
+  a walked one;
+* 6 when offered and 3 when the fill report is on its way, plus 10 when
+  the entry has late waiters, for the offer made to them.
 
-A miss held in an entry is free with it. Misses that are not in an entry
-stand in line (pending head, next word, the two RAM words, the registered
-and the compared miss) and take entries in order: the first two as the busy
+A miss held in an entry is free with it, except that an answered miss is
+free with its own fill report. Misses that are not in an entry
+stand in line (pending head, next word, the two stored words, older
+first, the registered and the compared miss) and take entries in order,
+words that joined an entry excluded: the first two as the busy
 entries come free, the next two 16 cycles after the first two were
 allocated. Each place also has its own trip to the pending head. A bank
 offer waits out a closed intake, which clears within two cycles, and one
@@ -819,8 +833,10 @@ grant of the other bank when that bank has the turn, and then follows the
 line. The invariant is that every busy miss's age plus its remaining cycles
 stays under the bound, and the remaining cycles fall by at least one every
 cycle. The ranks also need the walk ages of two walking entries to differ,
-at most one queued and one done entry, and no answer age without
-broadcasts. They are written for two entries, two banks and two pending
+at most one queued entry, at most one done entry while an answer is on
+offer, and no answer age without broadcasts. A taken answer takes late
+waiters only while the pending queue is empty, so no entry is kept busy
+by them while a miss waits for one. They are written for two entries, two banks and two pending
 slots, and the harness stops with an error at other sizes in the bound
 task. The bound task runs Bitwuzla, which closes the induction step in
 about two minutes where Yices had not finished after five.

@@ -17,51 +17,7 @@ module tb_miss_tracker_directed
   localparam int unsigned WALK_LATENCY = 6;
   localparam int unsigned REPORT_DELAY = 2;  // cycles from the take to the fill report
 
-  // DUT PORTS
-  logic                         clk;
-  logic                         rst_n;
-  logic         [NUM_BANKS-1:0] miss_valid;
-  logic         [NUM_BANKS-1:0] miss_ready;
-  bank_req_t    [NUM_BANKS-1:0] miss;
-  logic                         walk_req_valid;
-  logic                         walk_req_ready;
-  walk_req_t                    walk_req;
-  logic                         walk_done_valid;
-  walk_done_t                   walk_done;
-  logic                         walk_ans_valid;
-  logic                         walk_ans_ready;
-  walk_ans_t                    walk_ans;
-  logic         [NUM_BANKS-1:0] report_valid;
-  fill_report_t [NUM_BANKS-1:0] report;
-  logic                         inv_valid;
-  inv_t                         inv;
-
-  hs_miss_tracker #(
-      .NUM_BANKS    (NUM_BANKS),
-      .ENTRIES      (ENTRIES),
-      .PENDING_DEPTH(PENDING_DEPTH)
-  ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_miss_valid       (miss_valid),
-      .o_miss_ready       (miss_ready),
-      .i_miss             (miss),
-      .o_walk_req_valid   (walk_req_valid),
-      .i_walk_req_ready   (walk_req_ready),
-      .o_walk_req         (walk_req),
-      .i_walk_done_valid  (walk_done_valid),
-      .i_walk_done        (walk_done),
-      .o_walk_ans_valid   (walk_ans_valid),
-      .i_walk_ans_ready   (walk_ans_ready),
-      .o_walk_ans         (walk_ans),
-      .i_fill_report_valid(report_valid),
-      .i_fill_report      (report),
-      .i_inv_valid        (inv_valid),
-      .i_inv              (inv)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "tb_miss_tracker_dut.svh"
 
   // SCOREBOARD
   int unsigned passed;

@@ -64,40 +64,13 @@ module hs_miss_tracker_stale_formal
   end
 
   // DUT
-  bank_req_t    [NUM_BANKS-1:0] miss;
-  logic         [NUM_BANKS-1:0] miss_ready;
-  logic                         walk_req_valid;
-  walk_req_t                    walk_req;
-  walk_done_t                   walk_done;
-  logic                         walk_ans_valid;
-  walk_ans_t                    walk_ans;
-  logic         [NUM_BANKS-1:0] report_valid;
-  fill_report_t [NUM_BANKS-1:0] report;
-  inv_t                         inv;
+  inv_t inv;
+  logic inv_valid;
 
-  hs_miss_tracker #(
-      .NUM_BANKS    (NUM_BANKS),
-      .ENTRIES      (ENTRIES),
-      .PENDING_DEPTH(PENDING_DEPTH)
-  ) u_dut (
-      .i_clk              (i_clk),
-      .i_rst_n            (rst_n),
-      .i_miss_valid       (i_miss_valid),
-      .o_miss_ready       (miss_ready),
-      .i_miss             (miss),
-      .o_walk_req_valid   (walk_req_valid),
-      .i_walk_req_ready   (i_walk_req_ready),
-      .o_walk_req         (walk_req),
-      .i_walk_done_valid  (i_walk_done_valid),
-      .i_walk_done        (walk_done),
-      .o_walk_ans_valid   (walk_ans_valid),
-      .i_walk_ans_ready   (i_walk_ans_ready),
-      .o_walk_ans         (walk_ans),
-      .i_fill_report_valid(report_valid),
-      .i_fill_report      (report),
-      .i_inv_valid        (i_inv_valid),
-      .i_inv              (inv)
-  );
+  `include "hs_miss_tracker_dut.svh"
+
+  assign dut_rst_n = rst_n;
+  assign inv_valid = i_inv_valid;
 
   // BANK MISSES
   // One context (ASID 0, Sv39 with a zero root) and four pages, the low page

@@ -65,6 +65,7 @@ compose_model: prep -top hs_tlb_compose_stale_formal
 formal/hs_l1_stale_formal.sv
 formal/hs_l2_bank_stale_formal.sv
 formal/hs_miss_tracker_stale_formal.sv
+formal/hs_miss_tracker_dut.svh
 formal/hs_shootdown_stale_formal.sv
 formal/hs_tlb_compose_stale_formal.sv
 formal/hs_walker_pool_stale_formal.sv

@@ -32,3 +32,4 @@ rtl/hs_tracker_walk_pick.sv
 rtl/hs_tracker_answer_age.sv
 rtl/hs_miss_tracker.sv
 formal/hs_tracker_value_formal.sv
+formal/hs_miss_tracker_dut.svh

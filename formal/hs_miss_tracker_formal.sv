@@ -366,8 +366,13 @@ module hs_miss_tracker_formal
     end
   end
 
+  // late waiters of a taken answer, those of its take cycle included
+  function automatic logic entry_late(int entry, int port);
+    return u_dut.late_r[entry][port] || (u_dut.take_entry_r[entry] && u_dut.take_late_r[port]);
+  endfunction
+
   function automatic logic entry_holds(int entry, int port);
-    return (entry_open[entry] || (u_dut.state_r[entry] == 3'd6 && u_dut.late_r[entry][port]))
+    return (entry_open[entry] || (u_dut.state_r[entry] == 3'd6 && entry_late(entry, port)))
         && u_dut.waiters_r[entry].valid[port];
   endfunction
 
@@ -483,7 +488,7 @@ module hs_miss_tracker_formal
           if (entry_open[entry] && u_dut.waiters_r[entry].valid[port]) assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
           if (u_dut.late_r[entry][port]) assert (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port]
                                                  && 32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS);
-          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port] && !u_dut.late_r[entry][port]) begin
+          if (u_dut.state_r[entry] == 3'd6 && u_dut.waiters_r[entry].valid[port] && !entry_late(entry, port)) begin
             assert (32'(u_dut.waiters_r[entry].mshr[port]) < NUM_MSHRS
                     && slot_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS] == SLOT_ANSWERED
                     && 32'(slot_entry_r[port*NUM_MSHRS+32'(u_dut.waiters_r[entry].mshr[port]) % NUM_MSHRS]) == entry);
@@ -498,6 +503,10 @@ module hs_miss_tracker_formal
         assert (u_dut.open_r[entry] == entry_open[entry] && u_dut.taken_r[entry] == (u_dut.state_r[entry] == 3'd6));
         assert ((u_dut.late_r[entry] & ~u_dut.waiters_r[entry].valid) == '0
                 && (u_dut.state_r[entry] == 3'd6 || u_dut.late_r[entry] == '0));
+        if (u_dut.take_late_r != '0 && u_dut.take_entry_r[entry])
+          assert (u_dut.state_r[entry] == 3'd6 && (u_dut.take_late_r & ~u_dut.waiters_r[entry].valid) == '0
+                  && (u_dut.take_late_r & u_dut.late_r[entry]) == '0
+                  && report_pipe_r[0] && 32'(report_entry_r[0]) == entry);
         assert ((u_dut.state_r[entry] == 3'd2) == (u_dut.walk_req_valid_r && 32'(u_dut.walk_req_entry_r) == entry));
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -529,7 +538,17 @@ module hs_miss_tracker_formal
       a_pending_count : assert (32'(u_dut.u_pending.count_r) == 32'($countones(u_dut.u_pending.stored_r))
                                 && (u_dut.u_pending.push_pick_r & (u_dut.u_pending.push_pick_r - 1'b1)) == '0
                                 && (u_dut.u_pending.push_pick_r & u_dut.u_pending.stored_r) == '0
-                                && (u_dut.u_pending.push_pick_r == '0) == (u_dut.u_pending.stored_r == '1));
+                                && (u_dut.u_pending.stored_r != '1 || u_dut.u_pending.push_pick_r == '0)
+                                && 32'(u_dut.u_pending.count_r) + 32'(u_dut.compare_valid_r) + 32'(u_dut.new_valid_r) <= PENDING_DEPTH);
+      // The push pick refills a cycle after a full store frees a word, and
+      // no miss is registered then.
+      if (u_dut.u_pending.push_pick_r == '0)
+        a_push_pick_empty : assert (!u_dut.new_valid_r && !u_dut.compare_valid_r);
+      a_pending_live : assert (u_dut.u_pending.head_live_r == head_live
+                               && (!u_dut.u_pending.next_valid_r || u_dut.u_pending.next_from_r == '0
+                                   || (u_dut.u_pending.next_from_r & (u_dut.u_pending.next_from_r - 1'b1)) == '0));
+      if (u_dut.take_late_r != '0)
+        a_take_entry : assert (u_dut.take_entry_r != '0 && (u_dut.take_entry_r & (u_dut.take_entry_r - 1'b1)) == '0);
       // two stored words are ordered one way
       if (u_dut.u_pending.stored_r == '1)
         a_pending_order : assert (u_dut.u_pending.u_age.older_r[0][1] != u_dut.u_pending.u_age.older_r[1][0]);
@@ -740,7 +759,8 @@ module hs_miss_tracker_formal
         3'd4: entry_rank[entry] = RANK_W'(OFFER_RANK + 1) + done_wait(u_dut.answer_pick[entry], u_dut.answer_valid_r, offer_age_r);
         3'd5: entry_rank[entry] = RANK_W'(OFFER_RANK) - RANK_W'(offer_age_r);
         3'd6: entry_rank[entry] = RANK_W'(FILL_RANK) - RANK_W'(fill_stage[entry])
-                                  + ((u_dut.late_r[entry] != '0) ? RANK_W'(DONE_RANK + 1) : '0);
+                                  + ((u_dut.late_r[entry] != '0 || (u_dut.take_entry_r[entry] && u_dut.take_late_r != '0))
+                                     ? RANK_W'(DONE_RANK + 1) : '0);
         default: entry_rank[entry] = '0;
       endcase
     end

@@ -127,6 +127,7 @@ module hs_miss_tracker
   logic                          pending_empty;
   logic [PENDING_DEPTH-1:0]      pending_join;  // stored words that join the last allocated entry
   logic                          pending_join_next;
+  logic [PENDING_DEPTH-1:0]      next_from;
   logic [PENDING_DEPTH-1:0]                stored_valid;
   logic [PENDING_DEPTH-1:0][MISS_BITS-1:0] stored_bits;
 
@@ -310,6 +311,7 @@ module hs_miss_tracker
       .o_head      (retry_bits),
       .o_next_valid(next_valid),
       .o_next      (next_bits),
+      .o_next_from (next_from),
       .o_head_load (retry_load),
       .i_pop       (retry_pop),
       .o_count     (pending_count),
@@ -482,10 +484,9 @@ module hs_miss_tracker
   // When a miss allocates an entry, the stored pending words of its page join
   // that entry a cycle later. The words are compared with the allocated key
   // in the allocate cycle and the result is registered with the entry. The
-  // word read in that cycle is then the next word, and it is found by its
-  // own compare with the entry keys. The head behind the allocating one has
-  // already joined through its match register. A joined word stays in the
-  // FIFO until it reaches the head, which drops it.
+  // word read in that cycle is then the next word, and it joins by the
+  // compare of the word it was read from. The head behind the allocating
+  // one has already joined through its match register.
   logic [PENDING_DEPTH-1:0] pending_key_hit;
   logic [PENDING_DEPTH-1:0] pending_hit_r;
   logic [      ENTRIES-1:0] pending_entry_r;  // the entry allocated in the last cycle
@@ -515,7 +516,7 @@ module hs_miss_tracker
   end
 
   assign pending_join      = pending_alloc_r ? (pending_hit_r & stored_valid) : '0;
-  assign pending_join_next = pending_alloc_r && next_valid && (|(next_hit & pending_entry_r));
+  assign pending_join_next = pending_alloc_r && next_valid && (|(pending_hit_r & next_from));
 
   always_comb begin
     logic [MAX_PORTS-1:0] port;
@@ -548,35 +549,43 @@ module hs_miss_tracker
 
   // A report that frees a taken answer keeps only its late waiters, which
   // get the stored result offered again. Only the registered miss joins a
-  // taken answer, and its choice of entry does not depend on the scheduler's
-  // ready for a taken entry, so the keep decision is taken from the first
-  // case and the ready stays off the free pick.
-  logic [ENTRIES-1:0][MAX_PORTS-1:0] join_ports;
-  logic [ENTRIES-1:0]                late_window;  // a join now is not in the taken answer
+  // taken answer, and its choice of a taken entry does not depend on the
+  // scheduler's ready, so these joins and the keep decision are taken from
+  // the first case. A miss that joins the answer in the cycle the scheduler
+  // takes it is held apart for a cycle and marked late in the next, which
+  // keeps the ready off the wide late marks. The fill report comes two
+  // cycles after the take at the earliest.
+  logic [MAX_PORTS-1:0] take_late_r;  // joined the answer in the cycle it was taken
+  logic [  ENTRIES-1:0] take_entry_r;
+  logic [MAX_PORTS-1:0] take_joins;
 
   always_comb begin
     logic [MAX_PORTS-1:0] new_port;
-    logic [MAX_PORTS-1:0] retry_port;
     new_port   = port_onehot(new_miss_r.port);
-    retry_port = port_onehot(retry_miss.port);
+    take_joins = (|(decide_case[1].new_join & answer_onehot_r)) ? new_port : '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      join_ports[entry]  = (new_join[entry] ? new_port : '0) | (retry_join[entry] ? retry_port : '0);
-      late_window[entry] = filling[entry] || (answer_take && answer_onehot_r[entry]);
-      late_keep[entry]   = (|late_r[entry]) || decide_case[0].new_join[entry];
+      late_keep[entry] = (|late_r[entry]) || decide_case[0].new_join[entry];
       if (free[entry] || report_free[entry] || report_retry[entry]) begin
         late_nxt[entry] = '0;
       end else begin
-        late_nxt[entry] = late_r[entry] | (late_window[entry] ? join_ports[entry] : '0);
+        late_nxt[entry] = late_r[entry] | ((filling[entry] && decide_case[0].new_join[entry]) ? new_port : '0) |
+            (take_entry_r[entry] ? take_late_r : '0);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_r <= '0;
+      late_r      <= '0;
+      take_late_r <= '0;
     end else begin
-      late_r <= late_nxt;
+      late_r      <= late_nxt;
+      take_late_r <= answer_take ? take_joins : '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_entry_r <= answer_onehot_r;
   end
 
   always_comb begin
@@ -1022,6 +1031,10 @@ module hs_miss_tracker
     i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
+  a_take_late_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_late_r != '0) |-> $onehot(take_entry_r) && ((take_entry_r & ~filling & ~report_free & ~report_retry) == '0)
+    && ((take_entry_r & (report_free | report_retry)) == '0));
   a_open_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r == ~(free | filling));
   a_free_pick_refill :

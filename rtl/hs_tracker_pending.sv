@@ -13,6 +13,7 @@ module hs_tracker_pending #(
     output logic [           WIDTH-1:0] o_head,
     output logic                        o_next_valid,   // a next word that has not joined an entry
     output logic [           WIDTH-1:0] o_next,         // the word behind the head
+    output logic [           DEPTH-1:0] o_next_from,    // the stored word read into it in the last cycle
     output logic                        o_head_load,    // the next word becomes the head on this edge
     input  logic                        i_pop,
     output logic [         COUNT_W-1:0] o_count,        // stored words, the head and next word excluded
@@ -29,6 +30,8 @@ module hs_tracker_pending #(
   logic                          next_live;
   logic                          head_valid_r;
   logic                          head_joined_r;
+  logic                          head_live_r;  // valid and not joined, registered for the decision
+  logic [  DEPTH-1:0]            next_from_r;
   logic [  WIDTH-1:0]            head_r;
   logic [  WIDTH-1:0]            next_r;
   logic [  DEPTH-1:0][WIDTH-1:0] mem_r;
@@ -39,7 +42,6 @@ module hs_tracker_pending #(
   logic [  DEPTH-1:0]            oldest;
   logic [  DEPTH-1:0]            read_word;
   logic [  DEPTH-1:0]            push_word;
-  logic [  DEPTH-1:0]            released;  // read or joined now
   logic [  WIDTH-1:0]            read_data;
   logic                          pop;
   logic                          head_load;
@@ -76,7 +78,6 @@ module hs_tracker_pending #(
   );
 
   assign read_word = read ? oldest : '0;
-  assign released  = read_word | (stored_r & i_join_words);
 
   always_comb begin
     read_data = '0;
@@ -88,13 +89,17 @@ module hs_tracker_pending #(
   end
 
   // PUSH PICK
-  // The word to write is chosen a cycle ahead, like the tracker's free entry.
-  // A word released now is picked only when no other word is free.
+  // The word to write is chosen a cycle ahead. Whenever a push may come the
+  // pick moves on to another free word, and the push itself only decides
+  // whether the last free word stays picked. A full store picks the word
+  // freed in the cycle after it is freed, from the stored bits, which keeps
+  // the late pop and push decisions off the pick. No push can come in that
+  // cycle, because the intake counts the two misses it has registered.
   logic [DEPTH-1:0] free_behind;
   logic [DEPTH-1:0] free_behind_first;
-  logic [DEPTH-1:0] released_first;
+  logic [DEPTH-1:0] free_first;
   logic             free_behind_any;
-  logic             released_any;
+  logic             free_any;
 
   assign free_behind = ~stored_r & ~push_pick_r;
 
@@ -108,18 +113,22 @@ module hs_tracker_pending #(
 
   hs_first_one #(
       .WIDTH(DEPTH)
-  ) u_released_first (
-      .i_bits (released),
-      .o_first(released_first),
-      .o_any  (released_any)
+  ) u_free_first (
+      .i_bits (~stored_r),
+      .o_first(free_first),
+      .o_any  (free_any)
   );
 
   always_comb begin
     push_pick_nxt = push_pick_r;
-    if (i_push) begin
-      push_pick_nxt = free_behind_any ? free_behind_first : (released_any ? released_first : '0);
-    end else if (push_pick_r == '0) begin
-      push_pick_nxt = released_first;
+    if (i_push_soon) begin
+      if (free_behind_any) begin
+        push_pick_nxt = free_behind_first;
+      end else if (i_push) begin
+        push_pick_nxt = '0;
+      end
+    end else if (push_pick_r == '0 && free_any) begin
+      push_pick_nxt = free_first;
     end
   end
 
@@ -129,6 +138,8 @@ module hs_tracker_pending #(
       count_r       <= '0;
       next_valid_r  <= 1'b0;
       head_valid_r  <= 1'b0;
+      head_live_r   <= 1'b0;
+      next_from_r   <= '0;
       next_joined_r <= 1'b0;
       head_joined_r <= 1'b0;
       stored_r      <= '0;
@@ -137,11 +148,13 @@ module hs_tracker_pending #(
       count_r       <= count_r + COUNT_W'(i_push) - COUNT_W'(read) - COUNT_W'($countones(stored_r & i_join_words));
       next_valid_r  <= read || (next_live && !head_load);
       head_valid_r  <= head_load || (head_valid_r && !pop);
+      head_live_r   <= head_load ? !i_join_next : (head_live_r && !pop);
+      next_from_r   <= read_word;
       next_joined_r <= !read && i_join_next;
       if (head_load) begin
         head_joined_r <= i_join_next;
       end
-      stored_r    <= (stored_r & ~released) | push_word;
+      stored_r    <= (stored_r & ~read_word & ~i_join_words) | push_word;
       push_pick_r <= push_pick_nxt;
     end
   end
@@ -163,7 +176,8 @@ module hs_tracker_pending #(
     end
   end
 
-  assign o_head_valid = head_valid_r && !head_joined_r;
+  assign o_head_valid = head_live_r;
+  assign o_next_from  = next_from_r;
   assign o_head       = head_r;
   assign o_next_valid = next_live;
   assign o_next       = next_r;
@@ -183,9 +197,13 @@ module hs_tracker_pending #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(stored_r) == 32'(count_r));
   a_push_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(push_pick_r) && ((push_pick_r & stored_r) == '0) && ((push_pick_r == '0) == (stored_r == '1)));
+    $onehot0(push_pick_r) && ((push_pick_r & stored_r) == '0) && ((stored_r == '1) -> (push_pick_r == '0)));
+  a_push_pick_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_pick_r == '0 && stored_r != '1 |=> push_pick_r != '0);
   a_join_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_join_words & ~stored_r) == '0);
+  a_head_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_live_r == (head_valid_r && !head_joined_r));
   a_push_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_push_soon);
   a_join_next :

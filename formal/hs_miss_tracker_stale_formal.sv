@@ -347,6 +347,7 @@ module hs_miss_tracker_stale_formal
         if (u_dut.compare_valid_r) assert (known_miss(held_miss_t'(u_dut.compare_miss_r)));
         if (u_dut.new_valid_r) assert (known_miss(held_miss_t'(u_dut.new_miss_r)));
         if (u_dut.u_pending.head_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.head_r)));
+        assert (u_dut.u_pending.head_live_r == (u_dut.u_pending.head_valid_r && !u_dut.u_pending.head_joined_r));
         if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.next_r)));
 
         if (walk_req_valid) assert (32'(walk_req.entry) < ENTRIES);

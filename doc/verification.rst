@@ -790,8 +790,8 @@ agree with the keys of busy entries, that the words compared in an
 allocate cycle hold the allocated key, and that the request, answer, pick
 and push registers agree with the entry and word states. A pending word
 that joined an entry holds no miss. With these the properties are
-3-inductive, and Bitwuzla closes them in under a minute (37 s and 55 s in
-two runs on the shared machine). At depth 4 on Yices the same proof took
+3-inductive, and Bitwuzla closes them in under a minute (35 s in the
+last run on the shared machine). At depth 4 on Yices the same proof took
 479 s.
 
 The harness also keeps its own record of which broadcasts since an entry's
@@ -803,7 +803,7 @@ is freed, because a taken answer may be offered again. Invariants tie each
 held answer's age to the broadcasts that the snoop has not yet applied.
 The three tracker tasks of ``make formal`` (``miss_tracker-prove``,
 ``miss_tracker-bound`` and ``miss_tracker-cover``) were run again after the
-late waiters and pending joins went in and passed, in 55 s, 210 s and 46 s
+late waiters and pending joins went in and passed, in 35 s, 162 s and 42 s
 on the shared machine, one or two at a time.
 
 The tracker's answer bound of 40 cycles is proved by 3-induction on top of

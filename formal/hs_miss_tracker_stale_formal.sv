@@ -64,40 +64,13 @@ module hs_miss_tracker_stale_formal
   end
 
   // DUT
-  bank_req_t    [NUM_BANKS-1:0] miss;
-  logic         [NUM_BANKS-1:0] miss_ready;
-  logic                         walk_req_valid;
-  walk_req_t                    walk_req;
-  walk_done_t                   walk_done;
-  logic                         walk_ans_valid;
-  walk_ans_t                    walk_ans;
-  logic         [NUM_BANKS-1:0] report_valid;
-  fill_report_t [NUM_BANKS-1:0] report;
-  inv_t                         inv;
+  inv_t inv;
+  logic inv_valid;
 
-  hs_miss_tracker #(
-      .NUM_BANKS    (NUM_BANKS),
-      .ENTRIES      (ENTRIES),
-      .PENDING_DEPTH(PENDING_DEPTH)
-  ) u_dut (
-      .i_clk              (i_clk),
-      .i_rst_n            (rst_n),
-      .i_miss_valid       (i_miss_valid),
-      .o_miss_ready       (miss_ready),
-      .i_miss             (miss),
-      .o_walk_req_valid   (walk_req_valid),
-      .i_walk_req_ready   (i_walk_req_ready),
-      .o_walk_req         (walk_req),
-      .i_walk_done_valid  (i_walk_done_valid),
-      .i_walk_done        (walk_done),
-      .o_walk_ans_valid   (walk_ans_valid),
-      .i_walk_ans_ready   (i_walk_ans_ready),
-      .o_walk_ans         (walk_ans),
-      .i_fill_report_valid(report_valid),
-      .i_fill_report      (report),
-      .i_inv_valid        (i_inv_valid),
-      .i_inv              (inv)
-  );
+  `include "hs_miss_tracker_dut.svh"
+
+  assign dut_rst_n = rst_n;
+  assign inv_valid = i_inv_valid;
 
   // BANK MISSES
   // One context (ASID 0, Sv39 with a zero root) and four pages, the low page
@@ -360,11 +333,11 @@ module hs_miss_tracker_stale_formal
         && 32'(held.mshr) < NUM_MSHRS;
   endfunction
 
-  // The pending RAM is not reset. Its words start as misses the banks could
+  // The pending words are not reset. They start as misses the banks could
   // send, which changes nothing, because a word is read only after a write.
   always_comb begin
     for (int word = 0; word < PENDING_DEPTH; word++) begin
-      if (start_r) assume (known_miss(held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word])));
+      if (start_r) assume (known_miss(held_miss_t'(u_dut.u_pending.mem_r[word])));
     end
   end
 
@@ -374,7 +347,8 @@ module hs_miss_tracker_stale_formal
         if (u_dut.compare_valid_r) assert (known_miss(held_miss_t'(u_dut.compare_miss_r)));
         if (u_dut.new_valid_r) assert (known_miss(held_miss_t'(u_dut.new_miss_r)));
         if (u_dut.u_pending.head_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.head_r)));
-        if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.u_ram.o_rdata)));
+        assert (u_dut.u_pending.head_live_r == (u_dut.u_pending.head_valid_r && !u_dut.u_pending.head_joined_r));
+        if (u_dut.u_pending.next_valid_r) assert (known_miss(held_miss_t'(u_dut.u_pending.next_r)));
 
         if (walk_req_valid) assert (32'(walk_req.entry) < ENTRIES);
         if (walk_req_valid) assert (u_dut.walk_req_key == u_dut.key_r[walk_req.entry[0+:$clog2(ENTRIES)]]);
@@ -397,7 +371,11 @@ module hs_miss_tracker_stale_formal
           end
         end
         for (int word = 0; word < PENDING_DEPTH; word++) begin
-          assert (known_miss(held_miss_t'(u_dut.u_pending.u_ram.g_flops.mem_r[word])));
+          assert (known_miss(held_miss_t'(u_dut.u_pending.mem_r[word])));
+          for (int other = 0; other < PENDING_DEPTH; other++) begin
+            if (other != word && u_dut.u_pending.stored_r[word] && u_dut.u_pending.stored_r[other])
+              assert (u_dut.u_pending.u_age.older_r[word][other] != u_dut.u_pending.u_age.older_r[other][word]);
+          end
         end
       end
     end
@@ -431,7 +409,7 @@ module hs_miss_tracker_stale_formal
             assert (u_dut.key_r[entry].ctx == hs_pkg::ctx_normalize(miss[0].miss.ctx));
           end
           if (walking_r[entry]) assert (walk_page_r[entry] == u_dut.key_r[entry].vpn[PAGE_W-1:0]);
-          if (u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) begin
+          if (u_dut.state_r[entry] >= 3'd4) begin
             assert (!u_dut.u_answer_age.u_snoop.fault_r[entry] && !u_dut.u_answer_age.u_snoop.global_r[entry]);
             assert (u_dut.u_answer_age.u_snoop.level_r[entry] == LEVEL_4K && u_dut.u_answer_age.u_snoop.guest_level_r[entry] == LEVEL_4K);
             if (old_r[entry]) assert (u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r);
@@ -440,7 +418,7 @@ module hs_miss_tracker_stale_formal
                         old_r[entry] ? OLD_FRAME : u_dut.key_r[entry].vpn[PAGE_W-1:0] == page_r ? NEW_FRAME : OTHER_FRAME,
                         4'b1110, 4'b1111});
           end
-          if ((u_dut.state_r[entry] == 3'd4 || u_dut.state_r[entry] == 3'd5) && u_dut.age_r[entry] < AGE_LIMIT) begin
+          if (u_dut.state_r[entry] >= 3'd4 && u_dut.age_r[entry] < AGE_LIMIT) begin
             assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] == EPOCH_W'(u_dut.age_r[entry]));
             assert (32'(u_dut.age_r[entry]) == 32'(u_dut.u_answer_age.u_snoop.inv_valid_r) + 32'(u_dut.u_answer_age.u_snoop.hit_r[entry]));
             if (watched_r && old_r[entry]) assert (epoch_r - u_dut.u_answer_age.u_snoop.epoch_r[entry] > since_r);

@@ -5,14 +5,14 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 3
 bound: mode prove
 bound: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
@@ -36,3 +36,4 @@ rtl/hs_tracker_answer_age.sv
 rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 formal/hs_miss_tracker_formal.sv
+formal/hs_miss_tracker_dut.svh

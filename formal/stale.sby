@@ -66,6 +66,7 @@ formal/hs_l1_stale_formal.sv
 formal/hs_l1_tlb_dut.svh
 formal/hs_l2_bank_stale_formal.sv
 formal/hs_miss_tracker_stale_formal.sv
+formal/hs_miss_tracker_dut.svh
 formal/hs_shootdown_stale_formal.sv
 formal/hs_shootdown_dut.svh
 formal/hs_shootdown_inputs.svh

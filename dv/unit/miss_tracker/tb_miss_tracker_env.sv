@@ -27,51 +27,7 @@ module tb_miss_tracker_env
   localparam int unsigned ANSWER_BOUND = 30000;  // cycles from the miss to a kept answer
   localparam int unsigned WATCHDOG = RUN_CYCLES + 40000;
 
-  // DUT PORTS
-  logic                         clk;
-  logic                         rst_n;
-  logic         [NUM_BANKS-1:0] miss_valid;
-  logic         [NUM_BANKS-1:0] miss_ready;
-  bank_req_t    [NUM_BANKS-1:0] miss;
-  logic                         walk_req_valid;
-  logic                         walk_req_ready;
-  walk_req_t                    walk_req;
-  logic                         walk_done_valid;
-  walk_done_t                   walk_done;
-  logic                         walk_ans_valid;
-  logic                         walk_ans_ready;
-  walk_ans_t                    walk_ans;
-  logic         [NUM_BANKS-1:0] report_valid;
-  fill_report_t [NUM_BANKS-1:0] report;
-  logic                         inv_valid;
-  inv_t                         inv;
-
-  hs_miss_tracker #(
-      .NUM_BANKS    (NUM_BANKS),
-      .ENTRIES      (ENTRIES),
-      .PENDING_DEPTH(PENDING_DEPTH)
-  ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_miss_valid       (miss_valid),
-      .o_miss_ready       (miss_ready),
-      .i_miss             (miss),
-      .o_walk_req_valid   (walk_req_valid),
-      .i_walk_req_ready   (walk_req_ready),
-      .o_walk_req         (walk_req),
-      .i_walk_done_valid  (walk_done_valid),
-      .i_walk_done        (walk_done),
-      .o_walk_ans_valid   (walk_ans_valid),
-      .i_walk_ans_ready   (walk_ans_ready),
-      .o_walk_ans         (walk_ans),
-      .i_fill_report_valid(report_valid),
-      .i_fill_report      (report),
-      .i_inv_valid        (inv_valid),
-      .i_inv              (inv)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  `include "tb_miss_tracker_dut.svh"
 
   // SCOREBOARD
   int unsigned passed;
@@ -129,7 +85,8 @@ module tb_miss_tracker_env
   endfunction
 
   // Coverage of a held answer, from the fill report rules of the
-  // specification. A fault is covered by every fence of its context.
+  // specification. A fault is compared at the region that the PTE where its
+  // walk stopped maps.
   function automatic bit model_covers(fence_t fence, key_t key, walk_result_t result);
     entry_tag_t tag;
     bit         fault;
@@ -139,8 +96,12 @@ module tb_miss_tracker_env
     bit         vmid_ok;
     tag = model_tag(key);
     fault = (result.fault != FAULT_NONE);
-    size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
-    addr_ok = !fence.has_addr || fault ||
+    if (fault) begin
+      size = LEVEL_VPN_W * int'(result.fault_level);
+    end else begin
+      size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
+    end
+    addr_ok = !fence.has_addr ||
         ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size));
     asid_ok = !fence.has_asid || (!(result.xlate.is_global && !fault) && fence.asid == tag.asid);
     vmid_ok = !fence.has_vmid || (fence.vmid == tag.vmid);
@@ -191,6 +152,7 @@ module tb_miss_tracker_env
     ENTRY_WALKING,
     ENTRY_DONE,
     ENTRY_FILLING,
+    ENTRY_RESTING,   // fill kept, may be offered again to misses that joined after the take
     ENTRY_REQUEUED
   } entry_state_e;
 
@@ -285,6 +247,8 @@ module tb_miss_tracker_env
   int unsigned  page_walk_checks;
   int unsigned  epochs_moved_on_offer;
   int unsigned  fault_covers;
+  int unsigned  reoffers;
+  int unsigned  rest_walks;
   int unsigned  global_passes;
   int unsigned  fills_kept_old;
   int unsigned  fills_dropped_history;
@@ -466,6 +430,13 @@ module tb_miss_tracker_env
     end
   endtask
 
+  // Answers that the snoop follows: done, on offer, taken, or kept at the
+  // bank and possibly offered again to misses that joined after the take.
+  function automatic bit entry_held(int unsigned entry);
+    return entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING ||
+        entry_state[entry] == ENTRY_RESTING;
+  endfunction
+
   // CHECKS AT THE CLOCK EDGE
   task automatic check_intake();
     int expected_bank;
@@ -513,6 +484,7 @@ module tb_miss_tracker_env
     int unsigned entry;
     int          free_context;
     key_t        key;
+    bit          from_rest;
     entry = 32'(walk_req.entry);
     key   = {walk_req.vpn, walk_req.ctx};
     check(entry < ENTRIES, "walk request entry out of range");
@@ -520,6 +492,20 @@ module tb_miss_tracker_env
       return;
     end
     check(key == model_key(walk_req.vpn, walk_req.ctx), "walk request context not normalized");
+    // A resting entry walks its own page again after a covering broadcast,
+    // when misses joined it after its answer was taken, or is allocated
+    // anew, for its own page or another. The model cannot tell the first
+    // from a new allocation for the same page, so it checks neither.
+    from_rest = 1'b0;
+    if (entry_state[entry] == ENTRY_RESTING) begin
+      if (key == entry_key[entry]) begin
+        from_rest = 1'b1;
+        rest_walks++;
+      end else begin
+        entry_state[entry] = ENTRY_IDLE;
+      end
+    end
+    if (!from_rest)
     check(entry_state[entry] == ENTRY_IDLE || entry_state[entry] == ENTRY_REQUEUED, $sformatf(
           "walk request for entry %0d in model state %s", entry, entry_state[entry].name()));
     check(key_is_waiting(key), "walk request for a key that no miss waits on");
@@ -572,7 +558,10 @@ module tb_miss_tracker_env
     if (entry >= ENTRIES) begin
       return;
     end
-    check(entry_state[entry] == ENTRY_DONE, $sformatf(
+    if (entry_state[entry] == ENTRY_RESTING) begin
+      reoffers++;
+    end
+    check(entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_RESTING, $sformatf(
           "answer for entry %0d in model state %s", entry, entry_state[entry].name()));
     fill_checks.push_back('{entry: entry, epoch: walk_ans.epoch, age: 32'(walk_ans.age),
                           due: cycle + 1});
@@ -647,7 +636,7 @@ module tb_miss_tracker_env
       entry_drop_cycle[entry]  = cycle;
       drops++;
     end else begin
-      entry_state[entry] = ENTRY_IDLE;
+      entry_state[entry] = ENTRY_RESTING;
     end
   endtask
 
@@ -718,6 +707,8 @@ module tb_miss_tracker_env
     page_walk_checks        = 0;
     epochs_moved_on_offer   = 0;
     fault_covers            = 0;
+    reoffers                = 0;
+    rest_walks              = 0;
     global_passes           = 0;
     fills_kept_old          = 0;
     fills_dropped_history   = 0;
@@ -781,7 +772,8 @@ module tb_miss_tracker_env
           void'(epoch_log.pop_front());
         end
         for (int entry = 0; entry < ENTRIES; entry++) begin
-          if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING) &&
+          if ((entry_state[entry] == ENTRY_DONE || entry_state[entry] == ENTRY_FILLING ||
+               entry_state[entry] == ENTRY_RESTING) &&
               model_covers(
                   inv.fence, entry_key[entry], entry_done[entry].result
               )) begin
@@ -903,7 +895,7 @@ module tb_miss_tracker_env
         // A covering broadcast sends a held answer to the maximum age. Any
         // other moves a held answer, on offer or not, to its epoch and takes
         // back its count.
-        if (snoop_apply.valid && snoop_apply.held[entry] && entry_state[entry] == ENTRY_DONE) begin
+        if (snoop_apply.valid && snoop_apply.held[entry] && entry_held(entry)) begin
           bit on_offer;
           on_offer = walk_ans_valid && 32'(walk_ans.entry) == entry;
           if (model_covers(snoop_apply.fence, entry_key[entry], entry_done[entry].result)) begin
@@ -914,7 +906,8 @@ module tb_miss_tracker_env
             end else begin
               snoop_covers_done++;
             end
-            if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr) begin
+            if (entry_done[entry].result.fault != FAULT_NONE && snoop_apply.fence.has_addr &&
+                VPN_W'(snoop_apply.fence.addr >> PAGE_OFFSET_W) != model_tag(entry_key[entry]).vpn) begin
               fault_covers++;
             end
           end else if (age_before < ANSWER_AGE_LIMIT) begin
@@ -936,7 +929,7 @@ module tb_miss_tracker_env
 
       snoop_apply = snoop_compare;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        snoop_apply.held[entry] = entry_state[entry] == ENTRY_DONE &&
+        snoop_apply.held[entry] = entry_held(entry) &&
             !(walk_done_valid && 32'(walk_done.entry) == entry);
       end
       snoop_compare.valid = inv_valid;
@@ -1114,7 +1107,8 @@ module tb_miss_tracker_env
       check(snoop_covers_done > 20, "covering broadcasts before the offer");
       check(snoop_covers_offered > 5, "covering broadcasts on offer");
       check(snoop_passes > 200, "broadcasts that move a done answer forward");
-      check(fault_covers > 5, "faults covered by an address fence elsewhere");
+      check(fault_covers > 5, "faults covered by an address fence of another page in their region");
+      check(reoffers > 20, "answers offered again to misses that joined after the take");
       check(global_passes > 5, "global answers kept under an ASID fence");
       check(fills_kept_old > 50, "fills older than the bank kept by its history");
       check(fills_dropped_history > 20, "fills dropped by the bank rule");
@@ -1136,6 +1130,8 @@ module tb_miss_tracker_env
       $display(
           "miss_tracker: %0d passes on offer, %0d epochs moved on offer, %0d new walks checked against the pages in flight",
           offered_passes, epochs_moved_on_offer, page_walk_checks);
+      $display("miss_tracker: %0d answers offered again, %0d walked again after a kept fill",
+               reoffers, rest_walks);
       o_done = 1'b1;
     end
   end

@@ -18,7 +18,7 @@ module hs_l1_answer
 
   // Where a fault stopped matters only to fence coverage
   logic unused_fault_stop;
-  assign unused_fault_stop = ^{i_result.fault_g_stage, i_result.fault_level};
+  assign unused_fault_stop = ^{i_result.fault_g_stage, i_result.fault_level, i_result.fault_s1_leaf};
 
   assign low_mask   = PPN_W'(~level_vpn_mask(i_result.xlate.level));
   assign access_gpa = {i_result.gpa[GPA_W-1:PAGE_OFFSET_W], i_offset};

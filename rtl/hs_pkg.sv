@@ -134,6 +134,7 @@ package hs_pkg;
     fault_e           fault;
     logic             fault_g_stage;  // the walk stopped on a G-stage PTE
     level_e           fault_level;    // where the walk stopped, see cover_level
+    logic             fault_s1_leaf;  // a first-stage PTE decides the fault
     logic             implicit;
     logic             s1_perm_valid;  // first-stage leaf permissions valid beside a fault
     logic [GPA_W-1:0] gpa;            // 4 KiB guest page, or the faulting address

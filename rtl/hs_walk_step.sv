@@ -236,6 +236,19 @@ module hs_walk_step
   // is out of range before any read.
   assign fault_g_stage = g_check || (fault == FAULT_GUEST_PAGE);
 
+  // FAULT OWNER
+  // A first-stage PTE decides a fault when it is the PTE that failed or the
+  // leaf that chose a final address the G stage failed. An implicit fault,
+  // a G-stage fault of a table read and a fault under a Bare first stage
+  // are decided by G-stage PTEs or by pointers, which no address fence
+  // covers. A fault keeps the global bit of the first-stage PTEs read so far,
+  // as the walk's own snoop judges it.
+  logic fault_s1_leaf;
+  logic fault_global;
+
+  assign fault_s1_leaf = s1_leaf || (s1_paged && final_g);
+  assign fault_global  = s1_paged && next.is_global;
+
   always_comb begin
     if (s1_paged) begin
       fault_level = next.s1_level;
@@ -268,14 +281,16 @@ module hs_walk_step
     o_step.g_gpn          = g_page[VPN_W-1:0];
     o_step.pte            = i_beat.data;
     if (fault != FAULT_NONE) begin
-      o_step.finish               = 1'b1;
-      o_step.result.fault         = fault;
-      o_step.result.fault_g_stage = fault_g_stage;
-      o_step.result.fault_level   = fault_level;
-      o_step.result.implicit      = fault_implicit;
-      o_step.result.gpa           = fault_gpa;
-      o_step.result.s1_perm_valid = final_g;
-      o_step.result.xlate.s1_perm = final_g ? next.s1_perm : '0;
+      o_step.finish                 = 1'b1;
+      o_step.result.fault           = fault;
+      o_step.result.fault_g_stage   = fault_g_stage;
+      o_step.result.fault_level     = fault_level;
+      o_step.result.implicit        = fault_implicit;
+      o_step.result.gpa             = fault_gpa;
+      o_step.result.fault_s1_leaf   = fault_s1_leaf;
+      o_step.result.s1_perm_valid   = final_g;
+      o_step.result.xlate.s1_perm   = final_g ? next.s1_perm : '0;
+      o_step.result.xlate.is_global = fault_global;
     end else if (done) begin
       o_step.finish                   = 1'b1;
       o_step.result.gpa               = i_state.ctx.v ? {next.gpn, PAGE_ZERO} : '0;

@@ -198,13 +198,16 @@ package tb_walk_model_pkg;
       bit [63:0]    pte;
       bit           error;
       bit           global_path;
+      bit           global_above;  // pointers read above the current PTE
       bit [43:0]    gpn;
       g_out_t       g;
       int           level;
 
       // A fault names the level of the first-stage PTE where the walk
       // stopped, or of the G-stage one with a Bare first stage, and whether
-      // the G stage failed.
+      // the G stage failed. A first-stage PTE decides it when that PTE
+      // failed or when its leaf chose the final address that the G stage
+      // failed. It is global when a pointer above it, or that leaf, is.
       ctx    = ctx_normalize(ctx_in);
       seq    = snapshot;
       trace  = {};
@@ -244,6 +247,7 @@ package tb_walk_model_pkg;
       a           = {ctx.s1_root, 12'h000};
       i           = levels - 1;
       global_path = 1'b0;
+      global_above = 1'b0;
       forever begin
         bit [55:0] pte_gpa;
         pte_addr = a + 56'((vpn >> (9 * i)) & 38'h1ff) * 8;
@@ -256,12 +260,16 @@ package tb_walk_model_pkg;
             result.fault_level   = level_e'(i);
             result.implicit      = (g.fault == FAULT_GUEST_PAGE);
             result.gpa      = (g.fault == FAULT_GUEST_PAGE) ? pte_addr : 56'd0;
+            result.fault_s1_leaf = 1'b0;
+            result.xlate.is_global = global_above;
             return result;
           end
           pte_addr = g.pa;
         end
         pte = load(pte_addr, pte_gpa, 1'b0, 1'b0, i, error);
         result.fault_level = level_e'(i);
+        result.fault_s1_leaf = 1'b1;
+        result.xlate.is_global = global_above;
         if (error) begin
           result.fault = FAULT_ACCESS;
           return result;
@@ -282,12 +290,14 @@ package tb_walk_model_pkg;
           return result;
         end
         a = {pte_ppn(pte), 12'h000};
+        global_above = global_path;
       end
       if ((i > 0 && (pte_ppn(pte) & ((44'd1 << (9 * i)) - 1)) != 0) || !pte[6]) begin
         result.fault = FAULT_PAGE;
         return result;
       end
       result.fault_level = LEVEL_4K;
+      result.fault_s1_leaf = 1'b0;
       gpn = ((pte_ppn(pte) >> (9 * i)) << (9 * i)) | (44'(vpn) & ((44'd1 << (9 * i)) - 1));
       result.xlate.s1_perm = pte_perm(pte);
       result.xlate.is_global = global_path;
@@ -308,8 +318,10 @@ package tb_walk_model_pkg;
         result.fault         = fault_kind;
         result.fault_g_stage = 1'b1;
         result.fault_level   = level_e'(i);
+        result.fault_s1_leaf = 1'b1;
         result.s1_perm_valid = 1'b1;
         result.xlate.s1_perm = s1_perm;
+        result.xlate.is_global = global_path;
         result.gpa           = (fault_kind == FAULT_GUEST_PAGE) ? {gpn, 12'h000} : 56'd0;
         return result;
       end

@@ -12,6 +12,7 @@ module hs_fence_cover
     input  logic                i_global,
     input  logic                i_fault,
     input  level_e              i_fault_level,
+    input  logic                i_fault_s1_leaf = 1'b0,  // read only beside i_fault
     output logic                o_covered
 );
 
@@ -20,16 +21,20 @@ module hs_fence_cover
 
   level_e             compare_level;
   logic   [VPN_W-1:0] fence_vpn;
+  logic               region_hit;
   logic               addr_hit;
   logic               asid_hit;
   logic               vmid_hit;
 
-  // A fault is never global, whatever its stopping PTE says
+  // An address fence covers leaf PTEs only, so it reaches a fault only
+  // through the first-stage PTE that decided it. Other faults go with fences
+  // without address or with HFENCE.GVMA.
   assign compare_level = cover_level(i_v, i_level, i_guest_level, i_fault, i_fault_level);
-  assign fence_vpn     = i_fence.addr[VPN_MSB:VPN_LSB];
-  assign addr_hit      = ((fence_vpn ^ i_vpn) & level_vpn_mask(compare_level)) == '0;
-  assign asid_hit      = (!i_global || i_fault) && (i_fence.asid == i_asid);
-  assign vmid_hit      = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
+  assign fence_vpn = i_fence.addr[VPN_MSB:VPN_LSB];
+  assign region_hit = ((fence_vpn ^ i_vpn) & level_vpn_mask(compare_level)) == '0;
+  assign addr_hit = region_hit && (!i_fault || i_fault_s1_leaf);
+  assign asid_hit = !i_global && (i_fence.asid == i_asid);
+  assign vmid_hit = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
 
   // An unknown kind covers everything, which is always safe
   always_comb begin

@@ -22,6 +22,7 @@ module hs_l1_history
     input  logic   [EPOCH_W-1:0] i_fill_epoch,
     input  fault_e               i_fill_fault,
     input  level_e               i_fill_fault_level,
+    input  logic                 i_fill_fault_s1_leaf,
     input  level_e               i_fill_level,
     input  level_e               i_fill_guest_level,
     input  logic                 i_fill_global,
@@ -73,8 +74,9 @@ module hs_l1_history
   // COVERAGE PER MSHR
   // Every MSHR and history entry is compared at each size from registers, so
   // the fill's size and MSHR number only select among the results. A fault
-  // is selected at the size of its stopping PTE. The fault flag reaches the
-  // compares only beside the global flag, where it clears the global match.
+  // is selected at the size of its stopping PTE. The fault flags reach the
+  // compares only beside the global flag, at the last gate of the address
+  // and ASID matches.
   logic [MSHRS-1:0][HISTORY-1:0] safe;
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
@@ -88,17 +90,18 @@ module hs_l1_history
 
       for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
         hs_fence_cover u_cover (
-            .i_fence      (history_fence_r[slot]),
-            .i_vpn        (i_vpn[mshr]),
-            .i_v          (i_ctx[mshr].v),
-            .i_asid       (i_ctx[mshr].asid),
-            .i_vmid       (i_ctx[mshr].vmid),
-            .i_level      (level_e'(level)),
-            .i_guest_level(level_e'(level)),
-            .i_global     (i_fill_global),
-            .i_fault      (fill_fault),
-            .i_fault_level(level_e'(level)),
-            .o_covered    (level_covered[level])
+            .i_fence        (history_fence_r[slot]),
+            .i_vpn          (i_vpn[mshr]),
+            .i_v            (i_ctx[mshr].v),
+            .i_asid         (i_ctx[mshr].asid),
+            .i_vmid         (i_ctx[mshr].vmid),
+            .i_level        (level_e'(level)),
+            .i_guest_level  (level_e'(level)),
+            .i_global       (i_fill_global),
+            .i_fault        (fill_fault),
+            .i_fault_level  (level_e'(level)),
+            .i_fault_s1_leaf(i_fill_fault_s1_leaf),
+            .o_covered      (level_covered[level])
         );
       end
 

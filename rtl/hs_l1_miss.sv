@@ -207,22 +207,23 @@ module hs_l1_miss
   hs_l1_history #(
       .MSHRS(MSHRS)
   ) u_history (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_inv_valid       (i_broadcast_valid),
-      .i_inv             (i_broadcast),
-      .o_last_fence      (last_fence),
-      .i_vpn             (vpn_r),
-      .i_ctx             (ctx_r),
-      .i_fill_valid      (i_fill_valid),
-      .i_fill_mshr       (i_fill.mshr),
-      .i_fill_epoch      (i_fill.epoch),
-      .i_fill_fault      (i_fill.result.fault),
-      .i_fill_fault_level(i_fill.result.fault_level),
-      .i_fill_level      (i_fill.result.xlate.level),
-      .i_fill_guest_level(i_fill.result.xlate.guest_level),
-      .i_fill_global     (i_fill.result.xlate.is_global),
-      .o_keep            (keep)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_inv_valid         (i_broadcast_valid),
+      .i_inv               (i_broadcast),
+      .o_last_fence        (last_fence),
+      .i_vpn               (vpn_r),
+      .i_ctx               (ctx_r),
+      .i_fill_valid        (i_fill_valid),
+      .i_fill_mshr         (i_fill.mshr),
+      .i_fill_epoch        (i_fill.epoch),
+      .i_fill_fault        (i_fill.result.fault),
+      .i_fill_fault_level  (i_fill.result.fault_level),
+      .i_fill_fault_s1_leaf(i_fill.result.fault_s1_leaf),
+      .i_fill_level        (i_fill.result.xlate.level),
+      .i_fill_guest_level  (i_fill.result.xlate.guest_level),
+      .i_fill_global       (i_fill.result.xlate.is_global),
+      .o_keep              (keep)
   );
 
   always_comb begin
@@ -453,17 +454,18 @@ module hs_l1_miss
   // Held keys are normalized, so ASID and VMID are already zero where unused.
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_cover
     hs_fence_cover u_cover (
-        .i_fence      (last_fence),
-        .i_vpn        (vpn_r[mshr]),
-        .i_v          (ctx_r[mshr].v),
-        .i_asid       (ctx_r[mshr].asid),
-        .i_vmid       (ctx_r[mshr].vmid),
-        .i_level      (result_r[mshr].xlate.level),
-        .i_guest_level(result_r[mshr].xlate.guest_level),
-        .i_global     (result_r[mshr].xlate.is_global),
-        .i_fault      (result_r[mshr].fault != FAULT_NONE),
-        .i_fault_level(result_r[mshr].fault_level),
-        .o_covered    (held_covered[mshr])
+        .i_fence        (last_fence),
+        .i_vpn          (vpn_r[mshr]),
+        .i_v            (ctx_r[mshr].v),
+        .i_asid         (ctx_r[mshr].asid),
+        .i_vmid         (ctx_r[mshr].vmid),
+        .i_level        (result_r[mshr].xlate.level),
+        .i_guest_level  (result_r[mshr].xlate.guest_level),
+        .i_global       (result_r[mshr].xlate.is_global),
+        .i_fault        (result_r[mshr].fault != FAULT_NONE),
+        .i_fault_level  (result_r[mshr].fault_level),
+        .i_fault_s1_leaf(result_r[mshr].fault_s1_leaf),
+        .o_covered      (held_covered[mshr])
     );
   end
 

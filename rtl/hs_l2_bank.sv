@@ -230,6 +230,7 @@ module hs_l2_bank
     .i_fill_global      (i_fill.result.xlate.is_global),
     .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
     .i_fill_fault_level (i_fill.result.fault_level),
+    .i_fill_fault_s1_leaf(i_fill.result.fault_s1_leaf),
     .i_check_vpn        (s1_ans_r.tag.vpn),
     .i_check_v          (s1_ans_r.tag.v),
     .i_check_asid       (s1_ans_r.tag.asid),
@@ -239,6 +240,7 @@ module hs_l2_bank
     .i_check_global     (s1_ans_r.result.xlate.is_global),
     .i_check_fault      (s1_ans_r.result.fault != FAULT_NONE),
     .i_check_fault_level(s1_ans_r.result.fault_level),
+    .i_check_fault_s1_leaf(s1_ans_r.result.fault_s1_leaf),
     .o_fill_keep        (s1_history_keep),
     .o_fill_keep_stored (s1_stored_keep),
     .o_fill_covered     (s1_fill_covered)

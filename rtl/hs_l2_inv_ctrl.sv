@@ -56,6 +56,7 @@ module hs_l2_inv_ctrl
   input  logic                      i_fill_global,
   input  logic                      i_fill_fault,
   input  level_e                    i_fill_fault_level,
+  input  logic                      i_fill_fault_s1_leaf,
   input  logic   [       VPN_W-1:0] i_check_vpn,          // fill in the compare stage
   input  logic                      i_check_v,
   input  logic   [      ASID_W-1:0] i_check_asid,
@@ -65,6 +66,7 @@ module hs_l2_inv_ctrl
   input  logic                      i_check_global,
   input  logic                      i_check_fault,
   input  level_e                    i_check_fault_level,
+  input  logic                      i_check_fault_s1_leaf,
   output logic                      o_fill_keep,          // no broadcast since its epoch covers it
   output logic                      o_fill_keep_stored,   // same, without this cycle's broadcast
   output logic                      o_fill_covered        // covered by the cleanup fence
@@ -309,17 +311,18 @@ module hs_l2_inv_ctrl
     end
 
     hs_fence_cover u_fence_match (
-      .i_fence      (slot_fence),
-      .i_vpn        (i_fill_vpn),
-      .i_v          (i_fill_v),
-      .i_asid       (i_fill_asid),
-      .i_vmid       (i_fill_vmid),
-      .i_level      (i_fill_level),
-      .i_guest_level(i_fill_guest_level),
-      .i_global     (i_fill_global),
-      .i_fault      (i_fill_fault),
-      .i_fault_level(i_fill_fault_level),
-      .o_covered    (history_covered[slot])
+      .i_fence        (slot_fence),
+      .i_vpn          (i_fill_vpn),
+      .i_v            (i_fill_v),
+      .i_asid         (i_fill_asid),
+      .i_vmid         (i_fill_vmid),
+      .i_level        (i_fill_level),
+      .i_guest_level  (i_fill_guest_level),
+      .i_global       (i_fill_global),
+      .i_fault        (i_fill_fault),
+      .i_fault_level  (i_fill_fault_level),
+      .i_fault_s1_leaf(i_fill_fault_s1_leaf),
+      .o_covered      (history_covered[slot])
     );
   end
 
@@ -361,17 +364,18 @@ module hs_l2_inv_ctrl
   end
 
   hs_fence_cover u_check_match (
-    .i_fence      (i_inv.fence),
-    .i_vpn        (i_check_vpn),
-    .i_v          (i_check_v),
-    .i_asid       (i_check_asid),
-    .i_vmid       (i_check_vmid),
-    .i_level      (i_check_level),
-    .i_guest_level(i_check_guest_level),
-    .i_global     (i_check_global),
-    .i_fault      (i_check_fault),
-    .i_fault_level(i_check_fault_level),
-    .o_covered    (check_covered)
+    .i_fence        (i_inv.fence),
+    .i_vpn          (i_check_vpn),
+    .i_v            (i_check_v),
+    .i_asid         (i_check_asid),
+    .i_vmid         (i_check_vmid),
+    .i_level        (i_check_level),
+    .i_guest_level  (i_check_guest_level),
+    .i_global       (i_check_global),
+    .i_fault        (i_check_fault),
+    .i_fault_level  (i_check_fault_level),
+    .i_fault_s1_leaf(i_check_fault_s1_leaf),
+    .o_covered      (check_covered)
   );
 
   assign o_fill_keep_stored = fill_young_r && (fill_fresh_r || (history_complete_r

@@ -32,15 +32,17 @@ module hs_tracker_snoop
   level_e [ENTRIES-1:0] fault_level_r;
   logic   [ENTRIES-1:0] global_r;
   logic   [ENTRIES-1:0] fault_r;
+  logic   [ENTRIES-1:0] fault_s1_leaf_r;
 
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (i_walk_done[entry]) begin
-        level_r[entry]       <= i_done.result.xlate.level;
-        guest_level_r[entry] <= i_done.result.xlate.guest_level;
-        fault_level_r[entry] <= i_done.result.fault_level;
-        global_r[entry]      <= i_done.result.xlate.is_global;
-        fault_r[entry]       <= i_done.result.fault != FAULT_NONE;
+        level_r[entry]         <= i_done.result.xlate.level;
+        guest_level_r[entry]   <= i_done.result.xlate.guest_level;
+        fault_level_r[entry]   <= i_done.result.fault_level;
+        global_r[entry]        <= i_done.result.xlate.is_global;
+        fault_r[entry]         <= i_done.result.fault != FAULT_NONE;
+        fault_s1_leaf_r[entry] <= i_done.result.fault_s1_leaf;
       end
     end
   end
@@ -77,17 +79,18 @@ module hs_tracker_snoop
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_compare
     hs_fence_cover u_fence_match (
-        .i_fence      (inv_r.fence),
-        .i_vpn        (i_tag[entry].vpn),
-        .i_v          (i_tag[entry].v),
-        .i_asid       (i_tag[entry].asid),
-        .i_vmid       (i_tag[entry].vmid),
-        .i_level      (level_r[entry]),
-        .i_guest_level(guest_level_r[entry]),
-        .i_global     (global_r[entry]),
-        .i_fault      (fault_r[entry]),
-        .i_fault_level(fault_level_r[entry]),
-        .o_covered    (covered[entry])
+        .i_fence        (inv_r.fence),
+        .i_vpn          (i_tag[entry].vpn),
+        .i_v            (i_tag[entry].v),
+        .i_asid         (i_tag[entry].asid),
+        .i_vmid         (i_tag[entry].vmid),
+        .i_level        (level_r[entry]),
+        .i_guest_level  (guest_level_r[entry]),
+        .i_global       (global_r[entry]),
+        .i_fault        (fault_r[entry]),
+        .i_fault_level  (fault_level_r[entry]),
+        .i_fault_s1_leaf(fault_s1_leaf_r[entry]),
+        .o_covered      (covered[entry])
     );
   end
 

@@ -25,11 +25,13 @@ module hs_walk_snoop
   // REACHED PTE
   // Until its first-stage leaf is known the walk is compared as a fault at
   // the level it has reached, and afterwards as a translation of its leaf.
+  // Only a first-stage read before the leaf can return the PTE that decides
+  // a fault. The G-stage reads ahead of it are fenced by HFENCE.GVMA alone.
   logic holds_leaf;
-  logic reads;
+  logic s1_read;
 
   assign holds_leaf = i_s1_leaf && (i_phase != PHASE_START);
-  assign reads      = (i_phase == PHASE_S1) || (i_phase == PHASE_G);
+  assign s1_read    = (i_phase == PHASE_S1);
 
   // COVERAGE
   // Only the VPN bits of the walk's mode are compared, so a fence address
@@ -47,17 +49,18 @@ module hs_walk_snoop
   end
 
   hs_fence_cover u_cover (
-      .i_fence      (fence_in_mode),
-      .i_vpn        (i_vpn & mode_mask),
-      .i_v          (i_v),
-      .i_asid       (i_asid),
-      .i_vmid       (i_vmid),
-      .i_level      (i_s1_leaf_level),
-      .i_guest_level(i_s1_leaf_level),
-      .i_global     (i_is_global),
-      .i_fault      (!holds_leaf),
-      .i_fault_level(i_s1_level),
-      .o_covered    (covered)
+      .i_fence        (fence_in_mode),
+      .i_vpn          (i_vpn & mode_mask),
+      .i_v            (i_v),
+      .i_asid         (i_asid),
+      .i_vmid         (i_vmid),
+      .i_level        (i_s1_leaf_level),
+      .i_guest_level  (i_s1_leaf_level),
+      .i_global       (i_is_global),
+      .i_fault        (!holds_leaf),
+      .i_fault_level  (i_s1_level),
+      .i_fault_s1_leaf(s1_read),
+      .o_covered      (covered)
   );
 
   // DECISION
@@ -75,9 +78,9 @@ module hs_walk_snoop
   // covers no global translation, and a global pointer makes the whole walk
   // global. Before the leaf is read the walk cannot tell, so such a fence
   // without an address is only marked and the step that settles the walk
-  // restarts it unless the leaf is global. An address fence over a read in
-  // flight is marked too, and the step restarts the walk only when it stops
-  // there, because an address fence covers leaf PTEs only.
+  // restarts it unless the leaf is global. An address fence over a
+  // first-stage read in flight is marked too, and the step restarts the walk
+  // only when it stops there, because an address fence covers leaf PTEs only.
   always_comb begin
     o_overtake   = 1'b0;
     o_pend_any   = 1'b0;
@@ -90,7 +93,7 @@ module hs_walk_snoop
     end else if (active && s1_paged && !i_fence.has_addr) begin
       o_overtake   = covered && !i_fence.has_asid;
       o_pend_space = covered && i_fence.has_asid && !i_is_global;
-    end else if (active && s1_paged && reads) begin
+    end else if (active && s1_paged && s1_read) begin
       o_pend_any  = covered && !i_fence.has_asid;
       o_pend_asid = covered && i_fence.has_asid;
     end

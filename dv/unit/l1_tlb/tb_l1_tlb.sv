@@ -82,6 +82,7 @@ module tb_l1_tlb
   typedef struct packed {
     fault_e           fault;
     level_e           fault_level;  // level of the PTE where the walk stopped
+    logic             fault_s1_leaf;  // a first-stage PTE decides the fault
     logic             implicit;
     logic             s1_perm_valid;
     logic [GPA_W-1:0] pte_gpa;
@@ -116,6 +117,8 @@ module tb_l1_tlb
   region_c regions[$];
   int      context_regions[NUM_CTX][$];
   int      force_fault_level;  // stopping level of an unmapped page's fault, -1 random
+  int      force_fault_s1_leaf;  // the same for its first-stage owner bit, -1 by the mode
+  int      force_fault_global;   // the same for its global bit, -1 clear
 
   function automatic logic [VPN_W-1:0] size_mask(level_e level);
     logic [VPN_W-1:0] mask;
@@ -248,6 +251,15 @@ module tb_l1_tlb
       // anywhere in the region changes all of it.
       content.fault_level = random_level_between(region.guest_level,
                                                  top_level(region.vs_bare ? region.g_mode : region.s1_mode));
+      // a first-stage PTE decides every first-stage fault and a fault of the
+      // final address, but no G-stage fault of a table read or Bare VS stage
+      if (region.vs_bare || content.implicit) begin
+        content.fault_s1_leaf = 1'b0;
+      end else if (!region.v || content.fault == FAULT_PAGE || content.s1_perm_valid) begin
+        content.fault_s1_leaf = 1'b1;
+      end else begin
+        content.fault_s1_leaf = chance(50);
+      end
     end
     return content;
   endfunction
@@ -475,6 +487,9 @@ module tb_l1_tlb
     if (index < 0) begin
       result.fault         = (ctx.s1_mode == MODE_BARE) ? FAULT_GUEST_PAGE : FAULT_PAGE;
       result.fault_g_stage = ctx.s1_mode == MODE_BARE;
+      result.fault_s1_leaf = (force_fault_s1_leaf >= 0) ? 1'(force_fault_s1_leaf) :
+                             ctx.s1_mode != MODE_BARE;
+      result.xlate.is_global = (force_fault_global >= 0) ? 1'(force_fault_global) : 1'b0;
       result.fault_level   = (force_fault_level >= 0) ? level_e'(force_fault_level) :
                              random_level_between(LEVEL_4K, top_level((ctx.s1_mode == MODE_BARE) ?
                                                                       ctx.g_mode : ctx.s1_mode));
@@ -492,6 +507,8 @@ module tb_l1_tlb
     if (content.fault != FAULT_NONE) begin
       result.fault_level   = content.fault_level;
       result.fault_g_stage = content.fault == FAULT_GUEST_PAGE;
+      result.fault_s1_leaf = content.fault_s1_leaf;
+      result.xlate.is_global = region.is_global;
       result.gpa = content.implicit ? content.pte_gpa : {gpa_page, 12'h000};
       result.xlate.s1_perm = content.s1_perm;
       return result;
@@ -594,6 +611,7 @@ module tb_l1_tlb
     logic             is_global;
     logic             fault;
     level_e           fault_level;  // size of the region that a fault stands for
+    logic             fault_s1_leaf;  // address fences reach the fault
     bit               covered;      // by a broadcast not yet acknowledged
   } held_t;
 
@@ -619,7 +637,9 @@ module tb_l1_tlb
       if (!fence.has_vmid || fence.vmid != entry.tag.vmid || (entry.tag.vs_bare && !removing)) return 0;
     end
     if (fence.has_asid && (entry.is_global || fence.asid != entry.tag.asid)) return 0;
-    // an address fence covers a translation by its guest leaf, a fault by the region of its stopping PTE
+    // an address fence covers a translation by its guest leaf, a fault by the
+    // region of its stopping PTE when a first-stage PTE decides it
+    if (fence.has_addr && entry.fault && !entry.fault_s1_leaf) return 0;
     if (fence.has_addr &&
         ((vpn_of(fence.addr) ^ entry.vpn) & size_mask(entry.fault ? entry.fault_level : entry.guest_level))
         != '0) begin
@@ -649,8 +669,9 @@ module tb_l1_tlb
     entry.fault       = arrived.result.fault != FAULT_NONE;
     entry.level       = entry.fault ? LEVEL_4K : arrived.result.xlate.level;
     entry.guest_level = entry.fault ? LEVEL_4K : arrived.result.xlate.guest_level;
-    entry.is_global   = !entry.fault && arrived.result.xlate.is_global;
+    entry.is_global   = arrived.result.xlate.is_global;
     entry.fault_level = arrived.result.fault_level;
+    entry.fault_s1_leaf = entry.fault && arrived.result.fault_s1_leaf;
     entry.vpn         = fill_miss.vpn & size_mask(entry.level);
     entry.tag         = ctx_tag(fill_miss.ctx, '0);
     entry.covered     = 0;
@@ -663,7 +684,9 @@ module tb_l1_tlb
       for (int index = 0; index < held[region].size(); index++) begin
         if (!held[region][index].covered && held[region][index].version == entry.version &&
             held[region][index].vpn == entry.vpn && held[region][index].level == entry.level &&
-            held[region][index].tag == entry.tag && held[region][index].fault_level == entry.fault_level) begin
+            held[region][index].tag == entry.tag && held[region][index].fault_level == entry.fault_level &&
+            held[region][index].fault_s1_leaf == entry.fault_s1_leaf &&
+            held[region][index].is_global == entry.is_global) begin
           return;
         end
       end
@@ -1828,12 +1851,14 @@ module tb_l1_tlb
   // answer is dropped after an address fence inside that region or a fence of
   // its address space without address, and kept after an address fence of a
   // page outside the region. The expected outcome is the content model's.
-  function automatic held_t fault_entry(lookup_req_t request, level_e level);
+  function automatic held_t fault_entry(lookup_req_t request, level_e level, bit s1_leaf, bit is_global);
     held_t entry;
     entry             = '{default: '0};
     entry.version     = 0;
     entry.fault       = 1'b1;
     entry.fault_level = level;
+    entry.fault_s1_leaf = s1_leaf;
+    entry.is_global   = is_global;
     entry.vpn         = vpn_of(request.vaddr);
     entry.tag         = ctx_tag(ctx_normalize(request.ctx), '0);
     return entry;
@@ -1863,15 +1888,19 @@ module tb_l1_tlb
 
   int unsigned fault_region_cases;
 
-  task automatic fault_region_case(string label, lookup_req_t request, level_e level, fence_t fence,
-                                   bit intended_keep);
+  task automatic fault_region_case(string label, lookup_req_t request, level_e level, bit s1_leaf,
+                                   bit is_global, fence_t fence, bit intended_keep);
     bit expect_keep;
-    expect_keep = !held_covered(fence, fault_entry(request, level), 0);
+    expect_keep = !held_covered(fence, fault_entry(request, level, s1_leaf, is_global), 0);
     check(expect_keep == intended_keep,
           $sformatf("fault region case %s: the model %s the answer", label, expect_keep ? "keeps" : "drops"));
-    force_fault_level = int'(level);
+    force_fault_level   = int'(level);
+    force_fault_s1_leaf = int'(s1_leaf);
+    force_fault_global  = int'(is_global);
     history_case(label, request, '{fence}, expect_keep);
-    force_fault_level = -1;
+    force_fault_level   = -1;
+    force_fault_s1_leaf = -1;
+    force_fault_global  = -1;
     fault_region_cases++;
   endtask
 
@@ -1893,11 +1922,22 @@ module tb_l1_tlb
           continue;
         end
         label = $sformatf("V=%0d fault at level %0d", virtualized, level);
-        fault_region_case({label, ", address inside its region"}, fault, level_e'(level),
+        fault_region_case({label, ", address inside its region"}, fault, level_e'(level), 1, 0,
                           fault_fence(fault, 1, region_address(fault, level_e'(level), 1)), 0);
-        fault_region_case({label, ", address outside its region"}, fault, level_e'(level),
+        fault_region_case({label, ", address outside its region"}, fault, level_e'(level), 1, 0,
                           fault_fence(fault, 1, region_address(fault, level_e'(level), 0)), 1);
-        fault_region_case({label, ", own ASID"}, fault, level_e'(level), fault_fence(fault, 0, 0), 0);
+        fault_region_case({label, ", own ASID"}, fault, level_e'(level), 1, 0, fault_fence(fault, 0, 0), 0);
+        // no first-stage PTE decides it, so no address fence reaches it
+        fault_region_case({label, ", no first-stage owner, address inside its region"}, fault, level_e'(level), 0,
+                          0, fault_fence(fault, 1, region_address(fault, level_e'(level), 1)), 1);
+        fault_region_case({label, ", no first-stage owner, own ASID"}, fault, level_e'(level), 0, 0,
+                          fault_fence(fault, 0, 0), 0);
+        // a global leaf, or a global pointer above, keeps it from ASID fences
+        fault_region_case({label, ", global, own ASID"}, fault, level_e'(level), 1, 1,
+                          fault_fence(fault, 0, 0), 1);
+        fault_region_case({label, ", global, address inside its region and own ASID"}, fault,
+                          level_e'(level), 1, 1,
+                          fault_fence(fault, 1, region_address(fault, level_e'(level), 1)), 1);
       end
     end
     random_stale = stale_before;
@@ -1927,7 +1967,7 @@ module tb_l1_tlb
         continue;
       end
       fence = fault_fence(fault, 1, region_address(fault, level, in_region));
-      check(held_covered(fence, fault_entry(fault, level), 1) == in_region,
+      check(held_covered(fence, fault_entry(fault, level, 1, 0), 1) == in_region,
             $sformatf("fault drain round %0d: the model disagrees with the case", round));
       wait_idle(3000);
       flush_all();
@@ -1973,6 +2013,8 @@ module tb_l1_tlb
     force_stale       = 0;
     force_snapshot    = 0;
     force_fault_level = -1;
+    force_fault_s1_leaf = -1;
+    force_fault_global = -1;
     exact_latency     = 0;
     random_stale      = 0;
     inv_pending       = 0;

@@ -82,8 +82,9 @@ module tb_l2_bank_env
   // acknowledge. A fill is checked in the cycle after it is taken. One of
   // the current epoch is kept. An older one is kept only when every broadcast
   // after its epoch is among the last HISTORY before this cycle, or is this
-  // cycle's own, and none of them covers it. A fault is never global, and an
-  // address fence covers it only inside the region of its stopping PTE.
+  // cycle's own, and none of them covers it. A fault follows the global rule
+  // of a translation. An address fence covers it only when a first-stage PTE
+  // decides it, and only inside the region of its stopping PTE.
   typedef struct {
     bit         valid;
     entry_tag_t tag;
@@ -262,10 +263,13 @@ module tb_l2_bank_env
     if (ans.result.fault == FAULT_NONE) begin
       return model_covers(fence, ans.tag, ans.result.xlate, 1'b0);
     end
+    if (fence.has_addr && !ans.result.fault_s1_leaf
+        && (fence.kind == FENCE_SFENCE_VMA || fence.kind == FENCE_HFENCE_VVMA)) begin
+      return 1'b0;
+    end
     fault_xlate             = ans.result.xlate;
     fault_xlate.level       = ans.result.fault_level;
     fault_xlate.guest_level = ans.result.fault_level;
-    fault_xlate.is_global   = 1'b0;
     return model_covers(fence, ans.tag, fault_xlate, 1'b0);
   endfunction
 
@@ -549,6 +553,7 @@ module tb_l2_bank_env
     ans.result.fault           = ($urandom_range(9) == 0) ? fault_e'($urandom_range(3, 1)) : FAULT_NONE;
     ans.result.fault_level     = (ans.result.fault == FAULT_NONE) ? LEVEL_4K : level_e'($urandom_range(3));
     ans.result.fault_g_stage   = (ans.result.fault == FAULT_GUEST_PAGE) && $urandom_range(1);
+    ans.result.fault_s1_leaf   = (ans.result.fault != FAULT_NONE) && $urandom_range(1);
     // Mostly current, then one to five epochs old, then anything.
     pick = $urandom_range(15);
     distance  = (pick < 8) ? 0 : (pick < 15) ? pick % 5 + 1 : -1;

@@ -79,17 +79,19 @@ module tb_l2_bank_fault
   endfunction
 
   // REFERENCE RULE
-  // An address fence covers a fault only when its address falls in the
-  // region that the stopping PTE maps. A fence without address covers it by
-  // V, ASID and VMID, and HFENCE.GVMA by VMID alone.
-  function automatic bit fault_covered(fence_t fence, entry_tag_t tag, level_e level);
+  // An address fence covers a fault only when a first-stage PTE decides it
+  // and its address falls in the region that the stopping PTE maps. A fence
+  // without address covers it by V, ASID and VMID, where a fence naming an
+  // ASID misses a global fault, and HFENCE.GVMA covers it by VMID alone.
+  function automatic bit fault_covered(fence_t fence, entry_tag_t tag, level_e level, bit s1_leaf,
+                                       bit is_global);
     bit address_hit;
     bit asid_hit;
     bit vmid_hit;
     address_hit = !fence.has_addr
-        || ((fence.addr[PAGE_OFFSET_W+:VPN_W] >> (LEVEL_VPN_W * int'(level)))
-            == (tag.vpn >> (LEVEL_VPN_W * int'(level))));
-    asid_hit    = !fence.has_asid || (fence.asid == tag.asid);
+        || (s1_leaf && ((fence.addr[PAGE_OFFSET_W+:VPN_W] >> (LEVEL_VPN_W * int'(level)))
+                        == (tag.vpn >> (LEVEL_VPN_W * int'(level)))));
+    asid_hit    = !fence.has_asid || (!is_global && (fence.asid == tag.asid));
     vmid_hit    = !fence.has_vmid || (fence.vmid == tag.vmid);
     case (fence.kind)
       FENCE_SFENCE_VMA:  return !tag.v && asid_hit && address_hit;
@@ -106,6 +108,19 @@ module tb_l2_bank_fault
   localparam int HELD     = 0;  // broadcast acknowledged before the fill
   localparam int AT_INPUT = 1;  // broadcast in the fill's input cycle
   localparam int AT_CHECK = 2;  // broadcast in the fill's check cycle
+
+  localparam int OWNER_S1     = 0;  // decided by a first-stage PTE
+  localparam int OWNER_G      = 1;  // decided by no first-stage PTE
+  localparam int OWNER_GLOBAL = 2;  // decided by a global first-stage leaf
+
+  // Whether a case is meant to keep its fill, written out apart from the rule
+  function automatic bit intended_keep(int owner, int variant);
+    case (owner)
+      OWNER_S1: return variant == FENCE_OUTSIDE;
+      OWNER_G:  return variant != FENCE_ASID;
+      default:  return 1'b1;
+    endcase
+  endfunction
 
   function automatic entry_tag_t fault_tag(bit v);
     entry_tag_t tag;
@@ -139,8 +154,8 @@ module tb_l2_bank_fault
     return fence;
   endfunction
 
-  function automatic walk_ans_t fault_fill(entry_tag_t tag, level_e level, logic [EPOCH_W-1:0] fill_epoch,
-                                           int age);
+  function automatic walk_ans_t fault_fill(entry_tag_t tag, level_e level, int owner,
+                                           logic [EPOCH_W-1:0] fill_epoch, int age);
     walk_ans_t ans;
     ans                      = '0;
     ans.entry                = TRACKER_W'($urandom());
@@ -149,9 +164,11 @@ module tb_l2_bank_fault
     ans.tag                  = tag;
     ans.waiters.valid        = MAX_PORTS'($urandom()) | MAX_PORTS'(1);
     ans.waiters.mshr         = $urandom();
-    ans.result.fault         = tag.v ? FAULT_GUEST_PAGE : FAULT_PAGE;
-    ans.result.fault_g_stage = tag.v;
+    ans.result.fault         = (tag.v || owner == OWNER_G) ? FAULT_GUEST_PAGE : FAULT_PAGE;
+    ans.result.fault_g_stage = tag.v || owner == OWNER_G;
     ans.result.fault_level   = level;
+    ans.result.fault_s1_leaf = owner != OWNER_G;
+    ans.result.xlate.is_global = owner == OWNER_GLOBAL;
     ans.result.gpa           = {$urandom(), $urandom()};
     ans.result.xlate.s1_perm = perm_t'($urandom());
     return ans;
@@ -187,7 +204,7 @@ module tb_l2_bank_fault
 
   // One fault fill, one broadcast at the given time, and the answer and
   // report of the fill two cycles after it.
-  task automatic fault_case(bit v, level_e level, int variant, int timing);
+  task automatic fault_case(bit v, level_e level, int owner, int variant, int timing);
     entry_tag_t tag;
     fence_t     fence;
     walk_ans_t  ans;
@@ -195,14 +212,17 @@ module tb_l2_bank_fault
     string      label;
     tag         = fault_tag(v);
     fence       = fault_fence(tag, level, variant);
-    expect_keep = !fault_covered(fence, tag, level);
-    label       = $sformatf("V=%0d level %0d %s fence %s", v, level,
+    expect_keep = !fault_covered(fence, tag, level, owner != OWNER_G, owner == OWNER_GLOBAL);
+    label       = $sformatf("V=%0d level %0d %s, %s fence %s", v, level,
+                            (owner == OWNER_S1) ? "first-stage owner" :
+                            (owner == OWNER_G) ? "no first-stage owner" : "global first-stage owner",
                             (variant == FENCE_INSIDE) ? "inside" : (variant == FENCE_OUTSIDE) ? "outside" : "ASID",
                             (timing == HELD) ? "held" : (timing == AT_INPUT) ? "at the input" : "at the check");
-    check(expect_keep == (variant == FENCE_OUTSIDE), $sformatf("%s: the rule disagrees with the case", label));
+    check(expect_keep == intended_keep(owner, variant),
+          $sformatf("%s: the rule disagrees with the case", label));
 
     if (timing == HELD) begin
-      ans = fault_fill(tag, level, epoch, 1);
+      ans = fault_fill(tag, level, owner, epoch, 1);
       inv_valid = 1'b1;
       inv.fence = fence;
       epoch     = epoch + 1'b1;
@@ -215,7 +235,7 @@ module tb_l2_bank_fault
       fill_valid = 1'b1;
       fill       = ans;
     end else begin
-      ans = fault_fill(tag, level, epoch, 0);
+      ans = fault_fill(tag, level, owner, epoch, 0);
       wait_slot();
       next_cycle();
       fill_valid = 1'b1;
@@ -280,14 +300,16 @@ module tb_l2_bank_fault
     for (int timing = HELD; timing <= AT_CHECK; timing++) begin
       for (int v = 0; v < 2; v++) begin
         for (int level = 0; level < 4; level++) begin
-          for (int variant = FENCE_INSIDE; variant <= FENCE_ASID; variant++) begin
-            fault_case(1'(v), level_e'(level), variant, timing);
+          for (int owner = OWNER_S1; owner <= OWNER_GLOBAL; owner++) begin
+            for (int variant = FENCE_INSIDE; variant <= FENCE_ASID; variant++) begin
+              fault_case(1'(v), level_e'(level), owner, variant, timing);
+            end
           end
         end
       end
     end
 
-    check(cases == 72 && kept == 24, "fault cases not all run");
+    check(cases == 216 && kept == 144, "fault cases not all run");
     $display("%s: %0d fault fills, %0d kept, %0d dropped", NAME, cases, kept, dropped);
     o_passed = passed;
     o_failed = failed;

@@ -667,8 +667,8 @@ module tb_walker_pool
 
   // MONITOR
   function automatic string show(walk_result_t r);
-    return $sformatf("fault %0d at %0d%s implicit %0d s1pv %0d gpa %h level %0d guest %0d global %0d ppn %h s1 %b g %b",
-                     r.fault, r.fault_level, r.fault_g_stage ? " G" : "", r.implicit,
+    return $sformatf("fault %0d at %0d%s%s implicit %0d s1pv %0d gpa %h level %0d guest %0d global %0d ppn %h s1 %b g %b",
+                     r.fault, r.fault_level, r.fault_g_stage ? " G" : "", r.fault_s1_leaf ? " S1" : "", r.implicit,
                      r.s1_perm_valid, r.gpa, r.xlate.level,
                      r.xlate.guest_level, r.xlate.is_global, r.xlate.ppn, r.xlate.s1_perm,
                      r.xlate.g_perm);
@@ -1576,6 +1576,7 @@ module tb_walker_pool
   // which the case knows from where it changed the tables.
   int position_cases;
   int position_checks;
+  int global_final_checks;  // final G-stage faults under a global first-stage leaf
   int restarts;
 
   // Where a walk stops when its n-th load fails. G-stage tables are shared
@@ -1631,8 +1632,13 @@ module tb_walker_pool
   task automatic check_position(target_t target, fault_e fault, int level, bit g_stage,
                                 string what);
     walk_result_t result;
+    walk_result_t expected;
     int           reads;
+    expected = model.walk(contexts[target.ctx_index], target.vpn, NOW);
     walk_one(target, result, reads);
+    check(result == expected,
+          $sformatf("position: context %0d vpn %h, %s: answer differs from the model (%s)",
+                    target.ctx_index, target.vpn, what, show(result)));
     check(result.fault == fault && result.fault_level == level_e'(level)
           && result.fault_g_stage == g_stage,
           $sformatf("position: context %0d vpn %h, %s: got fault %0d at %0d stage G %0d, expected %0d at %0d stage G %0d",
@@ -1686,8 +1692,10 @@ module tb_walker_pool
       levels = (stage == 0) ? s1_levels(ctx) : g_levels(ctx);
       for (int leaf_level = 0; leaf_level < levels; leaf_level++) begin
         load_t     leaf;
+        load_t     s1_leaf;
         bit [63:0] pte;
         int        s1_leaf_level;
+        bit        global_leaf;
         if (!fresh_target(c, (stage == 0) ? leaf_level : 0, (stage == 1) ? leaf_level : 0,
                           target)) begin
           check(1'b0, $sformatf("position: context %0d found no page for a level %0d leaf", c,
@@ -1696,7 +1704,10 @@ module tb_walker_pool
         end
         void'(model.walk(ctx, target.vpn, NOW));
         foreach (model.trace[n]) begin
-          if (!model.trace[n].g_stage) s1_leaf_level = model.trace[n].level;
+          if (!model.trace[n].g_stage) begin
+            s1_leaf_level = model.trace[n].level;
+            s1_leaf       = model.trace[n];
+          end
           if ((stage == 0) ? !model.trace[n].g_stage : model.trace[n].final_gpa) begin
             leaf = model.trace[n];
           end
@@ -1705,11 +1716,26 @@ module tb_walker_pool
         if (stage == 1) pte[4] = 1'b0;
         else if (leaf.level > 0) pte[10] = 1'b1;
         else pte[6] = 1'b0;
-        change_and_fence({leaf.pa}, {pte}, flush_fence(ctx));
+        // half of the final G-stage faults sit under a global first-stage leaf
+        global_leaf = (stage == 1) && (ctx.s1_mode != MODE_BARE) && leaf_level[0];
+        if (global_leaf) begin
+          change_and_fence({leaf.pa, s1_leaf.pa}, {pte, s1_leaf.pte | 64'h20}, flush_fence(ctx));
+        end else begin
+          change_and_fence({leaf.pa}, {pte}, flush_fence(ctx));
+        end
         check_position(target, (stage == 1) ? FAULT_GUEST_PAGE : FAULT_PAGE,
                        (stage == 1 && ctx.s1_mode != MODE_BARE) ? s1_leaf_level : leaf.level,
-                       1'(stage), $sformatf("stage %0d leaf at level %0d", stage, leaf.level));
-        change_and_fence({leaf.pa}, {leaf.pte}, flush_fence(ctx));
+                       1'(stage), $sformatf("stage %0d leaf at level %0d%s", stage, leaf.level,
+                                            global_leaf ? ", global first-stage leaf" : ""));
+        check(!global_leaf || (last_result.xlate.is_global && last_result.fault_s1_leaf),
+              $sformatf("position: context %0d final G-stage fault under a global leaf is not global",
+                        c));
+        if (global_leaf) begin
+          change_and_fence({leaf.pa, s1_leaf.pa}, {leaf.pte, s1_leaf.pte}, flush_fence(ctx));
+        end else begin
+          change_and_fence({leaf.pa}, {leaf.pte}, flush_fence(ctx));
+        end
+        if (global_leaf) global_final_checks++;
       end
     end
     position_cases++;
@@ -1718,10 +1744,11 @@ module tb_walker_pool
   // RESTART BY REGION
   // A walk waits for its level-2 PTE, which is invalid, or for the G-stage
   // leaf of that PTE's table page, which is invalid, when an address fence
-  // lands. A fence inside the 1 GiB region of the level-2 PTE restarts the
-  // walk, and in the first-stage case the PTE becomes a 1 GiB leaf with it.
-  // A fence outside that region, in the same 512 GiB region, does not, and
-  // the walk faults at level 2.
+  // lands. A fence inside the 1 GiB region of the invalid level-2 PTE
+  // restarts the walk, and the PTE becomes a 1 GiB leaf with it. A fence
+  // outside that region, in the same 512 GiB region, does not, and the walk
+  // faults at level 2. No address fence restarts the walk over the G-stage
+  // read, because no first-stage PTE decides that fault.
   localparam int REGION_LATENCY = 40;
 
   int region_cases;
@@ -1807,7 +1834,7 @@ module tb_walker_pool
     actions.push_back(action);
     wait_drain();
     result = last_result;
-    check(restarts - start_restarts == (in_region ? 1 : 0),
+    check(restarts - start_restarts == ((in_region && !g_read) ? 1 : 0),
           $sformatf("region: context %0d, fence %s the region of the level-2 PTE restarted the walk %0d times",
                     c, in_region ? "inside" : "outside", restarts - start_restarts));
     if (in_region && !g_read) begin
@@ -1815,9 +1842,10 @@ module tb_walker_pool
             "region: walk restarted for a new 1 GiB leaf did not translate by it");
     end else begin
       check(result.fault == (g_read ? FAULT_GUEST_PAGE : FAULT_PAGE)
-            && result.fault_level == LEVEL_1G && result.fault_g_stage == g_read,
+            && result.fault_level == LEVEL_1G && result.fault_g_stage == g_read
+            && result.fault_s1_leaf == !g_read,
             $sformatf("region: context %0d walk under the fence does not fault at level 2", c));
-      check((ar_count - start_reads > cold_reads) == in_region,
+      check((ar_count - start_reads > cold_reads) == (in_region && !g_read),
             $sformatf("region: context %0d read %0d PTEs under the fence, %0d cold", c,
                       ar_count - start_reads, cold_reads));
     end
@@ -2037,8 +2065,9 @@ module tb_walker_pool
     end
     for (int in_region = 0; in_region < 2; in_region++) region_case(1'b1, 1'b1, 1'(in_region));
     check(region_cases == 6, "restart by region cases missing");
-    $display("walker_pool: %0d fault positions checked, restart by region cases done at cycle %0d",
-             position_checks, cycle);
+    check(global_final_checks > 0, "no final G-stage fault under a global first-stage leaf");
+    $display("walker_pool: %0d fault positions checked, %0d under a global first-stage leaf, restart by region cases done at cycle %0d",
+             position_checks, global_final_checks, cycle);
 
     // WALK CACHES UNDER DENSE UNRELATED BROADCASTS
     dense_case(1'b0);

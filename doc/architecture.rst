@@ -362,7 +362,7 @@ finish, and fences that land before the fill would drop it under a plain
 epoch compare. So each bank keeps its last four broadcasts and keeps an older
 fill when it can see every broadcast since the fill's epoch and none of them
 covers the fill. A kept fill is written and answered with the bank's current
-epoch. A fault counts as covered by every fence of its context. Otherwise the
+epoch. A fault answer is judged by the fault rule below. Otherwise the
 bank drops the fill and the tracker walks again. Without the history, two
 cores fencing unrelated pages back to back kept a cold walk from ever being
 answered (top-level test ``walk_fence_loop``).
@@ -375,19 +375,16 @@ bank's epoch and walk answers the walker pool's, and a receiver that has
 moved on drops them. A walk in flight is snooped by every broadcast, with the
 same coverage compare (``hs_fence_cover``) that the L1s, banks and tracker
 apply to its answer. Until the walk knows its first-stage leaf it is compared
-as a fault at the level of the first-stage PTE it has reached, whether that
-PTE is being read or its address is being translated in the G stage, because
-the PTE can still turn out to be a leaf of that size. A walk that holds its
+as a fault at the level of the first-stage PTE it has reached, because the
+PTE can still turn out to be a leaf of that size. A walk that holds its
 leaf compares as a translation at the guest leaf size. An address fence
 covers leaf PTEs only, and PTE reads issued after the broadcast already see
-the new memory. A walk with a read outstanding therefore only marks a
-covering address fence, and replays only if the step stops there: a
-first-stage leaf, an invalid PTE or any fault. A fault answer then never
-stops at a PTE that was read before an address fence of its region, other
-than a global leaf under a fence that names an ASID (below). The mark
-during a G-stage read is stricter than the G stage needs, since a first-stage
-fence covers no G-stage PTE, but it keeps one rule for every fault answer.
-Every HFENCE.GVMA overtakes every walk of its VMID, because the walk's own
+the new memory. A walk with a first-stage read outstanding therefore only
+marks a covering address fence, and replays only if the step stops there: a
+first-stage leaf, an invalid PTE or any fault. An address fence during the
+G-stage reads of a first-stage PTE's address is ignored. The PTE itself is
+read after the broadcast, and a G-stage fault of those reads is decided by
+G-stage PTEs, which only HFENCE.GVMA covers. Every HFENCE.GVMA overtakes every walk of its VMID, because the walk's own
 page-table reads depend on G-stage translations.
 
 A fence that names an ASID and no address does not cover a global
@@ -399,6 +396,31 @@ fence, and the step that settles it (its first-stage leaf, or a fault)
 restarts the walk only if the result is not global. A restarted walk clears
 its global bit. Restarting on every such fence let a stream of them keep a
 global walk from ever finishing (design review row R25).
+
+A fault answer names the PTE where its walk stopped (``fault_level``,
+``fault_g_stage``) and whether a first-stage PTE decides the fault
+(``fault_s1_leaf``). That PTE is the one that failed, or the leaf whose
+final guest physical address the G stage failed. The walker pool, tracker,
+banks and L1s judge fault answers with one rule:
+
+* An SFENCE.VMA or HFENCE.VVMA with an address covers a fault only when
+  ``fault_s1_leaf`` is set and the address falls in the region that the
+  stopping PTE maps. The region matters for correctness, because software
+  can turn an invalid level-1 PTE into a 2 MiB leaf and fence any page of
+  it.
+* A fence without address covers a fault by V, ASID and VMID, and
+  HFENCE.GVMA by VMID, as for a translation.
+* A fault is global when a first-stage pointer above the stopping PTE is,
+  or, for a fault of the final address, when the first-stage leaf is. A
+  fence that names an ASID then misses it, as it misses the walk in the
+  pool's snoop.
+
+Implicit faults, G-stage faults of table reads and faults under a Bare first
+stage change only with a G-stage PTE or a first-stage pointer, which need
+HFENCE.GVMA or a fence without address. Taking them as covered by address
+fences, or taking a global final G-stage fault as covered by ASID fences,
+let a stream of such fences drop every answer while the walker pool rightly
+did not restart the walk (design review rows R28 and R29).
 
 A bank removes what a fence covers in one of three ways. SFENCE.VMA
 without address and ASID, HFENCE.VVMA without address, ASID and VMID, and
@@ -470,8 +492,8 @@ broadcasts itself.
 * Each L1 keeps its last ``L1_HISTORY`` (2) broadcasts. A bank answer or a
   walk answer whose epoch is older than the L1's is kept when the L1 still
   holds every broadcast since that epoch and none of them covers the answer,
-  under the coverage rules of the L1's entries. A fault answer counts as
-  covered by every fence of its context. A bank answer is stamped two cycles
+  under the coverage rules of the L1's entries and the fault rule above. A
+  bank answer is stamped two cycles
   before the L1 sees it. A broadcast can land in the stamp cycle and another
   in the arrival cycle, so an answer can be two broadcasts old, which the
   history covers. A fill that arrives in a broadcast cycle is judged by the

@@ -715,11 +715,13 @@ broadcast that covers it is removed by that broadcast.
        epoch is the bank's is kept. An older fill is kept only when the
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
-       rules as the bank's entries. A fault is never global. An address
-       fence covers it only when the address falls in the region that the
-       PTE where its walk stopped maps (2^(12+9L) bytes for a
-       ``fault_level`` of L), and a fence without address covers it by V,
-       ASID and VMID. A kept fill is answered with the epoch it was
+       rules as the bank's entries. A fault follows the same global rule
+       as a translation. An SFENCE.VMA or HFENCE.VVMA with an address
+       covers it only when ``fault_s1_leaf`` is set and the address falls
+       in the region that the PTE where its walk stopped maps
+       (2^(12+9L) bytes for a ``fault_level`` of L). A fence without
+       address covers it by V, ASID and VMID, and HFENCE.GVMA by VMID, as
+       for a translation. A kept fill is answered with the epoch it was
        checked against, which in the broadcast cycle is the incoming one. A
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped whatever
        its epoch, and this check comes before the epoch check. This
@@ -757,8 +759,12 @@ broadcast that covers it is removed by that broadcast.
    * - walk answer content
      - ``walk_result_t``
      - A fault leaves every ``xlate`` field zero except ``s1_perm`` when
-       ``s1_perm_valid`` is set, and ``gpa`` zero except on a guest-page
-       fault. A walk with a Bare first stage sets ``s1_perm`` to all ones.
+       ``s1_perm_valid`` is set and ``is_global``, and ``gpa`` zero except
+       on a guest-page fault. With a paged first stage, ``is_global`` of a
+       fault is set when a first-stage pointer read above the stopping PTE
+       has its G bit set, or, for a fault of the final guest physical
+       address, the first-stage leaf has. With a Bare first stage it is
+       clear. A walk with a Bare first stage sets ``s1_perm`` to all ones.
        A fault names where the walk stopped, and a level-L PTE maps
        2\ :sup:`12+9L` bytes. With a paged first stage, ``fault_level`` is
        the level of the first-stage PTE that the walk had reached: the PTE
@@ -770,8 +776,15 @@ broadcast that covers it is removed by that broadcast.
        a Bare first stage, ``fault_level`` is the level of the G-stage PTE
        that failed, or the G-stage root level when the address is out of
        the G-stage range. ``fault_g_stage`` is set on every guest-page fault
-       and every access fault on a G-stage read. An answer without fault
-       has both zero. A hit answer from a bank has ``gpa``, ``implicit`` and
+       and every access fault on a G-stage read. ``fault_s1_leaf`` is set
+       when a first-stage PTE decides the fault: every page fault or access
+       fault on a first-stage read, and a guest-page fault or access fault
+       of the final guest physical address under a paged first stage. It
+       is clear for implicit faults, for access faults on the G-stage reads
+       of a first-stage PTE's address, and for every fault under a Bare
+       first stage. An address fence covers only leaf PTEs, so it reaches a
+       fault through that PTE alone. An answer without fault has all three
+       zero. A hit answer from a bank has ``gpa``, ``implicit`` and
        ``s1_perm_valid`` zero.
    * - walk done, walker pool to tracker
      - ``o_walk_done_valid``, ``o_walk_done`` (``walk_done_t``)
@@ -779,20 +792,23 @@ broadcast that covers it is removed by that broadcast.
        inside the pool and reports only its final answer. Every broadcast
        is judged by ``hs_fence_cover`` against what the walk has reached:
        until the first-stage leaf is known, a fault at the level of the
-       first-stage PTE being read or translated in the G stage, and then a
-       translation of that leaf at its level, global when its G bits say
-       so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
+       first-stage PTE being read or translated in the G stage (with
+       ``fault_s1_leaf`` set only while that PTE is read), global when a
+       pointer read so far is, and then a translation of that leaf at its
+       level, global when its G bits say so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
        or HFENCE.VVMA without address that covers the walk overtakes it at
        once when it names no ASID. When it names the ASID, the step that
        settles the walk (its first-stage leaf, or a fault) restarts it
        unless the walk is global. A covering address fence overtakes a walk
-       that holds its leaf at once. Over a read in flight it is only marked,
-       and the step that checks the PTE restarts the walk if the walk stops
-       there (a first-stage leaf, an invalid PTE or any fault). A walk with a
-       Bare first stage follows HFENCE.GVMA only. The PTE where a fault
-       answer stopped is therefore never one read from memory before an
-       address fence of its region, unless it is a global first-stage leaf
-       and the fence names an ASID.
+       that holds its leaf at once. Over a first-stage read in flight it is
+       only marked, and the step that checks the PTE restarts the walk if
+       the walk stops there (a first-stage leaf, an invalid PTE or any
+       fault). An address fence during the G-stage reads of a first-stage
+       PTE's address is ignored, because it covers neither the PTE read
+       after them nor a G-stage fault of those reads. A walk with a
+       Bare first stage follows HFENCE.GVMA only. The first-stage PTE that
+       decides a fault answer is therefore never one read from memory
+       before an address fence that covers the answer.
    * - memory read, walker pool to AXI master
      - ``o_rd_valid``, ``i_rd_ready``, ``o_rd`` (``rd_req_t``)
      - Valid and ready. ``id`` is the walk context.

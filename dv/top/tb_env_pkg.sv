@@ -978,6 +978,7 @@ package tb_env_pkg;
         bit [55:0] base;
         base = GUEST_POOL_GPA + 56'(vm_count) * TABLE_POOL_BYTES;
         vm.g_root = g_tables.new_root(g_mode);
+        g_tables.own_root(vm.g_root, g_mode, 0, vmid);
         vm.guest_tables = new(mem, SPACE_VS, base, base + TABLE_POOL_BYTES, GUEST_POOL_OFFSET);
         for (bit [55:0] gpa = base; gpa < base + TABLE_POOL_BYTES; gpa += 56'h20_0000)
           void'(g_tables.map(vm.g_root, g_mode, 64'(gpa), 1,
@@ -998,9 +999,13 @@ package tb_env_pkg;
         ctx.g_mode = vm.g_mode;
         ctx.vmid = vm.vmid;
         ctx.g_root = vm.g_root[55:12];
-        if (s1_mode != MODE_BARE) ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
+        if (s1_mode != MODE_BARE) begin
+          ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
+          vm.guest_tables.own_root(56'(ctx.s1_root) << 12, s1_mode, asid, vm.vmid);
+        end
       end else if (s1_mode != MODE_BARE) begin
         ctx.s1_root = s1_tables.new_root(s1_mode)[55:12];
+        s1_tables.own_root(56'(ctx.s1_root) << 12, s1_mode, asid, 0);
       end
 
       // An ASID names one address space in its VMID, so a reuse with other

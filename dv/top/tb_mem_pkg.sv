@@ -75,6 +75,22 @@ package tb_mem_pkg;
     return 1;
   endfunction
 
+  // A page-table page: the stage and address space it serves, the level of its
+  // PTEs and the first address they map
+  typedef struct {
+    space_e    space;
+    int        level;
+    bit [63:0] base;
+    int        address_bits;  // first-stage addresses sign-extend from here
+    bit [15:0] asid;
+    bit        global_page;   // a global pointer leads here
+    bit [13:0] vmid;
+  } table_rec_t;
+
+  function automatic bit pte_is_pointer(bit [63:0] pte);
+    return pte[0] && !pte[1] && !pte[3];
+  endfunction
+
   // A first-stage leaf with G set, by the context that maps it
   typedef struct {
     ctx_t      ctx;
@@ -88,6 +104,7 @@ package tb_mem_pkg;
     global_rec_t     globals[$];
     bit [1:0]        line_resp[bit [49:0]];
     write_rec_t      history[$];
+    table_rec_t      tables[bit [43:0]];  // by host frame
     longint unsigned now;
 
     // Generated leaf table: word j holds a leaf for frame base + perm(j)
@@ -125,18 +142,59 @@ package tb_mem_pkg;
       words[addr[55:3]] = value;
     endfunction
 
+    // A page-table page that a builder made. A G-stage root spans four frames.
+    function void add_table(bit [55:0] host_addr, int pages, table_rec_t record);
+      for (int page = 0; page < pages; page++) begin
+        table_rec_t part;
+        part = record;
+        part.base = record.base + (64'(page) << (PAGE_OFFSET_W + LEVEL_VPN_W * (record.level + 1)));
+        tables[44'(host_addr >> 12) + 44'(page)] = part;
+      end
+    endfunction
+
+    // Stage, address space and region of the PTE at a host address, taken
+    // from the tables the builders made. A level-L PTE maps 2^(12+9L) bytes.
+    function bit table_scope(bit [55:0] addr, output scope_t scope);
+      table_rec_t page_table;
+      bit [63:0] base;
+      if (!tables.exists(addr[55:12])) return 0;
+      page_table = tables[addr[55:12]];
+      base = page_table.base + (64'(addr[11:3]) << (PAGE_OFFSET_W + LEVEL_VPN_W * page_table.level));
+      if (page_table.space != SPACE_G)
+        base = 64'($signed(base << (64 - page_table.address_bits)) >>> (64 - page_table.address_bits));
+      scope.space = page_table.space;
+      scope.leaf = 1;
+      scope.base = base;
+      scope.level = page_table.level;
+      scope.asid = page_table.asid;
+      scope.global_page = page_table.global_page;
+      scope.vmid = page_table.vmid;
+      return 1;
+    endfunction
+
     // A write while traffic runs: the old value stays legal until a fence that
-    // covers it completes
+    // covers it completes. Where the word lies in a table that a builder made,
+    // its scope comes from that table and the caller's is not used. An address
+    // fence covers a leaf or invalid PTE of any level when its address falls in
+    // the region that PTE maps, so a fault from that PTE goes stale with it.
+    // A pointer that is replaced, or written over an invalid PTE, needs a fence
+    // without an address, because the privileged specification lets an
+    // implementation cache a PTE whose V bit is clear.
     function void write(bit [55:0] addr, bit [63:0] value, scope_t scope);
       write_rec_t record;
+      scope_t own;
       record.word = addr[55:3];
       record.old_value = read(addr);
       record.new_value = value;
       record.write_cycle = now;
       record.retire_cycle = NEVER;
       record.scope = scope;
-      // Replacing a table pointer needs a fence without an address
-      if (record.old_value[0] && !record.old_value[1] && !record.old_value[3]) record.scope.leaf = 0;
+      if (table_scope(addr, own)) begin
+        own.global_page = own.global_page || record.old_value[5] || value[5];
+        record.scope = own;
+      end
+      if (pte_is_pointer(record.old_value) || (!record.old_value[0] && pte_is_pointer(value)))
+        record.scope.leaf = 0;
       history.push_back(record);
       words[addr[55:3]] = value;
     endfunction
@@ -229,6 +287,20 @@ package tb_mem_pkg;
       return alloc(space == SPACE_G ? 4 : 1);
     endfunction
 
+    // Tells the memory whose root this is, so that writes below it get their
+    // scope from the tables
+    function void own_root(bit [55:0] root, mode_e mode, bit [15:0] asid, bit [13:0] vmid);
+      table_rec_t record;
+      record.space = space;
+      record.level = top_level(mode);
+      record.base = 0;
+      record.address_bits = PAGE_OFFSET_W + LEVEL_VPN_W * (top_level(mode) + 1);
+      record.asid = asid;
+      record.global_page = 0;
+      record.vmid = vmid;
+      mem.add_table(root + write_offset, space == SPACE_G ? 4 : 1, record);
+    endfunction
+
     function int top_level(mode_e mode);
       return (mode == MODE_SV48) ? 3 : 2;
     endfunction
@@ -252,8 +324,16 @@ package tb_mem_pkg;
         pte = mem.read(entry);
         if (pte[0] == 1'b0) begin
           bit [55:0] fresh;
+          scope_t parent;
           fresh = alloc(1);
           mem.poke(entry, (64'(fresh >> 12) << 10) | PTE_V);
+          if (mem.table_scope(entry, parent)) begin
+            table_rec_t record;
+            record = mem.tables[entry[55:12]];
+            record.level = i - 1;
+            record.base = parent.base;
+            mem.add_table(fresh + write_offset, 1, record);
+          end
           table_addr = fresh;
         end else if ((pte & (PTE_R | PTE_X)) != 0) begin
           return 56'd0;

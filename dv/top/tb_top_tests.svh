@@ -2091,6 +2091,10 @@
       "progress_storm_bank": test_progress_storm_bank();
       "progress_storm_loaded": test_progress_storm_loaded();
       "progress_storm_sweeps": test_progress_storm_sweeps();
+      "fault_region": test_fault_region();
+      "fault_progress": test_fault_progress();
+      "fault_progress_vs": test_fault_progress_vs();
+      "fault_progress_guest": test_fault_progress_guest();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

@@ -1867,8 +1867,10 @@ package tb_env_pkg;
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
-    // A miss taken in the last cycles before the answer left may have missed
-    // the tracker's compare, so it may still start a walk of its own
+    // A miss taken in the last three cycles before its page's answer left
+    // may start a walk of its own while TB_LATE_MISS_WALKS is defined in
+    // dv/top/files.f, because the tracker of this RTL decides a miss two
+    // cycles after intake. Without the define such a walk breaks the rules.
     function void answer(int entry, longint unsigned cycle);
       longint unsigned key;
       bit was_busy;
@@ -1884,8 +1886,10 @@ package tb_env_pkg;
       end
       pages[key].cores = 0;
       pages[key].in_flight = 0;
+`ifdef TB_LATE_MISS_WALKS
       if (pages[key].miss_cycle > pages[key].walk_cycle && pages[key].miss_cycle + 3 >= cycle)
         pages[key].waiting = 1;
+`endif
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 

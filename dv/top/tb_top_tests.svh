@@ -1961,19 +1961,134 @@
   endtask
 
   // Fences one at a time under the walk workload, from every core in turn, so
-  // none has a fence queued ahead of it
+  // none has a fence queued ahead of it. Each fence is measured with every
+  // bank at least 90 % full of 4 KiB entries of the workload, so the ASID-
+  // and VMID-wide fences sweep nearly every set. The entries are held by
+  // sixteen address spaces (eight VMIDs of two ASIDs, sharing the workload's
+  // tables), each with 128 consecutive pages, so that four spaces fill each
+  // set and a wide fence removes at most two of them. The fences that remove
+  // entries are refilled before the next fence, with the background traffic
+  // stopped and memory answering in 10 cycles, and the walk workload then
+  // runs at 100 cycles again for SYNC_SETTLE cycles before the next fence.
   localparam int SYNC_FENCES = 100;  // of each kind
   localparam int SYNC_KINDS = 3;
+  localparam int SYNC_SPACES = 16;
+  localparam int SYNC_SPACE_PAGES = 128;
+  localparam int SYNC_FULL_PERCENT = 90;
+  localparam int SYNC_REFILL_LATENCY = 10;
+  localparam int SYNC_SETTLE = 300;
+  localparam int BANK_4K_ENTRIES = L2_SETS * L2_WAYS;
+
+  ctx_t sync_spaces[SYNC_SPACES];
+  bit   sync_held[SYNC_SPACES][SYNC_SPACE_PAGES];  // filled and not removed by a fence since
+
+  function automatic bit [63:0] sync_page(int space, int index);
+    return WALK_VA + (64'((space % 4) * SYNC_SPACE_PAGES + index) << 12);
+  endfunction
+
+  // Entries of the spaces that each bank holds at least. The pages of one
+  // space are consecutive, so no two pages of a set come from one space, and
+  // a fill of the background traffic replaces an entry without emptying a way.
+  function automatic int sync_bank_held(int bank);
+    int count;
+    count = 0;
+    for (int space = 0; space < SYNC_SPACES; space++)
+      for (int index = bank; index < SYNC_SPACE_PAGES; index += NUM_BANKS)
+        if (sync_held[space][index]) count++;
+    return count;
+  endfunction
+
+  function automatic int sync_least_held();
+    int least;
+    least = BANK_4K_ENTRIES;
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+      if (sync_bank_held(bank) < least) least = sync_bank_held(bank);
+    return least;
+  endfunction
+
+  // Lookups of every page not held, from ports spread over the cores
+  task automatic sync_refill(bit stop_traffic);
+    int sent;
+    if (stop_traffic) foreach (agents[p]) agents[p].budget = 0;
+    axi.latency = SYNC_REFILL_LATENCY;
+    drain(20000);
+    sent = 0;
+    for (int space = 0; space < SYNC_SPACES; space++)
+      for (int index = 0; index < SYNC_SPACE_PAGES; index++)
+        if (!sync_held[space][index]) begin
+          int port;
+          port = (space * SYNC_SPACE_PAGES + index) % NUM_PORTS;
+          send(port, make_req(sync_spaces[space], sync_page(space, index) + 64'($urandom_range(4095)),
+                              port % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+          sync_held[space][index] = 1;
+          sent++;
+        end
+    drain(40000);
+    axi.latency = 100;
+    if (stop_traffic) begin
+      start_traffic(100000, 0);
+      wait_cycles(SYNC_SETTLE);
+    end
+  endtask
+
+  // What a fence removes of the spaces
+  function automatic void sync_remove(fence_t fence);
+    for (int space = 0; space < SYNC_SPACES; space++) begin
+      ctx_t ctx;
+      ctx = sync_spaces[space];
+      if (fence.kind == FENCE_HFENCE_GVMA) begin
+        if (!fence.has_vmid || fence.vmid == ctx.vmid)
+          foreach (sync_held[space][index]) sync_held[space][index] = 0;
+      end else if (fence.kind == FENCE_HFENCE_VVMA && fence.vmid == ctx.vmid &&
+                   (!fence.has_asid || fence.asid == ctx.asid)) begin
+        foreach (sync_held[space][index])
+          if (!fence.has_addr || (fence.addr >> 12) == (sync_page(space, index) >> 12))
+            sync_held[space][index] = 0;
+      end
+    end
+  endfunction
+
+  function automatic fence_t sync_fence(int group);
+    int space;
+    int pick;
+    space = $urandom_range(SYNC_SPACES - 1);
+    pick = $urandom_range(5);
+    case (group)
+      0: begin
+        if (pick == 0)
+          return make_fence(FENCE_SFENCE_VMA, 1, 64'h0000_0000_1000_0000 + 64'($urandom_range(65535)) * 4096, 1,
+                            16'h0001, 0, 0);
+        return make_fence(FENCE_HFENCE_VVMA, 1, sync_page(space, $urandom_range(SYNC_SPACE_PAGES - 1)), 1,
+                          sync_spaces[space].asid, 1, sync_spaces[space].vmid);
+      end
+      1: begin
+        if (pick < 2)
+          return make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, sync_spaces[space].asid, 1, sync_spaces[space].vmid);
+        if (pick < 4)
+          return make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h00D0 + 16'(pick), 1, sync_spaces[space].vmid);
+        return make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0001 + 16'(pick), 0, 0);
+      end
+      default: begin
+        bit [63:0] gpa;
+        gpa = 64'(WALK_DATA_GPA) + 64'($urandom_range(262143)) * 4096;
+        if (pick == 0) return make_fence(FENCE_HFENCE_GVMA, 1, gpa, 0, 0, 1, sync_spaces[space].vmid);
+        return make_fence(FENCE_HFENCE_GVMA, 1, gpa, 0, 0, 1, 14'h0C0 + 14'(pick));
+      end
+    endcase
+  endfunction
 
   task automatic test_measure_sync();
     ctx_t ctx;
-    tb_fence_item item;
     string names[SYNC_KINDS];
     int targets[SYNC_KINDS];
     int worst[SYNC_KINDS];
     int count[SYNC_KINDS];
+    int least[SYNC_KINDS];
     longint unsigned total[SYNC_KINDS];
     int missing;
+    int refills;
+    int hits[NUM_BANKS];
+    int probe_reads;
     int answers;
     int reads;
     longint unsigned start;
@@ -1981,21 +2096,47 @@
     targets = '{SYNC_ADDRESS_CYCLES, SYNC_WIDE_CYCLES, SYNC_WIDE_CYCLES};
     worst = '{0, 0, 0};
     count = '{0, 0, 0};
+    least = '{BANK_4K_ENTRIES, BANK_4K_ENTRIES, BANK_4K_ENTRIES};
     total = '{0, 0, 0};
     missing = 0;
+    refills = 0;
     ctx = walk_world();
-    item = new();
-    item.virtual_base = WALK_VA;
-    item.guest_base = 64'(WALK_DATA_GPA);
-    item.pages = WALK_PAGES;
-    item.asids = '{16'h00A1, 16'h0001, 16'h00A2};
-    item.vmids = '{14'h0A1, 14'h0A2};
-    item.max_gap = 16;
+    for (int space = 0; space < SYNC_SPACES; space++) begin
+      sync_spaces[space] = ctx;
+      sync_spaces[space].asid = 16'h00C0 + 16'(space);
+      sync_spaces[space].vmid = 14'h0B0 + 14'(space / 2);
+    end
+    foreach (sync_held[space, index]) sync_held[space][index] = 0;
     xc_enable = 1'b1;
-    axi.latency = 100;
     axi.jitter = 0;
     reset_block(5);
     wait_fences(2000);
+
+    // Fill, then look every page up from another core: a walk means the
+    // bank did not keep it
+    sync_refill(0);
+    hits = '{0, 0, 0, 0};
+    probe_reads = axi.ar_count;
+    for (int space = 0; space < SYNC_SPACES; space++)
+      for (int index = 0; index < SYNC_SPACE_PAGES; index++) begin
+        int port;
+        port = (space * SYNC_SPACE_PAGES + index + 2) % NUM_PORTS;
+        send(port, make_req(sync_spaces[space], sync_page(space, index), port % 2 ? ACCESS_FETCH : ACCESS_LOAD));
+      end
+    drain(40000);
+    probe_reads = axi.ar_count - probe_reads;
+    for (int space = 0; space < SYNC_SPACES; space++)
+      for (int index = 0; index < SYNC_SPACE_PAGES; index++)
+        if (walk_monitor().walks_of(sync_spaces[space], sync_page(space, index)) == 1) hits[index % NUM_BANKS]++;
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+      sb.check(hits[bank] * 100 >= SYNC_FULL_PERCENT * BANK_4K_ENTRIES,
+               $sformatf("sync: bank %0d held %0d of the %0d pages filled into it, under %0d %%", bank, hits[bank],
+                         SYNC_SPACES * SYNC_SPACE_PAGES / NUM_BANKS, SYNC_FULL_PERCENT));
+    $display("sync: after the fill the banks hit %p of %0d pages each, %0d reads in the look-up pass", hits,
+             SYNC_SPACES * SYNC_SPACE_PAGES / NUM_BANKS, probe_reads);
+
+    // The walk workload at 100 cycles
+    axi.latency = 100;
     start_traffic(100000, 0);
     wait_cycles(2000);
     answers = sb.answers;
@@ -2005,22 +2146,22 @@
       int group;
       int core;
       int completed;
-      bit drawn;
+      int held;
+      fence_t fence;
       group = i % SYNC_KINDS;
       core = (i / SYNC_KINDS) % NUM_CORES;
-      case (group)
-        0: drawn = item.randomize() with { scope == FENCE_SCOPE_ADDRESS; };
-        1: drawn = item.randomize() with { scope == FENCE_SCOPE_SPACE; kind != FENCE_HFENCE_GVMA; };
-        default: drawn = item.randomize() with { scope == FENCE_SCOPE_GUEST_ADDRESS; has_vmid; };
-      endcase
-      if (!drawn) begin
-        sb.fail($sformatf("sync fence %0d: randomize failed", i));
-        continue;
+      if (sync_least_held() * 100 < SYNC_FULL_PERCENT * BANK_4K_ENTRIES) begin
+        sync_refill(1);
+        refills++;
       end
-      wait_cycles(item.gap);
+      held = sync_least_held();
+      if (held < least[group]) least[group] = held;
+      fence = sync_fence(group);
+      wait_cycles($urandom_range(16));
       completed = fencers[core].completed;
-      void'(fencers[core].items.try_put(item.item()));
+      void'(fencers[core].items.try_put(fence));
       wait_fences(2000);
+      sync_remove(fence);
       if (fencers[core].completed != completed + 1) begin
         missing++;
         continue;
@@ -2034,9 +2175,13 @@
                     $sformatf("%0d", targets[group]), count[group] == SYNC_FENCES && worst[group] <= targets[group]);
       $display("FIGURE %s_mean %0.1f no target make test", names[group],
                count[group] ? real'(total[group]) / real'(count[group]) : 0.0);
+      $display("FIGURE %s_least_held %0d no target make test", names[group], least[group]);
+      sb.check(least[group] * 100 >= SYNC_FULL_PERCENT * BANK_4K_ENTRIES,
+               $sformatf("%s: measured with a bank holding %0d of %0d entries of the spaces, under %0d %%",
+                         names[group], least[group], BANK_4K_ENTRIES, SYNC_FULL_PERCENT));
     end
-    $display("sync: %0d fences of each kind, %0d not done, %0d walks answered and %0d reads in %0d cycles under them",
-             SYNC_FENCES, missing, sb.answers - answers, axi.ar_count - reads, cycle - start);
+    $display("sync: %0d fences of each kind, %0d not done, %0d refills, %0d answers and %0d reads in %0d cycles under them",
+             SYNC_FENCES, missing, refills, sb.answers - answers, axi.ar_count - reads, cycle - start);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask

@@ -22,6 +22,24 @@ unanswered for ``no_answer_cycles`` each fail the test. The whole-block
 properties of ``tb_top_props.sv`` repeat the answer checks as concurrent
 assertions and add the grant bound of every miss.
 
+The model takes the scope of each page-table write from the tables that the
+testbench builds, not from the test. Every table page records its stage,
+ASID, VMID, level and the first address it maps, so the model knows which
+region a written PTE maps. An address fence retires a write to a leaf or
+invalid level-L PTE when its address falls in the 2^(12+9L) bytes that the
+PTE maps, as the privileged specification's rule for fences by address
+gives. A fault therefore stays legal until a fence covering the PTE where
+its walk stopped has completed, and an invalid level-1 PTE that becomes a
+2 MiB leaf is retired by a fence of any page of that region. A write that
+replaces a pointer, or writes a pointer over an invalid PTE, is retired only
+by a fence without an address, because the specification lets an
+implementation cache a PTE whose V bit is clear and asks for such a fence
+after a change to a non-leaf PTE. The scopes that the older tests passed
+matched the derived ones in ``fence_basic``, ``fence_global``,
+``fence_guest_superpage``, ``fence_gvma_table``, ``fence_walk_cache_line``,
+``access_fault_final``, ``l1_dropped_install`` and ``corner_1``, which all
+passed with the derived scopes.
+
 The privileged specification lets either mapping be used when software marks
 a page global that another address space maps otherwise. The random worlds
 make such pages, since 15 % of their first-stage leaves have G set and a
@@ -118,10 +136,19 @@ HFENCE.GVMA of the walk's VMID counts). A second miss that the tracker
 takes while it may be full can wait in the pending queue behind other
 pages, and it may then walk on its own once its page's answer has gone,
 except for a burst of two cores. A miss taken in the last three cycles
-before its page's answer left the tracker may also walk again. The
-interface specification does not allow that case, and the tracker's unit
-test lists it as a known failure (Miss tracker), so the monitor does not
-check it. The monitor is enforced in ``coalesce``, ``coalesce_storm``,
+before its page's answer left the tracker may also walk again while
+``TB_LATE_MISS_WALKS`` is defined in ``dv/top/files.f``. The interface
+specification does not allow that case, and the tracker's unit test lists
+it as a known failure (Miss tracker), so the define stays until the tracker
+takes such misses, and its line is then removed. Run without the define on
+this RTL (the simulator command of the test target with the define taken
+out of the file list and the seeds of ``dv/top/tests.txt``),
+``coalesce_storm`` failed three walk checks (for example "cycle 236: walk
+of page 0000020003 (entry 0) with no miss taken since its last walk"),
+``corner_1`` one (page 00004cd200 in cycle 10833) and ``corner_2`` one
+(page 0000060008 in cycle 9373), and
+``coalesce``, ``corner_3``, ``corner_4`` and the five progress storms
+passed. The monitor is enforced in ``coalesce``, ``coalesce_storm``,
 ``corner_1`` to ``corner_4`` and the progress tests, and each test names
 the least number of joined misses that it must see, so that it cannot pass
 with no coalescing at all.
@@ -288,6 +315,104 @@ top-level tests were run on the copy, and each failed.
      - Walks of pages with no miss taken since their last walk, from cycle
        570 on.
 
+Faults and address fences
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault answer goes stale only with a fence that covers the PTE where its
+walk stopped, and an address fence covers that PTE when its address falls
+in the region the PTE maps. Two kinds of test follow from this.
+
+``fault_region`` checks that a fault is not kept past a fence of its region.
+Core 7's data port looks up a page whose walk stops at an invalid level-1
+PTE. When the read of that PTE is at the AXI port, and 0 to 11 cycles later,
+the testbench writes the PTE as a 2 MiB leaf and fences another page of the
+same 2 MiB region. Three other ports look the page up while the fence is in
+flight, and four ports (core 7's data port among them) again as soon as it
+completes. The model must then allow the new leaf alone, which the test
+asserts beside the scoreboard's checks, and every answer must match it. A
+first round of each kind checks the model by itself: a fence of a page in
+the next region leaves the fault legal, and one inside the region leaves only
+the leaf. The test runs in V=0, in the VS stage of a guest, and with a
+guest-page fault whose G-stage level-1 PTE becomes a 2 MiB leaf under an
+HFENCE.GVMA of another guest page of the region. At least a third of the
+rounds must complete the fence while the first lookup is still unanswered.
+On this RTL it passed with 582 checks in 7,820 cycles, 36 s
+(``make test-one TEST=top:fault_region``), and 8 of the 12 rounds of each
+kind completed the fence with the fault in flight.
+
+The ``fault_progress`` tests run the stream of design review row R24. Core
+7's data port looks up a page whose walk faults. Each time the read of the
+stopping PTE is at the AXI port, each of cores 0 to 6 is given an address
+fence of another page of the same address space, outside the region of the
+stopping PTE (a page one to four regions away). The fences are put on the
+cores' queues an offset of 0 to 8 cycles after that read and reach the
+block in the next cycle. No fence covers the fault, so the lookup must be
+answered within
+
+  bound = reads x (latency + 8) + 2 x 10 + 7 x 40 cycles,
+
+where reads is the number of PTE reads of the walk with nothing cached (from
+the model), the latency is the memory's 30 cycles, 8 cycles per read are
+allowed for the walker's step and the AXI handshakes, twice the L2 hit time
+of 10 cycles covers the way from the L1 to the walker and back, and each of
+the seven fences queued ahead may take the single-address sync target of
+40 cycles. The bounds run from 338 cycles (one read) to 1,060 (a nested walk
+of 20 reads). A lookup still unanswered at its bound fails the test by the
+testbench's cycle watchdog, the fences stop, and the next trial starts once
+the lookup has drained. Each answered lookup must also have been walked
+exactly once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Faults
+     - Fences
+   * - ``fault_progress``
+     - V=0 Sv48, an invalid PTE at each of levels 0 to 3
+     - SFENCE.VMA with the address and the ASID
+   * - ``fault_progress_vs``
+     - V=1, an invalid VS-stage PTE at each of levels 0 to 3, Sv48 over
+       Sv48x4
+     - HFENCE.VVMA with the address, the ASID and the VMID
+   * - ``fault_progress_guest``
+     - guest-page faults on the final address (G-stage level 0 under a
+       4 KiB VS leaf, level 1 under a 2 MiB VS leaf) and on the implicit
+       read of a VS-stage PTE at levels 2 and 3
+     - as above, outside the region of the VS-stage PTE that the walk had
+       reached
+
+We ran each once on this RTL, which still covers a fault by every fence of
+its V, ASID and VMID (``make test-one TEST=top:NAME``). Each failed by the
+cycle watchdog, and none ran into the wall-clock limit of the test target.
+The tests are listed in ``dv/known_failures.txt`` until the fault-region rule
+is in the RTL, and are expected to pass then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed
+     - Result
+     - Seen
+   * - ``fault_progress``, 72
+     - 32 of 36 trials failed, 17,376 cycles, 53 s
+     - Every level at offsets 0 to 7 hit the watchdog, for example "level 0
+       offset 0: cycle watchdog, lookup of 00002000000097aa (walk of 4
+       reads stops at 00000100003048) not answered within 452 cycles, 5
+       fence bursts". At offset 8 the fences came too late and every level
+       was answered once walked, in 62 to 77 cycles.
+   * - ``fault_progress_vs``, 73
+     - 32 of 36 trials failed
+     - The same pattern, for example "level 2 offset 7: ... walk of 8 reads
+       stops at 00000480001028 ... not answered within 604 cycles, 8 fence
+       bursts". Offset 8 was answered in 67 to 82 cycles.
+   * - ``fault_progress_guest``, 74
+     - 32 of 36 trials failed
+     - The same pattern for all four faults, for example "final 4k offset 0:
+       ... walk of 20 reads stops at 00000110008028 ... not answered within
+       1060 cycles, 6 fence bursts". Offset 8 was answered in 67 to 125
+       cycles.
+
 Seed sweeps
 ~~~~~~~~~~~
 
@@ -385,25 +510,45 @@ The conditions of each test are these:
   with the cross-cluster port enabled and a far end that acknowledges 16
   cycles after it takes a request. One fence is in flight at a time, from
   the cores in turn, raised 0 to 16 cycles after the previous one is done, so
-  none has a fence queued ahead. The fences are drawn by ``tb_fence_item``:
-  SFENCE.VMA or HFENCE.VVMA with an address for the single-address kind, the
-  same with an ASID and no address for the ASID-wide kind, and HFENCE.GVMA
-  with an address and a VMID, which flushes that VMID. Some of the wide
-  fences name the workload's own ASID or VMID and flush its walk caches, so
-  fewer walks complete during this test than in ``measure_walk``.
+  none has a fence queued ahead. Every fence is measured with every bank at
+  least 90 % full of 4 KiB entries of the workload.
 
-The ASID-wide and VMID-wide figures depend on how many sets the banks hold,
-because a sweep reads only the sets that hold a valid 4 KiB entry. Few
-walks complete between the fences of this test (21 in the 8,938 cycles of
-the last run), so the banks hold few sets.
-With every sweep reading all 128 sets the same test gave 268 (mean 262.9)
-and 267 (mean 262.2), and a full L2 would still take about that long for an
-ASID-wide fence. The sync figures were measured with the bank's sweep
-change and without the tracker changes of the same round, by
-``make test-one TEST=top:measure_sync``. The other figures of the table are
-from the run of ``make test`` before that change, and the same single test
-runs of ``measure_walk`` and ``measure_l2_throughput`` on the sweep change
-gave the same values.
+A sweep reads only the sets that hold a valid 4 KiB entry, so the ASID-wide
+and VMID-wide figures depend on how full the banks are. The test therefore
+fills them first. Sixteen address spaces (eight VMIDs with two ASIDs each)
+share the workload's page tables, and each looks up 128 consecutive pages,
+so four spaces meet in every set and one space never puts two pages in one
+set. After the fill, every page is looked up again from another core with
+no other traffic, and a page that is walked again counts as not kept. Each
+bank must keep 90 % of its 512 pages. The test then tracks which pages each
+fence removes (a page, a space, or the two spaces of a VMID) and counts the
+pages left in each bank. The walk workload's own traffic of another ASID
+and VMID runs beside it and is never fenced wide, so its fills can replace
+these entries but never leave a way empty, and the count is a lower bound
+of what each bank holds. Before a fence that would find a bank under 90 %,
+the removed pages are looked up again with the background traffic stopped
+and memory at 10 cycles, and the workload then runs at 100 cycles for 300
+cycles before the fence. These are the fences:
+
+* single-address: HFENCE.VVMA of one page of a space with its ASID and
+  VMID, or (one in six) SFENCE.VMA of a V=0 page,
+* ASID-wide: HFENCE.VVMA of a space's ASID and VMID (one in three), of an
+  ASID that holds nothing in a space's VMID (one in three), or SFENCE.VMA of
+  a V=0 ASID,
+* GVMA by address: HFENCE.GVMA with a guest physical address of the
+  workload and the VMID of a space (one in six) or of a VMID that holds
+  nothing, which is swept all the same.
+
+Every bank kept all 512 pages in the fill, and the look-up pass issued no
+read. The banks held at least 477 of 512 entries (93 %) at every measured
+fence, and 27 refills were needed. A full bank takes about 2 x 128 + 3 = 259
+cycles to sweep, so the wide figures rise from the 41 and 42 of the earlier
+test with few sets held to 269 and 268, within the 400-cycle target. The
+run took 181,891 cycles and 3 minutes (``make test-one
+TEST=top:measure_sync``). The other figures of the table are from the run of
+``make test`` before the bank sweep change, and the same single test runs of
+``measure_walk`` and ``measure_l2_throughput`` on the sweep change gave the
+same values.
 
 .. list-table::
    :header-rows: 1
@@ -440,17 +585,17 @@ gave the same values.
      - at most 20
      - 16.3
      - ``make test`` (``top:measure_walk``)
-   * - single-address sync, worst of 100
+   * - single-address sync, worst of 100, banks at least 90 % full
      - at most 40 cycles
      - 19 (mean 19.0)
      - ``make test`` (``top:measure_sync``)
-   * - ASID-wide sync, worst of 100
+   * - ASID-wide sync, worst of 100, banks at least 90 % full
      - at most 400 cycles
-     - 41 (mean 19.7)
+     - 269 (mean 265.9)
      - ``make test`` (``top:measure_sync``)
-   * - HFENCE.GVMA by address (VMID-wide), worst of 100
+   * - HFENCE.GVMA by address (VMID-wide), worst of 100, banks at least 90 % full
      - at most 400 cycles
-     - 42 (mean 19.7)
+     - 268 (mean 265.8)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

@@ -87,9 +87,9 @@ The tool flow and the tool behind each step are described in
 | longest acceptance-to-answer time, same load | none | 44 | `make test` (top:measure_l2_throughput) |
 | reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.3 | `make test` (top:measure_walk) |
-| single-address sync, worst of 100 under the walk workload | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 under the walk workload | at most 400 cycles | 41 (mean 19.7) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100 | at most 400 cycles | 42 (mean 19.7) | `make test` (top:measure_sync) |
+| single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
+| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 265.9) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 265.8) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |
@@ -114,6 +114,10 @@ None of them returns a wrong or stale translation in simulation.
   is stated in `doc/interface.rst`. Narrowing it needs the level where the
   walk stopped in every fault answer and in the coverage compares of the
   L1s, banks and tracker, which this release does not have.
+  `fault_progress`, `fault_progress_vs` and `fault_progress_guest` (known
+  failures) run that stream and fail by the testbench's cycle watchdog on
+  this RTL. They are expected to pass once the fault-region rule is in the
+  RTL.
 - `miss_tracker:coalesce_race` (known failure): two races still start a
   second walk for a page. A miss that arrives while its page's answer is on
   offer walks again when the scheduler takes the answer one or two cycles
@@ -124,7 +128,9 @@ None of them returns a wrong or stale translation in simulation.
   that reopens a taken entry for late joiners passed the unit tests but
   broke the induction of the tracker's 40-cycle answer bound, so it was left
   out. The top-level walk monitor lets a miss taken within three cycles of
-  its page's answer leaving walk again, so it does not see the first race.
+  its page's answer leaving walk again while `TB_LATE_MISS_WALKS` is
+  defined in `dv/top/files.f`, so it does not see the first race. Without
+  the define `coalesce_storm`, `corner_1` and `corner_2` fail on it.
 - Timing: the whole-block synthesis of the release RTL misses setup in the
   netlist timing by 36.2 ps (total -785.6 ps) and meets it by 31 ps in the
   layout estimate, the same in both runs (`make synth`). The scheduler's
@@ -233,8 +239,8 @@ None of them returns a wrong or stale translation in simulation.
 - A home-bank address fence acknowledges after four cycles, and a cacheable
   fill placed just before a planned set read delays that read by one slot.
   The bank's fill-age assertion sees the epoch distance modulo 16 only. A
-  sweep of a full bank still takes about 259 cycles (the ASID-wide sync
-  figure above is measured with few entries held).
+  sweep of a full bank still takes about 259 cycles, as the wide sync
+  figures above, measured with every bank at least 90 % full, show.
 - The cross-cluster protocol is safe only if a request's valid and its
   acknowledge cross between the clusters, there and back, in less than a
   reset pulse, and if every far end leaves a withdrawn request unanswered.

@@ -19,6 +19,10 @@
     fence_t    outer;    // a page of the next region
   } fault_case_t;
 
+  // At least a third of the rounds must complete the fence while the first
+  // lookup is still unanswered, or the test raced too little
+  int fault_region_raced;
+
   // The memory takes the scope of a write to a table that a builder made from
   // that table, so the caller's is left empty
   function automatic scope_t table_owned();
@@ -142,10 +146,6 @@
                        name, offset, count, faults));
     drain(5000);
   endtask
-
-  // At least a third of the rounds must complete the fence while the first
-  // lookup is still unanswered, or the test raced too little
-  int fault_region_raced;
 
   task automatic fault_region_sweep(string name, fault_case_t items[$]);
     fault_region_model_round({name, " model"}, items[0]);

@@ -2038,10 +2038,10 @@
       ctx = sync_spaces[space];
       if (fence.kind == FENCE_HFENCE_GVMA) begin
         if (!fence.has_vmid || fence.vmid == ctx.vmid)
-          foreach (sync_held[space][index]) sync_held[space][index] = 0;
+          for (int index = 0; index < SYNC_SPACE_PAGES; index++) sync_held[space][index] = 0;
       end else if (fence.kind == FENCE_HFENCE_VVMA && fence.vmid == ctx.vmid &&
                    (!fence.has_asid || fence.asid == ctx.asid)) begin
-        foreach (sync_held[space][index])
+        for (int index = 0; index < SYNC_SPACE_PAGES; index++)
           if (!fence.has_addr || (fence.addr >> 12) == (sync_page(space, index) >> 12))
             sync_held[space][index] = 0;
       end
@@ -2115,7 +2115,7 @@
     // Fill, then look every page up from another core: a walk means the
     // bank did not keep it
     sync_refill(0);
-    hits = '{0, 0, 0, 0};
+    foreach (hits[bank]) hits[bank] = 0;
     probe_reads = axi.ar_count;
     for (int space = 0; space < SYNC_SPACES; space++)
       for (int index = 0; index < SYNC_SPACE_PAGES; index++) begin

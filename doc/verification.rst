@@ -336,7 +336,7 @@ the leaf. The test runs in V=0, in the VS stage of a guest, and with a
 guest-page fault whose G-stage level-1 PTE becomes a 2 MiB leaf under an
 HFENCE.GVMA of another guest page of the region. At least a third of the
 rounds must complete the fence while the first lookup is still unanswered.
-On this RTL it passed with 582 checks in 7,820 cycles, 36 s
+On this RTL it passed with 582 checks in 7,820 cycles, 27 s
 (``make test-one TEST=top:fault_region``), and 8 of the 12 rounds of each
 kind completed the fence with the fault in flight.
 
@@ -383,7 +383,8 @@ exactly once.
        reached
 
 We ran each once on this RTL, which still covers a fault by every fence of
-its V, ASID and VMID (``make test-one TEST=top:NAME``). Each failed by the
+its V, ASID and VMID (``make test-one TEST=top:NAME``, two runs at a time,
+times include the build). Each failed by the
 cycle watchdog, and none ran into the wall-clock limit of the test target.
 The tests are listed in ``dv/known_failures.txt`` until the fault-region rule
 is in the RTL, and are expected to pass then.
@@ -395,19 +396,19 @@ is in the RTL, and are expected to pass then.
      - Result
      - Seen
    * - ``fault_progress``, 72
-     - 32 of 36 trials failed, 17,376 cycles, 53 s
+     - 32 of 36 trials failed, 13,837 cycles, 61 s
      - Every level at offsets 0 to 7 hit the watchdog, for example "level 0
        offset 0: cycle watchdog, lookup of 00002000000097aa (walk of 4
        reads stops at 00000100003048) not answered within 452 cycles, 5
        fence bursts". At offset 8 the fences came too late and every level
        was answered once walked, in 62 to 77 cycles.
    * - ``fault_progress_vs``, 73
-     - 32 of 36 trials failed
+     - 32 of 36 trials failed, 23,444 cycles, 72 s
      - The same pattern, for example "level 2 offset 7: ... walk of 8 reads
        stops at 00000480001028 ... not answered within 604 cycles, 8 fence
        bursts". Offset 8 was answered in 67 to 82 cycles.
    * - ``fault_progress_guest``, 74
-     - 32 of 36 trials failed
+     - 32 of 36 trials failed, 24,884 cycles, 123 s
      - The same pattern for all four faults, for example "final 4k offset 0:
        ... walk of 20 reads stops at 00000110008028 ... not answered within
        1060 cycles, 6 fence bursts". Offset 8 was answered in 67 to 125

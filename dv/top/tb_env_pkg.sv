@@ -978,6 +978,7 @@ package tb_env_pkg;
         bit [55:0] base;
         base = GUEST_POOL_GPA + 56'(vm_count) * TABLE_POOL_BYTES;
         vm.g_root = g_tables.new_root(g_mode);
+        g_tables.own_root(vm.g_root, g_mode, 0, vmid);
         vm.guest_tables = new(mem, SPACE_VS, base, base + TABLE_POOL_BYTES, GUEST_POOL_OFFSET);
         for (bit [55:0] gpa = base; gpa < base + TABLE_POOL_BYTES; gpa += 56'h20_0000)
           void'(g_tables.map(vm.g_root, g_mode, 64'(gpa), 1,
@@ -998,9 +999,13 @@ package tb_env_pkg;
         ctx.g_mode = vm.g_mode;
         ctx.vmid = vm.vmid;
         ctx.g_root = vm.g_root[55:12];
-        if (s1_mode != MODE_BARE) ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
+        if (s1_mode != MODE_BARE) begin
+          ctx.s1_root = vm.guest_tables.new_root(s1_mode)[55:12];
+          vm.guest_tables.own_root(56'(ctx.s1_root) << 12, s1_mode, asid, vm.vmid);
+        end
       end else if (s1_mode != MODE_BARE) begin
         ctx.s1_root = s1_tables.new_root(s1_mode)[55:12];
+        s1_tables.own_root(56'(ctx.s1_root) << 12, s1_mode, asid, 0);
       end
 
       // An ASID names one address space in its VMID, so a reuse with other
@@ -1862,8 +1867,10 @@ package tb_env_pkg;
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
-    // A miss taken in the last cycles before the answer left may have missed
-    // the tracker's compare, so it may still start a walk of its own
+    // A miss taken in the last three cycles before its page's answer left
+    // may start a walk of its own while TB_LATE_MISS_WALKS is defined in
+    // dv/top/files.f, because the tracker of this RTL decides a miss two
+    // cycles after intake. Without the define such a walk breaks the rules.
     function void answer(int entry, longint unsigned cycle);
       longint unsigned key;
       bit was_busy;
@@ -1879,8 +1886,10 @@ package tb_env_pkg;
       end
       pages[key].cores = 0;
       pages[key].in_flight = 0;
+`ifdef TB_LATE_MISS_WALKS
       if (pages[key].miss_cycle > pages[key].walk_cycle && pages[key].miss_cycle + 3 >= cycle)
         pages[key].waiting = 1;
+`endif
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 

@@ -758,9 +758,9 @@ broadcast that covers it is removed by that broadcast.
      - Valid and ready; ready means a walk context is free.
    * - walk answer content
      - ``walk_result_t``
-     - A fault leaves every ``xlate`` field zero except ``s1_perm`` when
-       ``s1_perm_valid`` is set and ``is_global``, and ``gpa`` zero except
-       on a guest-page fault. With a paged first stage, ``is_global`` of a
+     - A fault leaves every ``xlate`` field zero except ``is_global``, and
+       ``s1_perm`` when ``s1_perm_valid`` is set, and ``gpa`` zero except on
+       a guest-page fault. With a paged first stage, ``is_global`` of a
        fault is set when a first-stage pointer read above the stopping PTE
        has its G bit set, or, for a fault of the final guest physical
        address, the first-stage leaf has. With a Bare first stage it is
@@ -795,9 +795,9 @@ broadcast that covers it is removed by that broadcast.
        first-stage PTE being read or translated in the G stage (with
        ``fault_s1_leaf`` set only while that PTE is read), global when a
        pointer read so far is, and then a translation of that leaf at its
-       level, global when its G bits say so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
-       or HFENCE.VVMA without address that covers the walk overtakes it at
-       once when it names no ASID. When it names the ASID, the step that
+       level, global when its G bits say so. HFENCE.GVMA overtakes every
+       covered walk at once. An SFENCE.VMA or HFENCE.VVMA without address
+       that covers the walk overtakes it at once when it names no ASID. When it names the ASID, the step that
        settles the walk (its first-stage leaf, or a fault) restarts it
        unless the walk is global. A covering address fence overtakes a walk
        that holds its leaf at once. Over a first-stage read in flight it is

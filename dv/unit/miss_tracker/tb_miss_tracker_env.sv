@@ -101,9 +101,9 @@ module tb_miss_tracker_env
     end else begin
       size = LEVEL_VPN_W * int'(tag.v ? result.xlate.guest_level : result.xlate.level);
     end
-    addr_ok = !fence.has_addr ||
-        ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size));
-    asid_ok = !fence.has_asid || (!(result.xlate.is_global && !fault) && fence.asid == tag.asid);
+    addr_ok = !fence.has_addr || ((!fault || result.fault_s1_leaf) &&
+        ((VPN_W'(fence.addr >> PAGE_OFFSET_W) >> size) == (tag.vpn >> size)));
+    asid_ok = !fence.has_asid || (!result.xlate.is_global && fence.asid == tag.asid);
     vmid_ok = !fence.has_vmid || (fence.vmid == tag.vmid);
     case (fence.kind)
       FENCE_SFENCE_VMA:  return !tag.v && asid_ok && addr_ok;

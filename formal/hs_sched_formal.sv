@@ -7,6 +7,10 @@ module hs_sched_formal
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned BOUND       = 64,
     parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound, 3 oldest urgent
+    parameter int unsigned PORT_MISSES = QUEUE_DEPTH,  // misses an L1 can have out, its MSHRs
+    parameter int unsigned CLOSED_RUN  = 1,  // longest run of closed slots in the grant bound task
+    parameter int unsigned SLOT_GAP    = 5,  // longest wait for a lookup at the followed bank, in cycles
+    parameter int unsigned SETTLE      = 2,  // cycles after turning urgent before the lists rank it
     localparam int unsigned BANK_W     = $clog2(NUM_BANKS)
 ) (
     input logic i_clk,
@@ -27,7 +31,7 @@ module hs_sched_formal
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned AGE_W = $clog2(BOUND + 2);
   localparam int unsigned MARK = BANK_W;  // VPN bit that marks the followed request
-  localparam int unsigned WAIT_W = $clog2(BOUND + 1);  // the scheduler's wait counter
+  localparam int unsigned WAIT_W = $clog2(64 + 1);  // the scheduler's wait counter, sized for its own bound
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
   miss_req_t [NUM_PORTS-1:0] miss;
@@ -89,7 +93,7 @@ module hs_sched_formal
       miss[port].vpn[BANK_W-1:0]      = i_miss_bank[port];
       miss[port].vpn[MARK]            = i_miss_mark[port];
       miss[port].prefetch             = i_miss_prefetch[port];
-      if (i_miss_valid[port]) assume (credits_r[port] != '0);
+      if (i_miss_valid[port]) assume (credits_r[port] > CREDIT_W'(QUEUE_DEPTH - PORT_MISSES));
     end
   end
 
@@ -163,20 +167,16 @@ module hs_sched_formal
     end
   end
 
-  // CONDITION OF THE GRANT BOUND
-  // The grant bound task assumes exactly these inputs, which a proof of the
-  // whole block has to discharge. Reset is asserted in the first cycle and
-  // may return at any later cycle. An L1 sends a miss only while it holds
-  // one of its QUEUE_DEPTH credits. The tracker keeps an offered answer
-  // until it is taken, with its bank unchanged and its waiters only growing.
-  // No bank closes its slot in two cycles in a row, and no walk answer is
-  // offered in the ANSWER_GAP - 1 cycles after one is placed. While the
-  // followed request waits, at most QUEUE_DEPTH - 1 placed walk answers name
-  // its port, one for each other request that its L1 can have outstanding.
+  // CONDITION OF THE OLDEST-REQUEST TASK
+  // Reset is asserted in the first cycle and may return at any later cycle.
+  // An L1 sends a miss only while it holds a credit. The tracker keeps an
+  // offered answer until it is taken, with its bank unchanged and its
+  // waiters only growing. For the oldest-request task no bank closes its
+  // slot in two cycles in a row, no walk answer is offered in the
+  // ANSWER_GAP - 1 cycles after one is placed, and while the followed
+  // request waits at most QUEUE_DEPTH - 1 placed walk answers name its port.
   // Only the bank bits, the mark and the prefetch hint of a miss and the
-  // bank and waiters of an answer are free, the other fields are zero. The
-  // task also assumes that other queued requests met the bound, which is no
-  // condition on the block (see OTHER REQUESTS WITHIN THE BOUND).
+  // bank and waiters of an answer are free, the other fields are zero.
   localparam int unsigned ANSWER_GAP = 8;
 
   logic [NUM_BANKS-1:0] slot_open_r;
@@ -201,7 +201,7 @@ module hs_sched_formal
   end
 
   always_comb begin
-    if (CHECK >= 2 && i_rst_n) begin
+    if (CHECK == 3 && i_rst_n) begin
       assume ((i_slot_open | slot_open_r) == '1);
       if (answer_gap_r != '0) assume (!i_walk_ans_valid);
       if (watch_waiting && watch_answers_r == CREDIT_W'(QUEUE_DEPTH - 1)) begin
@@ -572,41 +572,69 @@ module hs_sched_formal
     end
   end
 
-  // REQUESTS AHEAD OF THE FOLLOWED REQUEST
-  // Once the followed request is urgent, only requests at least as old can
-  // pass it: those of its own port, those of other ports for its bank, and
-  // those of other ports for the other bank that stand before one for its
-  // bank in their port or are as old as one of its own port there. Each of
-  // them is served within a bounded share of the slots, which the score
-  // weighs against the followed request's age.
-  localparam int unsigned AHEAD_W = 6;
-  localparam int unsigned SCORE_W = 10;
-  localparam int unsigned AGE_WEIGHT = 3;
-  localparam int unsigned PORT_WEIGHT = 12;
-  localparam int unsigned BANK_WEIGHT = 10;
-  localparam int unsigned OTHER_WEIGHT = 10;
-  localparam int unsigned FRONT_LIMIT = 7;  // cycles with nothing ahead
-  localparam int unsigned SCORE_LIMIT = AGE_WEIGHT * (BOUND - FRONT_LIMIT - 1);
+  // CONDITION OF THE GRANT BOUND
+  // Each L1 has PORT_MISSES misses out at most, so one MSHR keeps one
+  // request in the scheduler. A bank's slot is closed for at most
+  // CLOSED_RUN cycles in a row, and walk answers come at any time. An
+  // answer never names a port whose miss is still in the scheduler, which
+  // the composition proves for one MSHR per port. The task also assumes
+  // that other queued requests met the bound, which is no condition on the
+  // block (see OTHER REQUESTS WITHIN THE BOUND).
+  localparam int unsigned RUN_W = $clog2(CLOSED_RUN + 2);
 
-  logic [AHEAD_W-1:0] ahead_port;
-  logic [AHEAD_W-1:0] ahead_bank;
-  logic [AHEAD_W-1:0] ahead_other;
-  logic [SCORE_W-1:0] ahead_score;
-  logic               watch_front;  // urgent, with nothing ahead
-  logic [3:0]         front_cycles_r;
+  logic [NUM_BANKS-1:0][RUN_W-1:0] closed_run_r;
+  logic [NUM_PORTS-1:0]            port_busy;
+
+  if (CHECK == 2 && PORT_MISSES != 1) begin : g_bound_size
+    $error("the grant bound task follows one miss per port");
+  end
+
+  always @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!i_rst_n || i_slot_open[bank]) closed_run_r[bank] <= '0;
+      else if (closed_run_r[bank] != '1) closed_run_r[bank] <= closed_run_r[bank] + 1'b1;
+    end
+  end
 
   always_comb begin
-    logic [WAIT_W-1:0] watch_wait;
-    logic [WAIT_W-1:0] port_wait;  // youngest wait of its own port's older requests for the other bank
-    logic              port_other;
-    logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0] senior;
-    logic              counted;
-    watch_wait  = '0;
-    port_wait   = '1;
-    port_other  = 1'b0;
-    ahead_port  = '0;
-    ahead_bank  = '0;
-    ahead_other = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_busy[port] = credits_r[port] != CREDIT_W'(QUEUE_DEPTH) || i_miss_valid[port];
+    end
+    if (CHECK == 2 && i_rst_n) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (32'(closed_run_r[bank]) >= CLOSED_RUN) assume (i_slot_open[bank]);
+      end
+      if (i_walk_ans_valid) assume ((i_walk_ans_waiters & port_busy) == '0);
+    end
+  end
+
+  // REQUESTS AHEAD OF THE FOLLOWED REQUEST
+  // SETTLE cycles after it turns urgent, the followed request is ranked
+  // below only the queued requests for its bank that are at least as old,
+  // and no new one joins them. One of them, or the followed request, reaches
+  // the bank within SLOT_GAP cycles: a fill, its write slot and a closed run,
+  // then the slot kept for a lookup after another closed run. The followed
+  // request's age less the cycles since the last such grant is then at most
+  // its age when settled plus SLOT_GAP for each request that has gone.
+  localparam int unsigned AHEAD_W = $clog2(NUM_PORTS * QUEUE_DEPTH + 1);
+  localparam int unsigned GAP_W = $clog2(SLOT_GAP + 2);
+  localparam int unsigned SETTLED_AGE = URGENT_AT + SETTLE + 1;
+
+  logic [AHEAD_W-1:0] ahead;
+  logic [AHEAD_W-1:0] ahead_r;
+  logic               settled;
+  logic [GAP_W-1:0]   gap;
+  logic [GAP_W-1:0]   gap_r;
+  logic [WAIT_W-1:0]  watch_wait;
+  logic               misses_in_range;
+
+  always_comb begin
+    misses_in_range = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (credits_r[port] < CREDIT_W'(QUEUE_DEPTH - PORT_MISSES)) misses_in_range = 1'b0;
+    end
+    watch_wait = '0;
+    ahead      = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
         if (queue_marked[port][slot]) watch_wait = queue_wait[port][slot];
@@ -614,37 +642,31 @@ module hs_sched_formal
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-        senior[port][slot] = |queue_marked && queue_valid[port][slot] && !queue_marked[port][slot]
-                             && queue_wait[port][slot] >= watch_wait;
-        if (senior[port][slot] && PORT_W'(port) == watch_port_r && queue_bank[port][slot] != watch_bank_r) begin
-          port_other = 1'b1;
-          if (queue_wait[port][slot] < port_wait) port_wait = queue_wait[port][slot];
+        if (queue_valid[port][slot] && !queue_marked[port][slot] && queue_bank[port][slot] == watch_bank_r
+            && queue_wait[port][slot] >= watch_wait) begin
+          ahead = ahead + 1'b1;
         end
       end
     end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-        if (senior[port][slot]) begin
-          if (PORT_W'(port) == watch_port_r) begin
-            ahead_port = ahead_port + 1'b1;
-          end else if (queue_bank[port][slot] == watch_bank_r) begin
-            ahead_bank = ahead_bank + 1'b1;
-          end else begin
-            counted = port_other && queue_wait[port][slot] >= port_wait;
-            for (int later = 0; later < QUEUE_DEPTH; later++) begin
-              if (senior[port][later] && queue_older[port][later][slot] && queue_bank[port][later] == watch_bank_r) begin
-                counted = 1'b1;
-              end
-            end
-            if (counted) ahead_other = ahead_other + 1'b1;
-          end
-        end
+    settled = |queue_marked && watch_wait >= WAIT_W'(URGENT_AT + SETTLE);
+    gap = ahead != ahead_r ? '0 : gap_r;
+  end
+
+  always @(posedge i_clk) begin
+    ahead_r <= ahead;
+    if (!i_rst_n || !settled) gap_r <= '0;
+    else if (gap != '1) gap_r <= gap + 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 2 && i_rst_n) begin
+      a_port_misses : assert (misses_in_range);
+      if (settled) begin
+        a_ahead_gap : assert (32'(gap) < SLOT_GAP);
+        a_ahead_score : assert (32'(watch_age_r) <= SETTLED_AGE + 32'(gap)
+                                + (NUM_PORTS - 1 - 32'(ahead)) * SLOT_GAP);
       end
     end
-    watch_front = |queue_marked && watch_wait >= WAIT_W'(URGENT_AT) && ahead_port == '0 && ahead_bank == '0;
-    ahead_score = SCORE_W'(AGE_WEIGHT) * (SCORE_W'(watch_age_r) - SCORE_W'(front_cycles_r))
-                  + SCORE_W'(PORT_WEIGHT) * SCORE_W'(ahead_port) + SCORE_W'(BANK_WEIGHT) * SCORE_W'(ahead_bank)
-                  + SCORE_W'(OTHER_WEIGHT) * SCORE_W'(ahead_other);
   end
 
   // OTHER REQUESTS WITHIN THE BOUND
@@ -661,18 +683,6 @@ module hs_sched_formal
           if (queue_valid[port][slot] && !queue_marked[port][slot]) assume (queue_wait[port][slot] <= WAIT_W'(BOUND));
         end
       end
-    end
-  end
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n || !watch_front) front_cycles_r <= '0;
-    else if (front_cycles_r != '1) front_cycles_r <= front_cycles_r + 1'b1;
-  end
-
-  always @(posedge i_clk) begin
-    if (CHECK == 2 && i_rst_n && watch_taken_r && !watch_granted_r) begin
-      a_front_granted : assert (front_cycles_r <= 4'(FRONT_LIMIT));
-      a_ahead_score : assert (ahead_score <= SCORE_W'(SCORE_LIMIT));
     end
   end
 

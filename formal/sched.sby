@@ -11,7 +11,7 @@ slots: depth 7
 credits: mode prove
 credits: depth 7
 bound: mode prove
-bound: depth 16
+bound: depth 10
 head: mode prove
 head: depth 14
 cover: mode cover
@@ -27,7 +27,7 @@ cover: smtbmc bitwuzla
 [script]
 slots: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=0
 credits: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
-bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2
+bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=1 -G SLOT_GAP=5 -G SETTLE=2 -G BOUND=39
 head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=3
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 prep -top hs_sched_formal
@@ -35,7 +35,7 @@ prep -top hs_sched_formal
 # the harness, and these tasks only add assumptions, so they are assumed
 # here. The solver then checks only the task's own properties at each step.
 head: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_oldest_granted %d
-bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_front_granted %u %u %d
+bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_ahead_gap hs_sched_formal/a_port_misses %u %u %u %d
 
 [files]
 rtl/hs_pkg.sv

@@ -466,7 +466,14 @@ Where requests meet
 * Two lookups to one page on one port: both are answered. The second may
   wait on the first one's miss, and the order of answers is free.
 * Misses of several ports for one bank: the order of their grants is free
-  within the grant bound.
+  until a request has waited ``URGENT_WAIT`` (16) cycles. From then on it is
+  urgent, urgent requests go ahead of every other request for their bank,
+  oldest first, and an urgent port nominates only its oldest request. After
+  a walk answer is placed on a bank that an urgent request waits for, the
+  bank's next usable slot is kept for a lookup. An urgent request therefore
+  reaches its bank once the requests at least as old as it have gone, each
+  within two usable slots, which gives the grant bound of the verification
+  notes (Grant bound).
 * Two cores missing on one page and context in one cycle, with any access
   types: one walk answers both. Its answer does not depend on the access type,
   and each lookup is checked against its own access, so a store and a load on
@@ -576,10 +583,10 @@ These are the specification's figures. The measurements are run by
    * - grant bound
      - every request is at its bank input by its 64th cycle in the
        scheduler, counting its first cycle in the queue as the first
-     - all sixteen ports offering uniform random L2 hits. The scheduler
-       keeps it while every bank opens its slot at least every other cycle
-       and the misses are spread over the banks, but not when every port
-       targets one bank.
+     - all sixteen ports offering uniform random L2 hits. Under any traffic
+       the scheduler guarantees the longer bound of the verification notes
+       (Grant bound), which follows from the queue sizes, the urgent rule
+       and the longest run of closed slots.
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below

@@ -11,6 +11,7 @@ module hs_l2_bank_formal
     parameter  bit          BOUNDED    = 1'b0,  // the tracker takes every miss at once, no broadcast
     parameter  int unsigned BANK_BOUND = 8,
     parameter  int unsigned CLOSED_RUN = 3,
+    parameter  bit          SLOTS      = 1'b0,  // the tracker takes a waiting miss within NUM_BANKS cycles
     localparam int unsigned PAGE_BITS  = 2,
     localparam int unsigned PORT_BITS  = $clog2(NUM_PORTS)
 ) (
@@ -252,7 +253,8 @@ module hs_l2_bank_formal
   logic                                 miss_hold_q;
   bank_req_t                            miss_payload_q;
   logic [$clog2(SETTLE + 1)-1:0]        settle_r;
-  logic [                      2:0]     closed_r;  // cycles in a row with the slot closed
+  logic [                      3:0]     closed_r;  // cycles in a row with the slot closed
+  logic [                      2:0]     miss_wait_r;  // cycles a miss has waited for the tracker
 
   always @(posedge i_clk) begin
     miss_valid_q   <= miss_valid;
@@ -262,6 +264,16 @@ module hs_l2_bank_formal
     else if (32'(settle_r) != SETTLE) settle_r <= settle_r + 1'b1;
     if (!i_rst_n || slot_open) closed_r <= '0;
     else if (closed_r != '1) closed_r <= closed_r + 1'b1;
+    if (!i_rst_n || !miss_valid || miss_ready) miss_wait_r <= '0;
+    else if (miss_wait_r != '1) miss_wait_r <= miss_wait_r + 1'b1;
+  end
+
+  // TRACKER INTAKE
+  // The tracker's intake stays open while its entries and pending slots
+  // cover every L1 MSHR, and it takes from the banks in turn, so a waiting
+  // miss is taken within NUM_BANKS cycles.
+  always_comb begin
+    if (SLOTS && i_rst_n && 32'(miss_wait_r) >= NUM_BANKS - 1 && miss_valid) assume (miss_ready);
   end
 
   // PROPERTIES
@@ -305,7 +317,7 @@ module hs_l2_bank_formal
       if (miss_hold_q) a_miss_hold : assert (miss_valid && miss == miss_payload_q);
       // a bank whose misses are taken at once is closed for at most
       // CLOSED_RUN cycles in a row
-      if (BOUNDED) a_closed_run : assert (closed_r <= 3'(CLOSED_RUN));
+      if (BOUNDED || SLOTS) a_closed_run : assert (closed_r <= 4'(CLOSED_RUN));
       if (miss_valid) begin
         a_miss_port : assert (32'(miss.port) < NUM_PORTS && state_r[miss.port[PORT_BITS-1:0]] == PORT_AT_BANK);
         a_miss_page : assert (miss.miss.vpn == page_vpn(page_r[miss.port[PORT_BITS-1:0]])
@@ -326,7 +338,7 @@ module hs_l2_bank_formal
       c_fill_kept : cover (report_valid && !report.dropped);
       c_fill_dropped : cover (report_valid && report.dropped);
       c_miss : cover (miss_take);
-      c_closed_twice : cover (32'(settle_r) == SETTLE && closed_r == 3'd2 && !ack_owed_r && !miss_valid);
+      c_closed_twice : cover (32'(settle_r) == SETTLE && closed_r == 4'd2 && !ack_owed_r && !miss_valid);
     end
   end
 

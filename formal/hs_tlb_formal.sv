@@ -16,6 +16,7 @@ module hs_tlb_formal
     parameter  int unsigned PWC_ENTRIES     = 4,  // the pseudo-LRU takes four or more
     parameter  int unsigned GTLB_ENTRIES    = 4,
     parameter  int unsigned ANSWER_BOUND    = 80,
+    parameter  int unsigned GRANT_BOUND     = 71,  // the scheduler's guarantee at this size
     localparam int unsigned NUM_PORTS       = 2 * NUM_CORES,
     parameter  bit          FETCH_PORTS     = 1'b1,  // instruction ports send lookups
     parameter  bit          FENCES          = 1'b1,  // the watched PTE changes and core 0 fences
@@ -32,7 +33,12 @@ module hs_tlb_formal
 );
 
   localparam int unsigned TAGS = 1 << TAG_BITS;
-  localparam int unsigned GRANT_BOUND = 64;
+
+  // The tracker's entries and pending slots cover every L1 MSHR, half each
+  // as at full size, so its intake never waits for room.
+  if (TRACKER_ENTRIES + PENDING_DEPTH < NUM_PORTS * MSHRS || TRACKER_ENTRIES != PENDING_DEPTH) begin : g_cover_size
+    $error("hs_tlb_formal: tracker entries and pending slots must cover every L1 MSHR");
+  end
   localparam int unsigned AGE_W = 8;
   localparam logic [PPN_W-1:0] ROOT = PPN_W'('h100);
   localparam logic [PPN_W-1:0] TABLE_1 = PPN_W'('h101);

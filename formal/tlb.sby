@@ -12,7 +12,7 @@ stale: depth 84
 answer: mode bmc
 answer: depth 84
 grant: mode bmc
-grant: depth 72
+grant: depth 76
 bound: mode bmc
 bound: depth 84
 late: mode bmc

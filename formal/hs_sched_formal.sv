@@ -660,9 +660,44 @@ module hs_sched_formal
     else if (gap != '1) gap_r <= gap + 1'b1;
   end
 
+  // WHERE THE GAP STANDS
+  // Since the last grant at the followed bank, every cycle in which the
+  // bank was open placed a walk answer or granted a lookup. Without a fill
+  // since then the bank has been closed all along, and after a fill it has
+  // been closed since the fill's slot, so the gap is the closed run, or the
+  // gap at the fill plus its write slot and the closed run after it.
+  logic [NUM_BANKS-1:0] fill_last;
+  logic [NUM_BANKS-1:0] bank_open;
+  logic [GAP_W-1:0]     fill_gap_r;  // the gap when the last walk answer was placed at the followed bank
+  logic [RUN_W-1:0]     watch_run;
+
+  assign fill_last = u_dut.u_resolve.fill_last_r;
+  assign bank_open = u_dut.u_resolve.bank_open_r;
+  assign watch_run = closed_run_r[watch_bank_r];
+
+  always @(posedge i_clk) begin
+    if (!settled) fill_gap_r <= '0;
+    else if (walk_ans_ready && i_walk_ans_bank == watch_bank_r) fill_gap_r <= gap;
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 2 && i_rst_n && settled && past_rst_n_r) begin
+      if (!fill_last[watch_bank_r] && !bank_open[watch_bank_r]) begin
+        a_gap_closed : assert (32'(gap) + 1 <= 32'(watch_run));
+      end
+      if (fill_last[watch_bank_r]) begin
+        a_gap_fill : assert (32'(fill_gap_r) <= CLOSED_RUN);
+        if (bank_open[watch_bank_r]) a_gap_fill_open : assert (32'(gap) <= 32'(fill_gap_r) + CLOSED_RUN + 2);
+        else a_gap_fill_closed : assert (32'(gap) <= 32'(fill_gap_r) + 32'(watch_run) + 1);
+      end
+    end
+  end
+
   always @(posedge i_clk) begin
     if (CHECK == 2 && i_rst_n) begin
       a_port_misses : assert (misses_in_range);
+      // reset empties the queues, so no request is followed in the first cycle after it
+      if (!past_rst_n_r) a_reset_empty : assert (queue_valid == '0 && !watch_taken_r);
       if (settled) begin
         a_ahead_gap : assert (32'(gap) < SLOT_GAP);
         a_ahead_score : assert (32'(watch_age_r) <= SETTLED_AGE + 32'(gap)
@@ -695,6 +730,8 @@ module hs_sched_formal
       c_fill_and_lookup : cover (|fill_valid && |lookup_valid);
       c_watch_granted : cover (|marked_lookup && watch_age_r >= AGE_W'(6));
       c_full_queue : cover (credits_r[0] == '0 && credits_r[1] == '0);
+      // under the grant bound's condition, a settled request that had others ahead reaches its bank
+      if (CHECK == 2) c_settled_granted : cover (|marked_lookup && watch_age_r >= AGE_W'(URGENT_AT + SETTLE + 3) && ahead_r != '0);
     end
   end
 

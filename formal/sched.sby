@@ -4,6 +4,7 @@ credits
 bound
 head
 cover
+bound_cover
 
 [options]
 slots: mode prove
@@ -11,11 +12,13 @@ slots: depth 7
 credits: mode prove
 credits: depth 7
 bound: mode prove
-bound: depth 10
+bound: depth 8
 head: mode prove
 head: depth 14
 cover: mode cover
 cover: depth 16
+bound_cover: mode cover
+bound_cover: depth 28
 
 [engines]
 slots: smtbmc bitwuzla
@@ -23,11 +26,13 @@ credits: smtbmc bitwuzla
 bound: smtbmc bitwuzla
 head: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+bound_cover: smtbmc bitwuzla
 
 [script]
 slots: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=0
 credits: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
-bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=1 -G SLOT_GAP=5 -G SETTLE=2 -G BOUND=39
+bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=5 -G SLOT_GAP=13 -G SETTLE=2 -G BOUND=71
+bound_cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=5 -G SLOT_GAP=13 -G SETTLE=2 -G BOUND=71
 head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=3
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 prep -top hs_sched_formal
@@ -35,7 +40,7 @@ prep -top hs_sched_formal
 # the harness, and these tasks only add assumptions, so they are assumed
 # here. The solver then checks only the task's own properties at each step.
 head: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_oldest_granted %d
-bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_ahead_gap hs_sched_formal/a_port_misses %u %u %u %d
+bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_ahead_gap hs_sched_formal/a_port_misses hs_sched_formal/a_reset_empty hs_sched_formal/a_gap_closed hs_sched_formal/a_gap_fill hs_sched_formal/a_gap_fill_open hs_sched_formal/a_gap_fill_closed %u %u %u %u %u %u %u %u %d
 
 [files]
 rtl/hs_pkg.sv

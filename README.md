@@ -159,30 +159,16 @@ None of them returns a wrong or stale translation in simulation.
   cycles under any order. Since sweeps read only the sets that hold entries,
   this no longer happens after a reset (`top:corner_4` passes), but it can
   when an ASID-wide fence meets a full bank and a burst of misses to it.
-- `formal:sched-bound` (known failure): the 64-cycle grant bound at four
-  ports and two banks is not decided. Under its harness conditions (no bank
-  closed two cycles in a row, no walk answer offered in the 7 cycles after
-  one is placed, at most three placed answers naming the followed port) the
-  task adds two lemmas: the followed request leaves within 7 cycles once
-  nothing older waits in its port or for its bank, and a score of its age
-  against the older requests ahead of it stays within 168. The base case
-  finds no violation to step 14 within 600 s, and the induction at depth 16
-  does not end in time. At depth 12 it failed after 14 minutes, because the
-  weight of an older request of the same port is too small when a closed
-  slot or a fill falls between two of them. The lemma `formal:sched-head`
-  (an urgent request older than every other queued one leaves its queue
-  within 11 cycles) is proved.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
-  specification's 64 cycles and reaches step 34 of the 68 it needs within
-  600 s. The block does not meet two of the conditions under which the
-  scheduler's bound is proved: a bank can close its slot in two cycles in a
-  row (two lookups in a row that miss close it for three at the small size,
-  a fill before a planned set read moves the read, and a tracker that stops
-  taking misses keeps it closed), and walk answers can be offered in the
-  cycle after one is placed. The third condition (at most three placed
-  answers naming the waiting port) holds at one MSHR per port, and at four
-  only without dropped fills and while a port's requests are granted in
-  queue order, which the scheduler does not promise.
+  small block's guaranteed 71 cycles (`doc/verification.rst`, Grant bound)
+  and needs 75 steps, while the search reached step 34 of the 64-cycle
+  check within 600 s. The scheduler's part of the bound is proved
+  (`formal:sched-bound`, one miss per port, offers closed for at most 5
+  cycles in a row) and so is the bank's run of 5 cycles
+  (`formal:l2_bank-slots`), but only while the tracker takes a waiting
+  miss within two cycles, which is not proved: the tracker's slot harness
+  (`formal/hs_tracker_slot_formal.sv`) builds on the tracker harness,
+  which does not elaborate on the current tracker RTL.
 - The stale-answer invariant is proved unit by unit and composed
   (`formal/stale.sby`: engine, L1, bank, tracker, walker pool and their
   composition), not on the whole block. It rests on cuts that a whole-block

@@ -11,7 +11,8 @@ module hs_l2_bank_formal
     parameter  bit          BOUNDED    = 1'b0,  // the tracker takes every miss at once, no broadcast
     parameter  int unsigned BANK_BOUND = 8,
     parameter  int unsigned CLOSED_RUN = 3,
-    parameter  bit          SLOTS      = 1'b0,  // the tracker takes a waiting miss within NUM_BANKS cycles
+    parameter  bit          SLOTS      = 1'b0,  // the tracker takes a waiting miss within TAKE_WAIT cycles
+    parameter  int unsigned TAKE_WAIT  = NUM_BANKS,
     localparam int unsigned PAGE_BITS  = 2,
     localparam int unsigned PORT_BITS  = $clog2(NUM_PORTS)
 ) (
@@ -269,11 +270,10 @@ module hs_l2_bank_formal
   end
 
   // TRACKER INTAKE
-  // The tracker's intake stays open while its entries and pending slots
-  // cover every L1 MSHR, and it takes from the banks in turn, so a waiting
-  // miss is taken within NUM_BANKS cycles.
+  // The tracker takes from the banks in turn while its intake is open, so
+  // with an open intake a waiting miss is taken within NUM_BANKS cycles.
   always_comb begin
-    if (SLOTS && i_rst_n && 32'(miss_wait_r) >= NUM_BANKS - 1 && miss_valid) assume (miss_ready);
+    if (SLOTS && i_rst_n && 32'(miss_wait_r) >= TAKE_WAIT - 1 && miss_valid) assume (miss_ready);
   end
 
   // PROPERTIES

@@ -729,7 +729,7 @@ module hs_sched_formal
       c_two_lookups : cover (lookups == 2);
       c_fill_and_lookup : cover (|fill_valid && |lookup_valid);
       c_watch_granted : cover (|marked_lookup && watch_age_r >= AGE_W'(6));
-      c_full_queue : cover (credits_r[0] == '0 && credits_r[1] == '0);
+      if (CHECK != 2) c_full_queue : cover (credits_r[0] == '0 && credits_r[1] == '0);
       // under the grant bound's condition, a settled request that had others ahead reaches its bank
       if (CHECK == 2) c_settled_granted : cover (|marked_lookup && watch_age_r >= AGE_W'(URGENT_AT + SETTLE + 3) && ahead_r != '0);
     end

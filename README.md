@@ -169,6 +169,11 @@ None of them returns a wrong or stale translation in simulation.
   miss within two cycles, which is not proved: the tracker's slot harness
   (`formal/hs_tracker_slot_formal.sv`) builds on the tracker harness,
   which does not elaborate on the current tracker RTL.
+- `formal:tracker_slot-prove` and `formal:tracker_slot-cover` (known
+  failures): the tracker's slot contract is written but fails to elaborate
+  with the tracker harness it builds on. The tracker harness lets a closed
+  intake stay closed for two cycles, so the contract may need a wait longer
+  than two cycles, and the bank's closed run would then grow with it.
 - The stale-answer invariant is proved unit by unit and composed
   (`formal/stale.sby`: engine, L1, bank, tracker, walker pool and their
   composition), not on the whole block. It rests on cuts that a whole-block

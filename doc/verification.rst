@@ -1158,7 +1158,8 @@ The tracker takes from the banks in turn, one bank a cycle, while its
 intake is open, and its intake closes while the pending queue and the two
 intake registers could overflow it. Its sizes cover every L1 MSHR, half
 entries and half pending slots as at full size (2 and 2 for the four MSHRs
-of the small block, 8 and 8 for the sixteen of ``rtl/hs_tlb_small.f``).
+of the small block, which the whole-block harness checks when it is
+built).
 The slot contract of the tracker, that a waiting miss is taken within two
 cycles, is written in ``formal/hs_tracker_slot_formal.sv`` on top of the
 tracker harness and its place invariants. It was not run to a result,

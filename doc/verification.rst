@@ -1166,9 +1166,14 @@ tracker harness and its place invariants. It was not run to a result,
 because the tracker harness no longer elaborates on the merged tracker
 RTL (it reads a pending RAM that the tracker no longer has). The tracker
 harness's own bound task allows a closed intake for up to two cycles, so
-the contract may need a longer wait, and the bank's run C would then grow
-with it. Until this link is proved the grant bound at the block rests on
-``sched-bound`` and ``l2_bank-slots`` under the stated tracker condition.
+the contract may need a longer wait, and the bank's run C then grows with
+it. We ran both unit proofs for a tracker that takes a waiting miss within
+four cycles, outside ``make formal``: the bank's offer is then closed for
+at most C = 7 cycles in a row (pdr, fails with a limit of 6), and the
+scheduler's bound task with C = 7 proves B = 19 + 4·17 = 87 cycles
+(k-induction at depth 8, 155 s). Until the tracker's link is proved the
+grant bound at the block rests on ``sched-bound`` and ``l2_bank-slots``
+under the stated tracker condition.
 
 The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
 small block. A miss is first at the scheduler in step 3 at the earliest,

@@ -19,6 +19,7 @@ cover: mode cover
 cover: depth 16
 bound_cover: mode cover
 bound_cover: depth 28
+bound_cover: vcd off
 
 [engines]
 slots: smtbmc bitwuzla

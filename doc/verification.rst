@@ -1234,11 +1234,16 @@ other solver runs shared the eight-core machine:
    * - ``l2_bank-slots``
      - pdr
      - pass (fails with a limit of 4 closed cycles)
-     - 23 s
+     - 28 s
    * - ``sched-bound`` (71 cycles)
      - k-induction, depth 8
      - pass
-     - 130 s
+     - 119 s
+   * - ``sched-bound_cover``
+     - cover, depth 28
+     - 4 points reached, a settled request that had others ahead of it
+       granted at step 23
+     - 57 s
 
 Each harness has a cover task, and every point in it is reached
 (``tlb_compose-cover`` 32 s, ``l1_tlb-cover`` 36 s, ``l2_bank-cover``

@@ -1114,11 +1114,11 @@ the queue, the tracker takes their misses in turn and an address fence's
 set read follows the miss path's run). The small block has four ports of
 one MSHR, so B = 19 + 4·13 = 71 cycles. At full size the interface
 specification gives runs of at most C = 4 while the tracker's intake is
-open, and with one request per port the same rules give 19 + 16·11 = 195
-cycles. With four MSHRs per port a port's older requests for other banks
-also come first, and each needs its own bank's slot and a new nomination,
-so the derivation above does not cover M > 1 and no full-size figure is
-proved.
+open, which with one request per port would give 19 + 16·11 = 195 cycles.
+Ports there hold four requests, and a port's older requests for other
+banks also come first, each with its own bank's slot and a new
+nomination. The derivation above does not cover M > 1, so no full-size
+figure is derived or proved.
 
 The scheduler's part is proved by k-induction in ``sched-bound`` at four
 ports, two banks and one request per port, with the bank's offers closed
@@ -1126,10 +1126,13 @@ for at most C cycles in a row and walk answers offered at any time. Its
 harness follows the requests ahead of F once F is settled and asserts
 that one of them or F reaches bank b within W cycles of the last one, and
 that F's age less the cycles since then is at most 19 plus W for each
-request that has gone. Both are proved with the bound. The task also
-assumes what the composition gives at one MSHR per port: an L1 has one
-miss in the scheduler at most, and a walk answer never names a port whose
-miss is still in the scheduler (``tlb_compose-prove``). On the scheduler
+request that has gone. Both are proved with the bound, together with
+invariants that tie the gap to the bank's state: without a walk answer
+placed since the last grant the bank has been closed all along, and after
+one it has been closed since that answer's slot. The task also assumes two
+facts of one MSHR per port: an L1 has one miss in the scheduler at most,
+and no walk answer, on offer or placed, names a port whose miss is still
+in the scheduler. On the scheduler
 before its slot offers were registered, the task with C = 1 proved 39
 cycles (19 + 4·5) with the same harness less the gap invariants, by
 induction at depth 10.
@@ -1145,7 +1148,8 @@ The links of the composition at the small block are these:
      - the L1 contract at one MSHR (``l1_tlb-prove``: a miss only for an
        MSHR whose miss is not out)
    * - no walk answer names a port whose miss is in the scheduler
-     - ``tlb_compose-prove``, for one MSHR per port
+     - ``tlb_compose-prove`` for the answers placed while the port's
+       request waits, one MSHR per port. Answers on offer are not checked
    * - a walk answer is held until taken and its waiters only grow
      - the interface specification, not proved (see the composition)
    * - the bank's offer is closed for at most 5 cycles in a row
@@ -1159,8 +1163,7 @@ intake is open, and its intake closes while the pending queue and the two
 intake registers could overflow it. Its sizes cover every L1 MSHR, half
 entries and half pending slots as at full size (2 and 2 for the four MSHRs
 of the small block, which the whole-block harness checks when it is
-built).
-The slot contract of the tracker, that a waiting miss is taken within two
+built). The slot contract of the tracker, that a waiting miss is taken within two
 cycles, is written in ``formal/hs_tracker_slot_formal.sv`` on top of the
 tracker harness and its place invariants. It was not run to a result,
 because the tracker harness no longer elaborates on the merged tracker

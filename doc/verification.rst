@@ -1134,7 +1134,7 @@ facts of one MSHR per port: an L1 has one miss in the scheduler at most,
 and no walk answer, on offer or placed, names a port whose miss is still
 in the scheduler. On the scheduler
 before its slot offers were registered, the task with C = 1 proved 39
-cycles (19 + 4·5) with the same harness less the gap invariants, by
+cycles (19 + 4·5) with the same harness less the gap and reset invariants, by
 induction at depth 10.
 
 The links of the composition at the small block are these:

@@ -583,10 +583,10 @@ These are the specification's figures. The measurements are run by
    * - grant bound
      - every request is at its bank input by its 64th cycle in the
        scheduler, counting its first cycle in the queue as the first
-     - all sixteen ports offering uniform random L2 hits. Under any other
-       traffic the bound is longer and follows from the queue sizes, the
-       urgent rule and the longest run of closed slots (verification notes,
-       Grant bound).
+     - all sixteen ports offering uniform random L2 hits. Under other
+       traffic a request can wait longer, within a bound that follows from
+       the queue sizes, the urgent rule and the longest run of closed slots
+       (verification notes, Grant bound).
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below

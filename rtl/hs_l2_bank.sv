@@ -249,10 +249,11 @@ module hs_l2_bank
   // the lookups that may still arrive could fill the miss queue, counting
   // one in the slot already offered. The slot after a fill that can be
   // cached is left open here, because the scheduler closes it itself.
-  // The room is counted from registers for both cases of the lookup valid,
-  // which arrives late and only selects.
   logic miss_room_idle;
   logic miss_room_lookup;
+
+  // The room is counted from registers for both values of the lookup valid,
+  // which arrives late and only selects.
 
   always_comb begin
     int unsigned in_flight;
@@ -822,6 +823,17 @@ module hs_l2_bank
     fill_in, 2
   ))
   else $error("hs_l2_bank: report without a fill");
+
+  // A take by the tracker gives room for one lookup in the next cycle, and
+  // a slot closed for a set read keeps its room until it is offered. The
+  // longest run of the miss path then follows the tracker's takes.
+  a_room_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_miss_valid && i_miss_ready |=> miss_room)
+  else $error("hs_l2_bank: no room for a lookup after the tracker took a miss");
+
+  a_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_room && !slot_open_nxt |=> miss_room)
+  else $error("hs_l2_bank: room for a lookup lost while the slot was closed");
 
   a_miss_never_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -774,7 +774,7 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
      - 76 asked
-     - not decided: not run at 71 cycles, steps 0 to 34 at 64 cycles
+     - not decided: steps 0 to 39 checked within the time limit
    * - Every accepted lookup is answered within 80 cycles when memory takes
        each address at once and raises no fence
      - ``hs_tlb``
@@ -847,8 +847,8 @@ bound task reaches step 83, where a lookup taken in the first three cycles
 has lived its 80 cycles. The same task with a bound of 64 cycles fails at
 step 68, so for lookups taken in the first cycles the answer time without
 fences lies between 65 and 80 cycles. The grant task asks for 76 steps, so
-that a miss at the scheduler from step 3 has waited its 71 cycles. At 64
-cycles and 72 steps it checked only steps 0 to 34.
+that a miss at the scheduler from step 3 has waited its 71 cycles, and
+checks only steps 0 to 39.
 
 The stale task asks for 84 steps, the bound of the answer time, and does
 not get there within the time limit. The answer task of ``formal/tlb.sby``
@@ -1181,8 +1181,8 @@ under the stated tracker condition.
 The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
 small block. A miss is first at the scheduler in step 3 at the earliest,
 so the search needs 75 steps to see one wait its whole bound, and it asks
-for 76. The last run of the 64-cycle check reached step 34 in 600 s, so the
-search cannot decide the bound within the time limit.
+for 76. Run alone with ``make test-one``, it checked steps 0 to 39 in
+its 600 s, so the search cannot decide the bound within the time limit.
 
 Results of the new tasks, each run alone with ``make test-one`` while
 other solver runs shared the eight-core machine:

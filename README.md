@@ -161,8 +161,7 @@ None of them returns a wrong or stale translation in simulation.
   when an ASID-wide fence meets a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
   small block's guaranteed 71 cycles (`doc/verification.rst`, Grant bound)
-  and needs 75 steps, while the search reached step 34 of the 64-cycle
-  check within 600 s. The scheduler's part of the bound is proved
+  and needs 75 steps, while the search reaches step 39 within 600 s. The scheduler's part of the bound is proved
   (`formal:sched-bound`, one miss per port, offers closed for at most 5
   cycles in a row) and so is the bank's run of 5 cycles
   (`formal:l2_bank-slots`), but only while the tracker takes a waiting

@@ -1168,15 +1168,23 @@ cycles, is written in ``formal/hs_tracker_slot_formal.sv`` on top of the
 tracker harness and its place invariants. It was not run to a result,
 because the tracker harness no longer elaborates on the merged tracker
 RTL (it reads a pending RAM that the tracker no longer has). The tracker
-harness's own bound task allows a closed intake for up to two cycles, so
-the contract may need a longer wait, and the bank's run C then grows with
-it. We ran both unit proofs for a tracker that takes a waiting miss within
+harness's own bound task allows a closed intake for up to two cycles, and
+a bounded search of the slot property (``smtbmc``, from reset, with the
+tracker harness's environment and none of its assertions) found a bank's
+miss taken only in its fourth cycle: the intake closes in every other
+cycle while the pending queue drains, and the round-robin pointer, which
+moves every cycle, gives each open cycle to the other bank. So the
+two-cycle condition does not hold, and the bank's run C grows with the
+tracker's wait. Whether that wait is bounded at all, independently of the
+walks, is not decided. We ran both unit proofs for a tracker that takes a waiting miss within
 four cycles, outside ``make formal``: the bank's offer is then closed for
 at most C = 7 cycles in a row (pdr, fails with a limit of 6), and the
 scheduler's bound task with C = 7 proves B = 19 + 4·17 = 87 cycles
-(k-induction at depth 8, 155 s). Until the tracker's link is proved the
-grant bound at the block rests on ``sched-bound`` and ``l2_bank-slots``
-under the stated tracker condition.
+(k-induction at depth 8, 155 s). With a wait of three cycles the bank's
+run is at most 6 (pdr). Until the tracker's link is proved the grant bound
+at the block is not proved, and the 71 cycles of ``sched-bound`` and
+``l2_bank-slots`` hold only under a tracker condition that the tracker
+does not meet.
 
 The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
 small block. A miss is first at the scheduler in step 3 at the earliest,

@@ -165,14 +165,16 @@ None of them returns a wrong or stale translation in simulation.
   (`formal:sched-bound`, one miss per port, offers closed for at most 5
   cycles in a row) and so is the bank's run of 5 cycles
   (`formal:l2_bank-slots`), but only while the tracker takes a waiting
-  miss within two cycles, which is not proved: the tracker's slot harness
-  (`formal/hs_tracker_slot_formal.sv`) builds on the tracker harness,
-  which does not elaborate on the current tracker RTL.
+  miss within two cycles. That condition is false: a bounded search found
+  a bank miss taken only in its fourth cycle, with the tracker's intake
+  closed every other cycle and its round-robin turn at the other bank in
+  each open cycle. For a four-cycle wait the bank's run is 7 and the
+  scheduler's bound 87 cycles (both proved outside `make formal`), and
+  whether the tracker's wait is bounded at all is not decided.
 - `formal:tracker_slot-prove` and `formal:tracker_slot-cover` (known
   failures): the tracker's slot contract is written but fails to elaborate
-  with the tracker harness it builds on. The tracker harness lets a closed
-  intake stay closed for two cycles, so the contract may need a wait longer
-  than two cycles, and the bank's closed run would then grow with it.
+  with the tracker harness it builds on, and the two-cycle wait it states
+  is false (see above).
 - The stale-answer invariant is proved unit by unit and composed
   (`formal/stale.sby`: engine, L1, bank, tracker, walker pool and their
   composition), not on the whole block. It rests on cuts that a whole-block

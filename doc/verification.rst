@@ -1176,15 +1176,15 @@ cycle while the pending queue drains, and the round-robin pointer, which
 moves every cycle, gives each open cycle to the other bank. So the
 two-cycle condition does not hold, and the bank's run C grows with the
 tracker's wait. Whether that wait is bounded at all, independently of the
-walks, is not decided. We ran both unit proofs for a tracker that takes a waiting miss within
-four cycles, outside ``make formal``: the bank's offer is then closed for
-at most C = 7 cycles in a row (pdr, fails with a limit of 6), and the
+walks, is not decided. For a tracker that takes a waiting miss within
+four cycles the bank's offer is closed for at most C = 7 cycles in a row
+(``l2_bank-slots_wait4``, pdr, fails with a limit of 6), and the
 scheduler's bound task with C = 7 proves B = 19 + 4·17 = 87 cycles
-(k-induction at depth 8, 155 s). With a wait of three cycles the bank's
-run is at most 6 (pdr). Until the tracker's link is proved the grant bound
-at the block is not proved, and the 71 cycles of ``sched-bound`` and
-``l2_bank-slots`` hold only under a tracker condition that the tracker
-does not meet.
+(``sched-bound_wait4``, k-induction at depth 8). With a wait of three
+cycles the bank's run is at most 6 (pdr, run once outside ``make
+formal``). Until the tracker's link is proved the grant bound at the block
+is not proved, and the 71 cycles of ``sched-bound`` and ``l2_bank-slots``
+hold only under a tracker condition that the tracker does not meet.
 
 The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
 small block. A miss is first at the scheduler in step 3 at the earliest,
@@ -1245,11 +1245,19 @@ other solver runs shared the eight-core machine:
    * - ``l2_bank-slots``
      - pdr
      - pass (fails with a limit of 4 closed cycles)
-     - 28 s
+     - 18 s
    * - ``sched-bound`` (71 cycles)
      - k-induction, depth 8
      - pass
-     - 119 s
+     - 171 s, two tasks at a time
+   * - ``l2_bank-slots_wait4``
+     - pdr
+     - pass (fails with a limit of 6 closed cycles)
+     - 18 s
+   * - ``sched-bound_wait4`` (87 cycles)
+     - k-induction, depth 8
+     - pass
+     - 152 s
    * - ``sched-bound_cover``
      - cover, depth 28
      - 4 points reached, a settled request that had others ahead of it

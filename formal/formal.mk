@@ -8,13 +8,13 @@ FORMAL_PROOFS := \
   stale-l1_cover stale-bank_cover stale-tracker_cover stale-compose_cover \
   tlb_compose-prove tlb_compose-named tlb_compose-cover \
   l1_tlb-prove l1_tlb-mshrs l1_tlb-bound l1_tlb-cover \
-  l2_bank-prove l2_bank-bound l2_bank-slots l2_bank-cover \
+  l2_bank-prove l2_bank-bound l2_bank-slots l2_bank-slots_wait4 l2_bank-cover \
   tracker_value-prove tracker_value-cover \
   tracker_slot-prove tracker_slot-cover \
   walker_pool-prove walker_pool-cover \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
-  sched-slots sched-credits sched-bound sched-head sched-cover sched-bound_cover \
+  sched-slots sched-credits sched-bound sched-bound_wait4 sched-head sched-cover sched-bound_cover \
   shootdown-prove shootdown-bound shootdown-cover \
   miss_tracker-prove miss_tracker-bound miss_tracker-cover
 FORMAL_TIMEOUT ?= 600

@@ -2,6 +2,7 @@
 slots
 credits
 bound
+bound_wait4
 head
 cover
 bound_cover
@@ -13,6 +14,8 @@ credits: mode prove
 credits: depth 7
 bound: mode prove
 bound: depth 8
+bound_wait4: mode prove
+bound_wait4: depth 8
 head: mode prove
 head: depth 14
 cover: mode cover
@@ -25,6 +28,7 @@ bound_cover: vcd off
 slots: smtbmc bitwuzla
 credits: smtbmc bitwuzla
 bound: smtbmc bitwuzla
+bound_wait4: smtbmc bitwuzla
 head: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 bound_cover: smtbmc bitwuzla
@@ -33,6 +37,7 @@ bound_cover: smtbmc bitwuzla
 slots: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=0
 credits: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
 bound: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=5 -G SLOT_GAP=13 -G SETTLE=2 -G BOUND=71
+bound_wait4: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=7 -G SLOT_GAP=17 -G SETTLE=2 -G BOUND=87
 bound_cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=2 -G PORT_MISSES=1 -G CLOSED_RUN=5 -G SLOT_GAP=13 -G SETTLE=2 -G BOUND=71
 head: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=3
 cover: read_slang hs_pkg.sv hs_sched_queue.sv hs_sched_rank.sv hs_sched_resolve.sv hs_sched.sv hs_sched_formal.sv --top hs_sched_formal -G CHECK=1
@@ -42,6 +47,7 @@ prep -top hs_sched_formal
 # here. The solver then checks only the task's own properties at each step.
 head: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_oldest_granted %d
 bound: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_ahead_gap hs_sched_formal/a_port_misses hs_sched_formal/a_reset_empty hs_sched_formal/a_gap_closed hs_sched_formal/a_gap_fill hs_sched_formal/a_gap_fill_open hs_sched_formal/a_gap_fill_closed %u %u %u %u %u %u %u %u %d
+bound_wait4: chformal -assert2assume hs_sched_formal/t:$check hs_sched_formal/a_grant_bound hs_sched_formal/a_ahead_score hs_sched_formal/a_ahead_gap hs_sched_formal/a_port_misses hs_sched_formal/a_reset_empty hs_sched_formal/a_gap_closed hs_sched_formal/a_gap_fill hs_sched_formal/a_gap_fill_open hs_sched_formal/a_gap_fill_closed %u %u %u %u %u %u %u %u %d
 
 [files]
 rtl/hs_pkg.sv

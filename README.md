@@ -169,8 +169,9 @@ None of them returns a wrong or stale translation in simulation.
   a bank miss taken only in its fourth cycle, with the tracker's intake
   closed every other cycle and its round-robin turn at the other bank in
   each open cycle. For a four-cycle wait the bank's run is 7 and the
-  scheduler's bound 87 cycles (both proved outside `make formal`), and
-  whether the tracker's wait is bounded at all is not decided.
+  scheduler's bound 87 cycles (`formal:l2_bank-slots_wait4`,
+  `formal:sched-bound_wait4`), and whether the tracker's wait is bounded
+  at all is not decided.
 - `formal:tracker_slot-prove` and `formal:tracker_slot-cover` (known
   failures): the tracker's slot contract is written but fails to elaborate
   with the tracker harness it builds on, and the two-cycle wait it states

@@ -1163,9 +1163,10 @@ intake is open, and its intake closes while the pending queue and the two
 intake registers could overflow it. Its sizes cover every L1 MSHR, half
 entries and half pending slots as at full size (2 and 2 for the four MSHRs
 of the small block, which the whole-block harness checks when it is
-built). The slot contract of the tracker, that a waiting miss is taken within two
-cycles, is written in ``formal/hs_tracker_slot_formal.sv`` on top of the
-tracker harness and its place invariants. It was not run to a result,
+built). The slot contract of the tracker, that a waiting miss is taken by
+its fourth cycle (``TAKE_WAIT`` = 3 cycles of wait, the condition of the
+four-cycle tasks below), is written in ``formal/hs_tracker_slot_formal.sv``
+on top of the tracker harness and its place invariants. It was not run to a result,
 because the tracker harness no longer elaborates on the merged tracker
 RTL (it reads a pending RAM that the tracker no longer has). The tracker
 harness's own bound task allows a closed intake for up to two cycles, and

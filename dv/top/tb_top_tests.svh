@@ -1964,16 +1964,15 @@
   // none has a fence queued ahead of it. Each fence is measured with every
   // bank at least 90 % full of 4 KiB entries of the workload, so the ASID-
   // and VMID-wide fences sweep nearly every set. The entries are held by
-  // sixteen address spaces (eight VMIDs of two ASIDs, sharing the workload's
-  // tables), each with 128 consecutive pages, so that four spaces fill each
-  // set and a wide fence removes at most two of them. The fences that remove
-  // entries are refilled before the next fence, with the background traffic
-  // stopped and memory answering in 10 cycles, and the walk workload then
-  // runs at 100 cycles again for SYNC_SETTLE cycles before the next fence.
+  // 64 address spaces (32 VMIDs of two ASIDs, sharing the workload's tables),
+  // each with 32 consecutive pages, so that four spaces fill each set and a
+  // wide fence removes at most two of them. The pages that fences
+  // removed are looked up again before a fence would find a bank under 90 %.
   localparam int SYNC_FENCES = 100;  // of each kind
   localparam int SYNC_KINDS = 3;
-  localparam int SYNC_SPACES = 16;
-  localparam int SYNC_SPACE_PAGES = 128;
+  localparam int SYNC_SPACES = 64;
+  localparam int SYNC_SPACE_PAGES = 32;
+  localparam int SYNC_SPACE_GROUPS = SYNC_SPACES / L2_WAYS;  // spaces of one group share their pages
   localparam int SYNC_FULL_PERCENT = 90;
   localparam int SYNC_REFILL_LATENCY = 10;
   localparam int SYNC_SETTLE = 300;
@@ -1983,7 +1982,7 @@
   bit   sync_held[SYNC_SPACES][SYNC_SPACE_PAGES];  // filled and not removed by a fence since
 
   function automatic bit [63:0] sync_page(int space, int index);
-    return WALK_VA + (64'((space % 4) * SYNC_SPACE_PAGES + index) << 12);
+    return WALK_VA + (64'((space % SYNC_SPACE_GROUPS) * SYNC_SPACE_PAGES + index) << 12);
   endfunction
 
   // Entries of the spaces that each bank holds at least. The pages of one
@@ -2006,26 +2005,40 @@
     return least;
   endfunction
 
-  // Lookups of every page not held, from ports spread over the cores
-  task automatic sync_refill(bit stop_traffic);
-    int sent;
-    if (stop_traffic) foreach (agents[p]) agents[p].budget = 0;
+  // Lookups of every page not held, from ports spread over the cores, with
+  // memory at 10 cycles and no new lookups of the workload. A page is back
+  // once the scoreboard has seen its translation again. The walk workload
+  // then runs at 100 cycles for SYNC_SETTLE cycles before the next fence.
+  task automatic sync_refill(bit settle);
+    longint unsigned keys[$];
+    int waited;
+    bit pending;
+    foreach (agents[p]) agents[p].budget = 0;
     axi.latency = SYNC_REFILL_LATENCY;
-    drain(20000);
-    sent = 0;
     for (int space = 0; space < SYNC_SPACES; space++)
       for (int index = 0; index < SYNC_SPACE_PAGES; index++)
         if (!sync_held[space][index]) begin
           int port;
+          longint unsigned key;
           port = (space * SYNC_SPACE_PAGES + index) % NUM_PORTS;
+          key = page_key(sync_spaces[space], sync_page(space, index));
+          sb.translated.delete(key);
+          keys.push_back(key);
           send(port, make_req(sync_spaces[space], sync_page(space, index) + 64'($urandom_range(4095)),
                               port % 2 ? ACCESS_FETCH : ACCESS_LOAD));
           sync_held[space][index] = 1;
-          sent++;
         end
-    drain(40000);
+    waited = 0;
+    pending = 1;
+    while (pending && waited < 40000) begin
+      @(negedge clk);
+      waited++;
+      pending = 0;
+      foreach (keys[i]) if (!sb.translated.exists(keys[i])) pending = 1;
+    end
+    if (pending) sb.fail($sformatf("sync: %0d refill lookups not answered within %0d cycles", keys.size(), waited));
     axi.latency = 100;
-    if (stop_traffic) begin
+    if (settle) begin
       start_traffic(100000, 0);
       wait_cycles(SYNC_SETTLE);
     end
@@ -2065,14 +2078,14 @@
         if (pick < 2)
           return make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, sync_spaces[space].asid, 1, sync_spaces[space].vmid);
         if (pick < 4)
-          return make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h00D0 + 16'(pick), 1, sync_spaces[space].vmid);
+          return make_fence(FENCE_HFENCE_VVMA, 0, 0, 1, 16'h0100 + 16'(pick), 1, sync_spaces[space].vmid);
         return make_fence(FENCE_SFENCE_VMA, 0, 0, 1, 16'h0001 + 16'(pick), 0, 0);
       end
       default: begin
         bit [63:0] gpa;
         gpa = 64'(WALK_DATA_GPA) + 64'($urandom_range(262143)) * 4096;
         if (pick == 0) return make_fence(FENCE_HFENCE_GVMA, 1, gpa, 0, 0, 1, sync_spaces[space].vmid);
-        return make_fence(FENCE_HFENCE_GVMA, 1, gpa, 0, 0, 1, 14'h0C0 + 14'(pick));
+        return make_fence(FENCE_HFENCE_GVMA, 1, gpa, 0, 0, 1, 14'h0F0 + 14'(pick));
       end
     endcase
   endfunction
@@ -2087,6 +2100,7 @@
     longint unsigned total[SYNC_KINDS];
     int missing;
     int refills;
+    longint unsigned refill_cycles;
     int hits[NUM_BANKS];
     int probe_reads;
     int answers;
@@ -2100,6 +2114,7 @@
     total = '{0, 0, 0};
     missing = 0;
     refills = 0;
+    refill_cycles = 0;
     ctx = walk_world();
     for (int space = 0; space < SYNC_SPACES; space++) begin
       sync_spaces[space] = ctx;
@@ -2151,8 +2166,11 @@
       group = i % SYNC_KINDS;
       core = (i / SYNC_KINDS) % NUM_CORES;
       if (sync_least_held() * 100 < SYNC_FULL_PERCENT * BANK_4K_ENTRIES) begin
+        longint unsigned refill_start;
+        refill_start = cycle;
         sync_refill(1);
         refills++;
+        refill_cycles += cycle - refill_start;
       end
       held = sync_least_held();
       if (held < least[group]) least[group] = held;
@@ -2180,8 +2198,8 @@
                $sformatf("%s: measured with a bank holding %0d of %0d entries of the spaces, under %0d %%",
                          names[group], least[group], BANK_4K_ENTRIES, SYNC_FULL_PERCENT));
     end
-    $display("sync: %0d fences of each kind, %0d not done, %0d refills, %0d answers and %0d reads in %0d cycles under them",
-             SYNC_FENCES, missing, refills, sb.answers - answers, axi.ar_count - reads, cycle - start);
+    $display("sync: %0d fences of each kind, %0d not done, %0d refills in %0d cycles, %0d answers and %0d reads in %0d cycles under them",
+             SYNC_FENCES, missing, refills, refill_cycles, sb.answers - answers, axi.ar_count - reads, cycle - start);
     foreach (agents[p]) agents[p].budget = 0;
     drain(40000);
   endtask

@@ -516,19 +516,21 @@ The conditions of each test are these:
 
 A sweep reads only the sets that hold a valid 4 KiB entry, so the ASID-wide
 and VMID-wide figures depend on how full the banks are. The test therefore
-fills them first. Sixteen address spaces (eight VMIDs with two ASIDs each)
-share the workload's page tables, and each looks up 128 consecutive pages,
-so four spaces meet in every set and one space never puts two pages in one
-set. After the fill, every page is looked up again from another core with
-no other traffic, and a page that is walked again counts as not kept. Each
+fills them first. 64 address spaces (32 VMIDs with two ASIDs each) share
+the workload's page tables, and each looks up 32 consecutive pages, so four
+spaces meet in every set and one space never puts two pages in one set,
+provided the set index is taken from the VPN bits above the bank bits. The
+interface specification does not state the index, so the test checks the
+fill at the ports. After the fill, every page is looked up again from another core with no
+other traffic, and a page that is walked again counts as not kept. Each
 bank must keep 90 % of its 512 pages. The test then tracks which pages each
 fence removes (a page, a space, or the two spaces of a VMID) and counts the
-pages left in each bank. The walk workload's own traffic of another ASID
-and VMID runs beside it and is never fenced wide, so its fills can replace
+pages left in each bank. The walk workload's own traffic, of another ASID
+and VMID, runs beside it and is never fenced wide, so its fills can replace
 these entries but never leave a way empty, and the count is a lower bound
 of what each bank holds. Before a fence that would find a bank under 90 %,
-the removed pages are looked up again with the background traffic stopped
-and memory at 10 cycles, and the workload then runs at 100 cycles for 300
+the workload stops sending, the removed pages are looked up again with
+memory at 10 cycles, and the workload then runs at 100 cycles for 300
 cycles before the fence. These are the fences:
 
 * single-address: HFENCE.VVMA of one page of a space with its ASID and
@@ -541,15 +543,15 @@ cycles before the fence. These are the fences:
   nothing, which is swept all the same.
 
 Every bank kept all 512 pages in the fill, and the look-up pass issued no
-read. The banks held at least 477 of 512 entries (93 %) at every measured
-fence, and 27 refills were needed. A full bank takes about 2 x 128 + 3 = 259
-cycles to sweep, so the wide figures rise from the 41 and 42 of the earlier
-test with few sets held to 269 and 268, within the 400-cycle target. The
-run took 181,891 cycles and 3 minutes (``make test-one
-TEST=top:measure_sync``). The other figures of the table are from the run of
-``make test`` before the bank sweep change, and the same single test runs of
-``measure_walk`` and ``measure_l2_throughput`` on the sweep change gave the
-same values.
+read. The banks held at least 461 of 512 entries (90.0 %) at every
+measured fence, and 10 refills were needed. A full bank takes about
+2 x 128 + 3 = 259 cycles to sweep, so the wide figures rise from the 41 and
+42 of the earlier test with few sets held to 270 and 269, within the
+400-cycle target. The run took 118,463 cycles and 72 s
+(``make test-one TEST=top:measure_sync``). The other figures of the table
+are from the run of ``make test`` before the bank sweep change, and the
+same single test runs of ``measure_walk`` and ``measure_l2_throughput`` on
+the sweep change gave the same values.
 
 .. list-table::
    :header-rows: 1
@@ -592,11 +594,11 @@ same values.
      - ``make test`` (``top:measure_sync``)
    * - ASID-wide sync, worst of 100, banks at least 90 % full
      - at most 400 cycles
-     - 269 (mean 265.9)
+     - 270 (mean 266.4)
      - ``make test`` (``top:measure_sync``)
    * - HFENCE.GVMA by address (VMID-wide), worst of 100, banks at least 90 % full
      - at most 400 cycles
-     - 268 (mean 265.8)
+     - 269 (mean 266.2)
      - ``make test`` (``top:measure_sync``)
 
 Formal proofs

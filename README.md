@@ -88,8 +88,8 @@ The tool flow and the tool behind each step are described in
 | reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.3 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 265.9) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 265.8) | `make test` (top:measure_sync) |
+| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 270 (mean 266.4) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |

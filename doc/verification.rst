@@ -548,7 +548,9 @@ measured fence, and 10 refills were needed. A full bank takes about
 2 x 128 + 3 = 259 cycles to sweep, so the wide figures rise from the 41 and
 42 of the earlier test with few sets held to 270 and 269, within the
 400-cycle target. The run took 118,463 cycles and 72 s
-(``make test-one TEST=top:measure_sync``). The other figures of the table
+(``make test-one TEST=top:measure_sync``), and 162 s in the Verilator
+coverage build (``coverage:top:measure_sync``, 112,303 cycles, worst 19,
+270 and 269). The other figures of the table
 are from the run of ``make test`` before the bank sweep change, and the
 same single test runs of ``measure_walk`` and ``measure_l2_throughput`` on
 the sweep change gave the same values.

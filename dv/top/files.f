@@ -1,6 +1,5 @@
 -f rtl/hs_tlb.f
 +incdir+dv/top
-+define+TB_LATE_MISS_WALKS
 dv/top/tb_mem_pkg.sv
 dv/top/tb_model_pkg.sv
 dv/top/tb_env_pkg.sv

@@ -9,10 +9,11 @@ module hs_fence_cover
     input  logic   [VMID_W-1:0] i_vmid,
     input  level_e              i_level,
     input  level_e              i_guest_level,
+    input  logic                i_vs_bare,        // V=1 with vsatp Bare
     input  logic                i_global,
     input  logic                i_fault,
     input  level_e              i_fault_level,
-    input  logic                i_fault_s1_leaf = 1'b0,  // read only beside i_fault
+    input  logic                i_fault_s1_leaf,  // read only beside i_fault
     output logic                o_covered
 );
 
@@ -36,14 +37,17 @@ module hs_fence_cover
   assign asid_hit = !i_global && (i_fence.asid == i_asid);
   assign vmid_hit = !i_fence.has_vmid || (i_fence.vmid == i_vmid);
 
-  // An unknown kind covers everything, which is always safe
+  // HFENCE.VVMA orders VS-stage translation only, of which a Bare VS stage
+  // has none. Such entries and faults go with HFENCE.GVMA, as the walker
+  // pool's restart does. An unknown kind covers everything, which is always
+  // safe.
   always_comb begin
     case (i_fence.kind)
       FENCE_SFENCE_VMA: begin
         o_covered = !i_v && (!i_fence.has_asid || asid_hit) && (!i_fence.has_addr || addr_hit);
       end
       FENCE_HFENCE_VVMA: begin
-        o_covered = i_v && vmid_hit && (!i_fence.has_asid || asid_hit) &&
+        o_covered = i_v && !i_vs_bare && vmid_hit && (!i_fence.has_asid || asid_hit) &&
                     (!i_fence.has_addr || addr_hit);
       end
       FENCE_HFENCE_GVMA: begin

@@ -77,32 +77,36 @@ module hs_l1_array
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_cover
 
     hs_fence_cover u_cover (
-        .i_fence      (i_inv_fence),
-        .i_vpn        (tag_r[entry].vpn),
-        .i_v          (tag_r[entry].v),
-        .i_asid       (tag_r[entry].asid),
-        .i_vmid       (tag_r[entry].vmid),
-        .i_level      (xlate_r[entry].level),
-        .i_guest_level(xlate_r[entry].guest_level),
-        .i_global     (xlate_r[entry].is_global),
-        .i_fault      (1'b0),
-        .i_fault_level(LEVEL_4K),
-        .o_covered    (hit[entry])
+        .i_fence        (i_inv_fence),
+        .i_vpn          (tag_r[entry].vpn),
+        .i_v            (tag_r[entry].v),
+        .i_asid         (tag_r[entry].asid),
+        .i_vmid         (tag_r[entry].vmid),
+        .i_level        (xlate_r[entry].level),
+        .i_guest_level  (xlate_r[entry].guest_level),
+        .i_vs_bare      (tag_r[entry].vs_bare),
+        .i_global       (xlate_r[entry].is_global),
+        .i_fault        (1'b0),
+        .i_fault_level  (LEVEL_4K),
+        .i_fault_s1_leaf(1'b0),
+        .o_covered      (hit[entry])
     );
   end
 
   hs_fence_cover u_install_cover (
-      .i_fence      (i_inv_fence),
-      .i_vpn        (i_install_tag.vpn),
-      .i_v          (i_install_tag.v),
-      .i_asid       (i_install_tag.asid),
-      .i_vmid       (i_install_tag.vmid),
-      .i_level      (i_install_xlate.level),
-      .i_guest_level(i_install_xlate.guest_level),
-      .i_global     (i_install_xlate.is_global),
-      .i_fault      (1'b0),
-      .i_fault_level(LEVEL_4K),
-      .o_covered    (install_hit)
+      .i_fence        (i_inv_fence),
+      .i_vpn          (i_install_tag.vpn),
+      .i_v            (i_install_tag.v),
+      .i_asid         (i_install_tag.asid),
+      .i_vmid         (i_install_tag.vmid),
+      .i_level        (i_install_xlate.level),
+      .i_guest_level  (i_install_xlate.guest_level),
+      .i_vs_bare      (i_install_tag.vs_bare),
+      .i_global       (i_install_xlate.is_global),
+      .i_fault        (1'b0),
+      .i_fault_level  (LEVEL_4K),
+      .i_fault_s1_leaf(1'b0),
+      .o_covered      (install_hit)
   );
 
   always_comb begin

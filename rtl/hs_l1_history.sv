@@ -81,6 +81,9 @@ module hs_l1_history
 
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_mshr
     level_e compare_level;
+    logic   vs_bare;
+
+    assign vs_bare = i_ctx[mshr].v && (i_ctx[mshr].s1_mode == MODE_BARE);
 
     assign compare_level = cover_level(i_ctx[mshr].v, i_fill_level, i_fill_guest_level, fill_fault,
                                        i_fill_fault_level);
@@ -97,6 +100,7 @@ module hs_l1_history
             .i_vmid         (i_ctx[mshr].vmid),
             .i_level        (level_e'(level)),
             .i_guest_level  (level_e'(level)),
+            .i_vs_bare      (vs_bare),
             .i_global       (i_fill_global),
             .i_fault        (fill_fault),
             .i_fault_level  (level_e'(level)),

@@ -461,6 +461,7 @@ module hs_l1_miss
         .i_vmid         (ctx_r[mshr].vmid),
         .i_level        (result_r[mshr].xlate.level),
         .i_guest_level  (result_r[mshr].xlate.guest_level),
+        .i_vs_bare      (ctx_r[mshr].v && (ctx_r[mshr].s1_mode == MODE_BARE)),
         .i_global       (result_r[mshr].xlate.is_global),
         .i_fault        (result_r[mshr].fault != FAULT_NONE),
         .i_fault_level  (result_r[mshr].fault_level),
@@ -743,17 +744,19 @@ module hs_l1_miss
   logic install_covered;
 
   hs_fence_cover u_install_cover (
-      .i_fence      (last_fence),
-      .i_vpn        (install_tag_r.vpn),
-      .i_v          (install_tag_r.v),
-      .i_asid       (install_tag_r.asid),
-      .i_vmid       (install_tag_r.vmid),
-      .i_level      (install_xlate_r.level),
-      .i_guest_level(install_xlate_r.guest_level),
-      .i_global     (install_xlate_r.is_global),
-      .i_fault      (1'b0),
-      .i_fault_level(LEVEL_4K),
-      .o_covered    (install_covered)
+      .i_fence        (last_fence),
+      .i_vpn          (install_tag_r.vpn),
+      .i_v            (install_tag_r.v),
+      .i_asid         (install_tag_r.asid),
+      .i_vmid         (install_tag_r.vmid),
+      .i_level        (install_xlate_r.level),
+      .i_guest_level  (install_xlate_r.guest_level),
+      .i_vs_bare      (install_tag_r.vs_bare),
+      .i_global       (install_xlate_r.is_global),
+      .i_fault        (1'b0),
+      .i_fault_level  (LEVEL_4K),
+      .i_fault_s1_leaf(1'b0),
+      .o_covered      (install_covered)
   );
 
   assign o_install_next  = fill_ok && (i_fill.result.fault == FAULT_NONE);

@@ -228,6 +228,7 @@ module hs_l2_bank
     .i_fill_vmid        (i_fill.tag.vmid),
     .i_fill_level       (i_fill.result.xlate.level),
     .i_fill_guest_level (i_fill.result.xlate.guest_level),
+    .i_fill_vs_bare     (i_fill.tag.vs_bare),
     .i_fill_global      (i_fill.result.xlate.is_global),
     .i_fill_fault       (i_fill.result.fault != FAULT_NONE),
     .i_fill_fault_level (i_fill.result.fault_level),
@@ -238,6 +239,7 @@ module hs_l2_bank
     .i_check_vmid       (s1_ans_r.tag.vmid),
     .i_check_level      (s1_ans_r.result.xlate.level),
     .i_check_guest_level(s1_ans_r.result.xlate.guest_level),
+    .i_check_vs_bare    (s1_ans_r.tag.vs_bare),
     .i_check_global     (s1_ans_r.result.xlate.is_global),
     .i_check_fault      (s1_ans_r.result.fault != FAULT_NONE),
     .i_check_fault_level(s1_ans_r.result.fault_level),
@@ -416,17 +418,19 @@ module hs_l2_bank
     );
 
     hs_fence_cover u_fence_match (
-      .i_fence      (inv_fence),
-      .i_vpn        (way_tag[way].vpn),
-      .i_v          (way_tag[way].v),
-      .i_asid       (way_tag[way].asid),
-      .i_vmid       (way_tag[way].vmid),
-      .i_level      (LEVEL_4K),
-      .i_guest_level(way_entry[way].guest_level),
-      .i_global     (way_entry[way].is_global),
-      .i_fault      (1'b0),
-      .i_fault_level(LEVEL_4K),
-      .o_covered    (way_fence[way])
+      .i_fence        (inv_fence),
+      .i_vpn          (way_tag[way].vpn),
+      .i_v            (way_tag[way].v),
+      .i_asid         (way_tag[way].asid),
+      .i_vmid         (way_tag[way].vmid),
+      .i_level        (LEVEL_4K),
+      .i_guest_level  (way_entry[way].guest_level),
+      .i_vs_bare      (way_tag[way].vs_bare),
+      .i_global       (way_entry[way].is_global),
+      .i_fault        (1'b0),
+      .i_fault_level  (LEVEL_4K),
+      .i_fault_s1_leaf(1'b0),
+      .o_covered      (way_fence[way])
     );
   end
 

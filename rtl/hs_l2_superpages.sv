@@ -82,17 +82,19 @@ module hs_l2_superpages
     );
 
     hs_fence_cover u_fence_match (
-      .i_fence      (i_inv_new_fence),
-      .i_vpn        (tags_r[entry].vpn),
-      .i_v          (tags_r[entry].v),
-      .i_asid       (tags_r[entry].asid),
-      .i_vmid       (tags_r[entry].vmid),
-      .i_level      (xlates_r[entry].level),
-      .i_guest_level(xlates_r[entry].guest_level),
-      .i_global     (xlates_r[entry].is_global),
-      .i_fault      (1'b0),
-      .i_fault_level(LEVEL_4K),
-      .o_covered    (covered_nxt[entry])
+      .i_fence        (i_inv_new_fence),
+      .i_vpn          (tags_r[entry].vpn),
+      .i_v            (tags_r[entry].v),
+      .i_asid         (tags_r[entry].asid),
+      .i_vmid         (tags_r[entry].vmid),
+      .i_level        (xlates_r[entry].level),
+      .i_guest_level  (xlates_r[entry].guest_level),
+      .i_vs_bare      (tags_r[entry].vs_bare),
+      .i_global       (xlates_r[entry].is_global),
+      .i_fault        (1'b0),
+      .i_fault_level  (LEVEL_4K),
+      .i_fault_s1_leaf(1'b0),
+      .o_covered      (covered_nxt[entry])
     );
   end
 

@@ -86,21 +86,13 @@ module hs_tracker_snoop
         .i_vmid         (i_tag[entry].vmid),
         .i_level        (level_r[entry]),
         .i_guest_level  (guest_level_r[entry]),
+        .i_vs_bare      (i_tag[entry].vs_bare),
         .i_global       (global_r[entry]),
         .i_fault        (fault_r[entry]),
         .i_fault_level  (fault_level_r[entry]),
         .i_fault_s1_leaf(fault_s1_leaf_r[entry]),
         .o_covered      (covered[entry])
     );
-  end
-
-  // The tag's Bare marker takes no part in coverage.
-  logic unused_vs_bare;
-  always_comb begin
-    unused_vs_bare = 1'b0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      unused_vs_bare = unused_vs_bare ^ i_tag[entry].vs_bare;
-    end
   end
 
   // RESULT REGISTER

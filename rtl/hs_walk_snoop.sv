@@ -56,6 +56,7 @@ module hs_walk_snoop
       .i_vmid         (i_vmid),
       .i_level        (i_s1_leaf_level),
       .i_guest_level  (i_s1_leaf_level),
+      .i_vs_bare      (i_v && (i_s1_mode == MODE_BARE)),
       .i_global       (i_is_global),
       .i_fault        (!holds_leaf),
       .i_fault_level  (i_s1_level),
@@ -107,6 +108,8 @@ module hs_walk_snoop
       else $error("a snoop both overtakes and marks a fence pending");
       assert (!(o_pend_space && i_is_global))
       else $error("a global walk marked for an ASID fence");
+      assert (!(active && first_stage_fence && i_v && !s1_paged && covered))
+      else $error("a first-stage fence covers a walk with a Bare VS stage");
     end
   end
 `endif

@@ -417,6 +417,8 @@ module hs_l2_bank
       .o_match (way_match[way])
     );
 
+    // The one-cycle V=1 clear also takes the Bare VS ways, which the fence
+    // itself does not cover, so they count as covered while it runs.
     hs_fence_cover u_fence_match (
       .i_fence        (inv_fence),
       .i_vpn          (way_tag[way].vpn),
@@ -425,7 +427,7 @@ module hs_l2_bank
       .i_vmid         (way_tag[way].vmid),
       .i_level        (LEVEL_4K),
       .i_guest_level  (way_entry[way].guest_level),
-      .i_vs_bare      (way_tag[way].vs_bare),
+      .i_vs_bare      (way_tag[way].vs_bare && !clear_v1),
       .i_global       (way_entry[way].is_global),
       .i_fault        (1'b0),
       .i_fault_level  (LEVEL_4K),

@@ -210,7 +210,7 @@ module tb_l2_bank_env
     case (fence.kind)
       FENCE_SFENCE_VMA:  return !tag.v && asid_ok && addr_ok;
       FENCE_HFENCE_VVMA:
-      return (tag.v && vmid_ok && asid_ok && addr_ok)
+      return (tag.v && !tag.vs_bare && vmid_ok && asid_ok && addr_ok)
           || (in_ways && fence.has_addr && (xlate.guest_level != LEVEL_4K));
       FENCE_HFENCE_GVMA: return tag.v && vmid_ok;
       default:           return 1'b1;
@@ -338,6 +338,13 @@ module tb_l2_bank_env
     return keep;
   endfunction
 
+  // HFENCE.VVMA without ASID, VMID or address clears every V=1 way through
+  // the V copies, Bare VS entries too, although it covers none of them.
+  function automatic bit model_clears_v1(fence_t fence, entry_tag_t tag);
+    return tag.v && (fence.kind == FENCE_HFENCE_VVMA) && !fence.has_addr && !fence.has_asid
+        && !fence.has_vmid;
+  endfunction
+
   function automatic bit fence_active();
     return fence_out && (cycle > fence_cycle);
   endfunction
@@ -345,8 +352,9 @@ module tb_l2_bank_env
   function automatic void remove_covered();
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (model_ways[set][way].valid && model_covers(fence_now, model_ways[set][way].tag,
-                                                       model_ways[set][way].xlate, 1'b1)) begin
+        if (model_ways[set][way].valid && (model_covers(fence_now, model_ways[set][way].tag,
+            model_ways[set][way].xlate, 1'b1) || model_clears_v1(fence_now, model_ways[set][way].tag)))
+        begin
           model_ways[set][way].valid = 1'b0;
         end
       end

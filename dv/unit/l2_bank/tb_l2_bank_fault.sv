@@ -83,6 +83,8 @@ module tb_l2_bank_fault
   // and its address falls in the region that the stopping PTE maps. A fence
   // without address covers it by V, ASID and VMID, where a fence naming an
   // ASID misses a global fault, and HFENCE.GVMA covers it by VMID alone.
+  // HFENCE.VVMA orders the VS stage only, so it never covers a fault of a
+  // Bare VS stage.
   function automatic bit fault_covered(fence_t fence, entry_tag_t tag, level_e level, bit s1_leaf,
                                        bit is_global);
     bit address_hit;
@@ -95,8 +97,16 @@ module tb_l2_bank_fault
     vmid_hit    = !fence.has_vmid || (fence.vmid == tag.vmid);
     case (fence.kind)
       FENCE_SFENCE_VMA:  return !tag.v && asid_hit && address_hit;
-      FENCE_HFENCE_VVMA: return tag.v && vmid_hit && asid_hit && address_hit;
+      FENCE_HFENCE_VVMA: return tag.v && !tag.vs_bare && vmid_hit && asid_hit && address_hit;
       default:           return tag.v && vmid_hit;
+    endcase
+  endfunction
+
+  // A translation of a Bare VS stage goes with HFENCE.GVMA of its VMID alone.
+  function automatic bit bare_covered(fence_t fence, entry_tag_t tag);
+    case (fence.kind)
+      FENCE_HFENCE_GVMA: return !fence.has_vmid || (fence.vmid == tag.vmid);
+      default:           return 1'b0;
     endcase
   endfunction
 
@@ -202,8 +212,6 @@ module tb_l2_bank_fault
     next_cycle();
   endtask
 
-  // One fault fill, one broadcast at the given time, and the answer and
-  // report of the fill two cycles after it.
   task automatic fault_case(bit v, level_e level, int owner, int variant, int timing);
     entry_tag_t tag;
     fence_t     fence;
@@ -220,9 +228,16 @@ module tb_l2_bank_fault
                             (timing == HELD) ? "held" : (timing == AT_INPUT) ? "at the input" : "at the check");
     check(expect_keep == intended_keep(owner, variant),
           $sformatf("%s: the rule disagrees with the case", label));
+    ans = fault_fill(tag, level, owner, epoch, 0);
+    fill_case(ans, fence, expect_keep, timing, label);
+  endtask
 
+  // One fill, one broadcast at the given time, and the answer and report of
+  // the fill two cycles after it.
+  task automatic fill_case(walk_ans_t ans, fence_t fence, bit expect_keep, int timing, string label);
     if (timing == HELD) begin
-      ans = fault_fill(tag, level, owner, epoch, 1);
+      ans.epoch = epoch;
+      ans.age   = ANSWER_AGE_W'(1);
       inv_valid = 1'b1;
       inv.fence = fence;
       epoch     = epoch + 1'b1;
@@ -235,7 +250,8 @@ module tb_l2_bank_fault
       fill_valid = 1'b1;
       fill       = ans;
     end else begin
-      ans = fault_fill(tag, level, owner, epoch, 0);
+      ans.epoch = epoch;
+      ans.age   = '0;
       wait_slot();
       next_cycle();
       fill_valid = 1'b1;
@@ -276,6 +292,59 @@ module tb_l2_bank_fault
     end
   endtask
 
+  // BARE VS STAGE
+  // A translation or a fault of a V=1 context with vsatp Bare, against
+  // HFENCE.VVMA of its VMID with and without address, and HFENCE.GVMA of it.
+  localparam int BARE_VVMA_ADDRESS = 0;
+  localparam int BARE_VVMA_SPACE   = 1;
+  localparam int BARE_GVMA         = 2;
+
+  int bare_cases;
+  int bare_kept;
+
+  task automatic bare_case(bit fault, int variant, int timing);
+    entry_tag_t tag;
+    fence_t     fence;
+    walk_ans_t  ans;
+    bit         expect_keep;
+    string      label;
+    tag         = fault_tag(1'b1);
+    tag.vs_bare = 1'b1;
+    tag.asid    = '0;
+    if (fault) begin
+      ans = fault_fill(tag, LEVEL_4K, OWNER_G, epoch, 0);
+    end else begin
+      ans                          = '0;
+      ans.entry                    = TRACKER_W'($urandom());
+      ans.tag                      = tag;
+      ans.waiters.valid            = MAX_PORTS'($urandom()) | MAX_PORTS'(1);
+      ans.waiters.mshr             = $urandom();
+      ans.result.xlate.level       = LEVEL_4K;
+      ans.result.xlate.guest_level = level_e'($urandom_range(3));
+      ans.result.xlate.ppn         = {$urandom(), $urandom()};
+      ans.result.xlate.s1_perm     = perm_t'($urandom());
+      ans.result.xlate.g_perm      = perm_t'($urandom());
+      ans.result.s1_perm_valid     = 1'b1;
+    end
+    fence          = '0;
+    fence.kind     = (variant == BARE_GVMA) ? FENCE_HFENCE_GVMA : FENCE_HFENCE_VVMA;
+    fence.has_addr = (variant == BARE_VVMA_ADDRESS);
+    fence.addr     = XLEN'({tag.vpn, PAGE_OFFSET_W'($urandom())});
+    fence.has_vmid = 1'b1;
+    fence.vmid     = tag.vmid;
+    expect_keep    = fault ? !fault_covered(fence, tag, LEVEL_4K, 1'b0, 1'b0)
+                           : !bare_covered(fence, tag);
+    label          = $sformatf("Bare VS %s, %s %s", fault ? "fault" : "translation",
+                               (variant == BARE_VVMA_ADDRESS) ? "HFENCE.VVMA of its page" :
+                               (variant == BARE_VVMA_SPACE) ? "HFENCE.VVMA of its VMID" :
+                               "HFENCE.GVMA of its VMID",
+                               (timing == HELD) ? "held" : (timing == AT_INPUT) ? "at the input" : "at the check");
+    check(expect_keep == (variant != BARE_GVMA), $sformatf("%s: the rule disagrees with the case", label));
+    fill_case(ans, fence, expect_keep, timing, label);
+    bare_kept += int'(expect_keep);
+    bare_cases++;
+  endtask
+
   // MAIN
   initial begin
     o_done       = 1'b0;
@@ -311,6 +380,18 @@ module tb_l2_bank_fault
 
     check(cases == 216 && kept == 144, "fault cases not all run");
     $display("%s: %0d fault fills, %0d kept, %0d dropped", NAME, cases, kept, dropped);
+
+    bare_cases = 0;
+    bare_kept  = 0;
+    for (int timing = HELD; timing <= AT_CHECK; timing++) begin
+      for (int fault = 0; fault < 2; fault++) begin
+        for (int variant = BARE_VVMA_ADDRESS; variant <= BARE_GVMA; variant++) begin
+          bare_case(1'(fault), variant, timing);
+        end
+      end
+    end
+    check(bare_cases == 18 && bare_kept == 12, "Bare VS cases not all run");
+    $display("%s: %0d Bare VS fills, %0d kept", NAME, bare_cases, bare_kept);
     o_passed = passed;
     o_failed = failed;
     o_done   = 1'b1;

@@ -626,15 +626,15 @@ module tb_l1_tlb
   int unsigned        held_removed;
   int unsigned        held_hits;
 
-  // A VVMA covers no Bare VS-stage entry, so it cannot make the L1 drop such a
-  // fill, but the interface specification has it remove them as well.
-  function automatic bit held_covered(fence_t fence, held_t entry, bit removing);
+  // HFENCE.VVMA orders the VS stage only, so it covers no entry or fault of a
+  // Bare VS stage, which goes with HFENCE.GVMA of its VMID.
+  function automatic bit held_covered(fence_t fence, held_t entry);
     if (fence.kind == FENCE_SFENCE_VMA) begin
       if (entry.tag.v) return 0;
     end else begin
       if (!entry.tag.v) return 0;
       if (fence.kind == FENCE_HFENCE_GVMA) return !fence.has_vmid || fence.vmid == entry.tag.vmid;
-      if (!fence.has_vmid || fence.vmid != entry.tag.vmid || (entry.tag.vs_bare && !removing)) return 0;
+      if (!fence.has_vmid || fence.vmid != entry.tag.vmid || entry.tag.vs_bare) return 0;
     end
     if (fence.has_asid && (entry.is_global || fence.asid != entry.tag.asid)) return 0;
     // an address fence covers a translation by its guest leaf, a fault by the
@@ -656,7 +656,7 @@ module tb_l1_tlb
     if (behind == 0) return 1;
     if (behind > L1_HISTORY || behind > heard.size()) return 0;
     for (int back = 1; back <= int'(behind); back++) begin
-      if (held_covered(heard[heard.size()-back].fence, entry, 0)) return 0;
+      if (held_covered(heard[heard.size()-back].fence, entry)) return 0;
     end
     return 1;
   endfunction
@@ -697,7 +697,7 @@ module tb_l1_tlb
   function automatic void held_broadcast(inv_t broadcast);
     foreach (held[region]) begin
       for (int index = 0; index < held[region].size(); index++) begin
-        if (held_covered(broadcast.fence, held[region][index], 1)) held[region][index].covered = 1;
+        if (held_covered(broadcast.fence, held[region][index])) held[region][index].covered = 1;
       end
     end
     heard.push_back(broadcast);
@@ -925,9 +925,10 @@ module tb_l1_tlb
     fence.has_addr = chance(50);
     fence.has_asid = !region.is_global && chance(50);
     fence.asid     = region.asid;
+    // a Bare VS stage has no translation for HFENCE.VVMA to order
     if (!region.v) begin
       fence.kind = FENCE_SFENCE_VMA;
-    end else if (chance(70)) begin
+    end else if (!region.vs_bare && chance(70)) begin
       fence.kind     = FENCE_HFENCE_VVMA;
       fence.has_vmid = 1'b1;
       fence.vmid     = region.vmid;
@@ -1568,9 +1569,9 @@ module tb_l1_tlb
       region             = new();
       region.v           = ctx.v;
       region.vmid        = ctx.v ? ctx.vmid : '0;
-      region.vs_bare     = 1'b0;
-      region.asid        = ctx.asid;
-      region.is_global   = is_global;
+      region.vs_bare     = ctx.v && (ctx.s1_mode == MODE_BARE);
+      region.asid        = region.vs_bare ? '0 : ctx.asid;
+      region.is_global   = is_global && !region.vs_bare;
       region.s1_mode     = ctx.s1_mode;
       region.g_mode      = ctx.v ? ctx.g_mode : MODE_BARE;
       region.level       = LEVEL_4K;
@@ -1764,11 +1765,15 @@ module tb_l1_tlb
     localparam int OTHER_OWNER = 3;  // V=0, Sv48, ASID 0x33
     localparam int GUEST_OWNER = 4;  // V=1, VMID 5, ASID 0x11
     localparam int OTHER_GUEST = 6;  // V=1, VMID 6
-    int               index[3];
+    localparam int BARE_GUEST  = 7;  // V=1, vsatp Bare, VMID 6
+    int               index[4];
     lookup_req_t      plain;
     lookup_req_t      global_load;
     lookup_req_t      guest;
     lookup_req_t      fault;
+    lookup_req_t      bare;
+    lookup_req_t      bare_fault;
+    logic [VMID_W-1:0] bare_vmid;
     logic [XLEN-1:0]  away;
     logic [ASID_W-1:0] asid;
     logic [ASID_W-1:0] other_asid;
@@ -1781,9 +1786,11 @@ module tb_l1_tlb
     index[0] = add_directed_region(BARE_OWNER, 1'b0);
     index[1] = add_directed_region(BARE_OWNER, 1'b1);
     index[2] = add_directed_region(GUEST_OWNER, 1'b0);
-    if (index[0] < 0 || index[1] < 0 || index[2] < 0 || !directed_load(BARE_OWNER, index[0], plain) ||
-        !directed_load(BARE_OWNER, index[1], global_load) || !directed_load(GUEST_OWNER, index[2], guest) ||
-        !unmapped_load(BARE_OWNER, fault)) begin
+    index[3] = add_directed_region(BARE_GUEST, 1'b0);
+    if (index[0] < 0 || index[1] < 0 || index[2] < 0 || index[3] < 0 ||
+        !directed_load(BARE_OWNER, index[0], plain) || !directed_load(BARE_OWNER, index[1], global_load) ||
+        !directed_load(GUEST_OWNER, index[2], guest) || !unmapped_load(BARE_OWNER, fault) ||
+        !directed_load(BARE_GUEST, index[3], bare) || !unmapped_load(BARE_GUEST, bare_fault)) begin
       check(0, "no pages for the history cases");
       random_stale = stale_before;
       return;
@@ -1792,6 +1799,7 @@ module tb_l1_tlb
     other_asid = contexts[OTHER_OWNER].asid;
     vmid       = contexts[GUEST_OWNER].vmid;
     other_vmid = contexts[OTHER_GUEST].vmid;
+    bare_vmid  = contexts[BARE_GUEST].vmid;
     away       = plain.vaddr ^ (XLEN'(1) << (PAGE_OFFSET_W + 3));
 
     // one broadcast late
@@ -1823,6 +1831,20 @@ module tb_l1_tlb
     force_fault_level = -1;
     history_case("fault, other ASID", fault, '{make_fence(FENCE_SFENCE_VMA, 0, 0, 1, other_asid, 0, 0)}, 1);
     history_case("fault, guest fence", fault, '{make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, vmid)}, 1);
+
+    // a Bare VS stage goes with HFENCE.GVMA alone
+    history_case("Bare VS page, VVMA of the page", bare,
+                 '{make_fence(FENCE_HFENCE_VVMA, 1, bare.vaddr, 0, 0, 1, bare_vmid)}, 1);
+    history_case("Bare VS page, VVMA of its VMID", bare,
+                 '{make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, bare_vmid)}, 1);
+    history_case("Bare VS page, GVMA of its VMID", bare,
+                 '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, bare_vmid)}, 0);
+    history_case("Bare VS fault, VVMA of the page", bare_fault,
+                 '{make_fence(FENCE_HFENCE_VVMA, 1, bare_fault.vaddr, 0, 0, 1, bare_vmid)}, 1);
+    history_case("Bare VS fault, VVMA of its VMID", bare_fault,
+                 '{make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, bare_vmid)}, 1);
+    history_case("Bare VS fault, GVMA of its VMID", bare_fault,
+                 '{make_fence(FENCE_HFENCE_GVMA, 0, 0, 0, 0, 1, bare_vmid)}, 0);
 
     // two broadcasts late
     history_case("two, neither covers", plain,
@@ -1891,7 +1913,7 @@ module tb_l1_tlb
   task automatic fault_region_case(string label, lookup_req_t request, level_e level, bit s1_leaf,
                                    bit is_global, fence_t fence, bit intended_keep);
     bit expect_keep;
-    expect_keep = !held_covered(fence, fault_entry(request, level, s1_leaf, is_global), 0);
+    expect_keep = !held_covered(fence, fault_entry(request, level, s1_leaf, is_global));
     check(expect_keep == intended_keep,
           $sformatf("fault region case %s: the model %s the answer", label, expect_keep ? "keeps" : "drops"));
     force_fault_level   = int'(level);
@@ -1967,7 +1989,7 @@ module tb_l1_tlb
         continue;
       end
       fence = fault_fence(fault, 1, region_address(fault, level, in_region));
-      check(held_covered(fence, fault_entry(fault, level, 1, 0), 1) == in_region,
+      check(held_covered(fence, fault_entry(fault, level, 1, 0)) == in_region,
             $sformatf("fault drain round %0d: the model disagrees with the case", round));
       wait_idle(3000);
       flush_all();

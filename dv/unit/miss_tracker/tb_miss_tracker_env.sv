@@ -86,7 +86,7 @@ module tb_miss_tracker_env
 
   // Coverage of a held answer, from the fill report rules of the
   // specification. A fault is compared at the region that the PTE where its
-  // walk stopped maps.
+  // walk stopped maps. HFENCE.VVMA reaches nothing of a Bare VS stage.
   function automatic bit model_covers(fence_t fence, key_t key, walk_result_t result);
     entry_tag_t tag;
     bit         fault;
@@ -107,7 +107,7 @@ module tb_miss_tracker_env
     vmid_ok = !fence.has_vmid || (fence.vmid == tag.vmid);
     case (fence.kind)
       FENCE_SFENCE_VMA:  return !tag.v && asid_ok && addr_ok;
-      FENCE_HFENCE_VVMA: return tag.v && vmid_ok && asid_ok && addr_ok;
+      FENCE_HFENCE_VVMA: return tag.v && !tag.vs_bare && vmid_ok && asid_ok && addr_ok;
       FENCE_HFENCE_GVMA: return tag.v && vmid_ok;
       default:           return 1'b1;
     endcase

@@ -1569,6 +1569,75 @@ module tb_walker_pool
     stream_cases++;
   endtask
 
+  // BARE VS STAGE UNDER HFENCE.VVMA
+  // HFENCE.VVMA orders VS-stage translation only, and a Bare VS stage has
+  // none, so a stream of them naming the walk's VMID, with or without its
+  // address, covers nothing. The walk must finish under the stream with no
+  // more reads than the same walk cold.
+  int bare_stream_cases;
+
+  task automatic bare_stream_case(bit has_addr);
+    int        c;
+    ctx_t      ctx;
+    target_t   target;
+    fence_t    fence;
+    int        cold_reads;
+    int        start_reads;
+    int        start_done;
+    int        sent;
+    int        reads;
+    bit        finished_under;
+    c   = add_context(1'b1, MODE_BARE, MODE_SV39, -1);
+    ctx = contexts[c];
+    make_target(c, random_vpn(ctx), target);
+    check(model.walk(ctx, target.vpn, NOW).fault == FAULT_NONE,
+          $sformatf("Bare VS stream: context %0d, walk faults", c));
+    fence          = '0;
+    fence.kind     = FENCE_HFENCE_VVMA;
+    fence.has_vmid = 1'b1;
+    fence.vmid     = ctx.vmid;
+    fence.has_addr = has_addr;
+    fence.addr     = 64'({target.vpn, 12'($urandom)});
+    ready_percent = 100;
+    latency_min   = SWEEP_LATENCY;
+    latency_max   = SWEEP_LATENCY;
+    beat_percent  = 100;
+    offer_percent = 100;
+
+    // cold walk alone
+    send_fence(flush_fence(ctx));
+    wait_drain();
+    walk_alone(target, cold_reads);
+
+    // the same walk under the stream
+    send_fence(flush_fence(ctx));
+    wait_drain();
+    start_reads = ar_count;
+    start_done  = walks_done;
+    sent        = 0;
+    offer_queue.push_back(target);
+    while (walks_done == start_done && sent < STREAM_LIMIT) begin
+      if (actions.size() == 0 && !ack_wait) begin
+        send_fence(fence);
+        sent++;
+      end
+      wait_cycles($urandom_range(2, 5));
+    end
+    finished_under = (walks_done != start_done);
+    wait_drain();
+    reads = ar_count - start_reads;
+    check(walks_done == start_done + 1,
+          $sformatf("Bare VS stream: context %0d gave %0d answers for one walk", c, walks_done - start_done));
+    check(finished_under, $sformatf("Bare VS stream: context %0d, walk not finished under %0d HFENCE.VVMA%s",
+                                    c, sent, has_addr ? " of its page" : ""));
+    check(reads <= cold_reads,
+          $sformatf("Bare VS stream: context %0d, walk read %0d times under HFENCE.VVMA, %0d cold", c, reads,
+                    cold_reads));
+    $display("walker_pool: HFENCE.VVMA stream over a Bare VS walk, address %0d, %0d fences, %0d reads, %0d cold",
+             has_addr, sent, reads, cold_reads);
+    bare_stream_cases++;
+  endtask
+
   // FAULT POSITIONS
   // Each PTE that a walk reads is made invalid, and then fails its read, one
   // at a time, and a leaf at each level of each stage gets a fault of its
@@ -2081,6 +2150,7 @@ module tb_walker_pool
     for (int v = 0; v < 2; v++) begin
       for (int kind = 0; kind < 3; kind++) stream_case(1'(v), kind);
     end
+    for (int has_addr = 0; has_addr < 2; has_addr++) bare_stream_case(1'(has_addr));
 
     // PAGE-TABLE CHANGES UNDER WALKS IN FLIGHT
     ready_percent = 70;
@@ -2197,6 +2267,7 @@ module tb_walker_pool
     check(g_cases == g_contexts.size(), "G-stage change cases missing");
     check(dense_cases == 2, "dense broadcast cases missing");
     check(stream_cases == 6, "ASID fence stream cases missing");
+    check(bare_stream_cases == 2, "Bare VS stream cases missing");
     check(line_count > 0 && pwc_hits > 0 && pwc_fills > 0, "walk cache never filled or hit");
     check(gtlb_hits > 0 && gtlb_fills > 0, "G-stage TLB never filled or hit");
     $display("walker_pool: %0d reads, %0d of them lines, walk caches %0d line hits, %0d G-stage hits, %0d lines and %0d G-stage entries filled",

@@ -425,17 +425,29 @@ banks and L1s judge fault answers with one rule:
   fence that names an ASID then misses it, as it misses the walk in the
   pool's snoop.
 
-Implicit faults, G-stage faults of table reads and faults under a Bare first
-stage change only with a G-stage PTE or a first-stage pointer, which need
-HFENCE.GVMA or a fence without address. Taking them as covered by address
-fences, or taking a global final G-stage fault as covered by ASID fences,
-let a stream of such fences drop every answer while the walker pool rightly
-did not restart the walk (design review rows R28 and R29).
+Implicit faults and G-stage faults of table reads change only with a
+G-stage PTE or a first-stage pointer, which need HFENCE.GVMA or a fence
+without address. Taking them as covered by address fences, or taking a
+global final G-stage fault as covered by ASID fences, let a stream of such
+fences drop every answer while the walker pool rightly did not restart the
+walk (design review rows R28 and R29).
+
+HFENCE.VVMA orders VS-stage translation only, and a Bare VS stage (V=1,
+``vsatp`` Bare) has none. Its translations and faults change only with
+G-stage PTEs, so only HFENCE.GVMA of their VMID covers them. The compare
+takes a Bare flag beside V: the ``vs_bare`` bit of an entry tag, or V and
+the first-stage mode of the context where an L1 MSHR or a held answer
+keeps no tag. The walker pool already ignored first-stage fences over such
+a walk. Taking its answers as covered by HFENCE.VVMA let a stream of them
+that named the VMID, each landing just after the walk ended, drop every
+answer, and the lookup was never answered.
 
 A bank removes what a fence covers in one of three ways. SFENCE.VMA
 without address and ASID, HFENCE.VVMA without address, ASID and VMID, and
 HFENCE.GVMA without VMID clear through the flop copies and are acknowledged
-two cycles after the broadcast. An SFENCE.VMA or HFENCE.VVMA address fence
+two cycles after the broadcast. The V=1 clear of that HFENCE.VVMA also
+removes the Bare VS 4 KiB entries, which it does not cover, and they count
+as covered for hits while it runs. An SFENCE.VMA or HFENCE.VVMA address fence
 reads its set at its home bank. Every other fence
 (ASID-wide, VMID-wide, and HFENCE.GVMA by address) is swept. The sweep reads
 only the sets that held a valid 4 KiB entry at the broadcast, lowest first,

@@ -315,9 +315,13 @@ Fence bus
      - the VMID operand of HFENCE.GVMA; HFENCE.VVMA always names the
        ``hgatp.VMID`` of the core with ``has_vmid`` set
 
-``FENCE_SFENCE_VMA`` covers translations with V=0 only. A fence may remove
-more than it covers (for example, HFENCE.VVMA also removes that VMID's
-translations made with a Bare VS stage), which costs only a walk. A core in VS mode
+``FENCE_SFENCE_VMA`` covers translations with V=0 only. ``FENCE_HFENCE_VVMA``
+covers V=1 translations made with a paged VS stage only. A translation or
+fault made with a Bare VS stage (V=1, ``vsatp`` Bare) is covered by
+HFENCE.GVMA of its VMID alone, because it has no VS-stage part for
+HFENCE.VVMA to order. A fence may remove more than it covers (for example,
+an HFENCE.VVMA with an address also removes the 4 KiB L2 entries of every
+guest superpage), which costs only a walk. A core in VS mode
 executing SFENCE.VMA sends ``FENCE_HFENCE_VVMA`` with its current VMID, which
 is what the privileged specification makes that instruction do.
 
@@ -803,7 +807,9 @@ broadcast that covers it is removed by that broadcast.
        through the flop copies (SFENCE.VMA without address and ASID,
        HFENCE.GVMA without VMID, HFENCE.VVMA without address, ASID and VMID)
        and an address fence at a bank other than its home are acknowledged
-       in cycle B+2. An SFENCE.VMA or HFENCE.VVMA address fence reads its
+       in cycle B+2. The V=1 clear of that HFENCE.VVMA also removes the
+       4 KiB entries of a Bare VS stage, and they count as empty with the
+       covered ones. An SFENCE.VMA or HFENCE.VVMA address fence reads its
        set at the home bank in cycle B+2 and is acknowledged in cycle B+4.
        A fill without fault taken in the slot just before a planned set read
        writes there, and that read, every later one and the acknowledge move

@@ -1923,8 +1923,7 @@ judged before that broadcast and is then covered by it like any entry. A
 broadcast marks the entries it covers, and they leave the model in the cycle
 of its acknowledge. We use the least coverage that the interface
 specification asks for, so the model holds at least what the L1 holds. The
-one addition is that HFENCE.VVMA removes the entries of its VMID made with a
-Bare VS stage, which it does not cover. The model fails a hit on an entry
+model fails a hit on an entry
 that a completed broadcast removed, even when the page still gives the same
 answer, and a hit on anything never filled. It reads none of the L1's state.
 

@@ -493,18 +493,27 @@ Where requests meet
   back to walk. Broadcasts that cover nothing of a miss, in any number and at
   any rate, never make it walk twice, and its answer waits at the scheduler
   for at most two usable slots of its home bank.
-* Several misses on one page and context: a miss that the tracker takes
-  from a bank while the page's walk is in flight joins that walk, so
-  exactly one walk starts for the misses taken before and during it, and
-  every waiter gets its answer. The tracker takes one miss a cycle, so two
-  cores that miss on one page in one cycle reach it in turn and share the
-  walk when the second is taken before the walk is done. A miss taken after the walk is
-  done may join its answer on offer or start a new walk, and a miss taken
-  after the answer has left the tracker starts a new walk unless its bank
-  lookup hit the fill. Two misses that wait in the pending queue of a full
-  tracker, with other pages between them, may start a walk each. An answer
-  whose fill is dropped is walked again from its own entry, beside any
-  entry that a later miss of the page has opened.
+* Several misses on one page and context: the tracker decides a miss two
+  cycles after it takes it from a bank. A miss decided while an entry of
+  its page is queued, walking, done or on offer joins that entry, and one
+  walk answers every waiter. A miss decided in the cycle in which the
+  scheduler takes the entry's answer or later, up to the cycle in which its
+  fill report arrives, joins the entry too while no miss waits in the
+  pending queue. After a written
+  fill report the stored result is offered again to these late waiters,
+  with the age and epoch that the answer has followed since its walk-done,
+  so only a broadcast that covers the answer sends them to walk again.
+  When a miss from the pending queue takes an entry, every other miss of
+  its page in the pending queue and in the two intake registers joins that
+  entry. The tracker takes one miss a cycle, so two cores that miss on one
+  page in one cycle reach it in turn and share the walk.
+* A second walk of a page starts in three cases only. A miss decided after
+  the fill report freed its page's entry walks unless its bank lookup hit
+  the fill. A miss decided from the take of the answer on while another
+  miss waits in the pending queue goes to the queue, and it walks unless its
+  page has an entry not yet taken when it reaches the head. An answer whose
+  fill is dropped is walked again from its own entry, beside any entry that
+  a later miss of the page has opened.
 * A walk done and a broadcast in one cycle: the tracker judges the
   broadcast against the answer, counts it in the answer's ``age`` and applies
   it two cycles later like any other.
@@ -547,12 +556,12 @@ Where requests meet
   broadcast cycle, because the bank writes no fill that the fence covers
   until it acknowledges.
 * A walk answer held by the tracker and a broadcast: the tracker compares
-  them whether the answer is done or on offer, and applies the result two
-  cycles after the broadcast. A broadcast that covers the answer makes the
-  bank drop its fill and the tracker walk the miss again, and any other
-  moves the answer's epoch forward. An answer that the scheduler takes
-  before the result is applied is judged by the bank's fill check against
-  its history of broadcasts.
+  them whether the answer is done, on offer or taken and waiting for its
+  fill report, and applies the result two cycles after the broadcast. A
+  broadcast that covers the answer makes the bank drop its fill and the
+  tracker walk the miss again, and any other moves the answer's epoch
+  forward. An answer that the scheduler takes before the result is applied
+  is judged by the bank's fill check against its history of broadcasts.
 
 Targets
 -------
@@ -716,10 +725,13 @@ broadcast that covers it is removed by that broadcast.
        ``sched:1``).
        Waiters can join an answer on offer, so ``waiters`` may grow while
        valid is high and ready low. The tracker compares every broadcast with
-       the answers it holds, on offer or not, under the coverage rules of the
-       fill report, and applies the result two cycles after the broadcast
-       arrives. A broadcast that misses an answer sets its ``epoch`` to the
-       broadcast's epoch and is not counted in its ``age``, so ``epoch`` may
+       the answers it holds, done, on offer or taken and waiting for the fill
+       report, under the coverage rules of the fill report (a fault at the
+       region of the PTE where its walk stopped), and applies the result two
+       cycles after the broadcast arrives. A taken answer may be offered
+       again, with the same ``entry``, tag and result, to waiters that joined
+       after the take. A broadcast that misses an answer sets its ``epoch``
+       to the broadcast's epoch and is not counted in its ``age``, so ``epoch`` may
        advance while the answer is on offer. ``age`` counts, saturating, the
        broadcasts since ``epoch`` that the tracker has not yet applied. A
        broadcast that covers a held answer sets its ``age`` to seven, so the
@@ -765,11 +777,13 @@ broadcast that covers it is removed by that broadcast.
        epoch is the bank's is kept. An older fill is kept only when the
        bank still holds every broadcast since the fill's epoch (it holds the
        last four) and none of them covers the fill, under the same coverage
-       rules as the bank's entries. A fault is never global. An address
-       fence covers it only when the address falls in the region that the
-       PTE where its walk stopped maps (2^(12+9L) bytes for a
-       ``fault_level`` of L), and a fence without address covers it by V,
-       ASID and VMID. A kept fill is answered with the epoch it was
+       rules as the bank's entries. A fault follows the same global rule
+       as a translation. An SFENCE.VMA or HFENCE.VVMA with an address
+       covers it only when ``fault_s1_leaf`` is set and the address falls
+       in the region that the PTE where its walk stopped maps
+       (2^(12+9L) bytes for a ``fault_level`` of L). A fence without
+       address covers it by V, ASID and VMID, and HFENCE.GVMA by VMID, as
+       for a translation. A kept fill is answered with the epoch it was
        checked against, which in the broadcast cycle is the incoming one. A
        fill whose ``age`` is ``ANSWER_AGE_LIMIT`` or more is dropped whatever
        its epoch, and this check comes before the epoch check. This
@@ -807,8 +821,12 @@ broadcast that covers it is removed by that broadcast.
    * - walk answer content
      - ``walk_result_t``
      - A fault leaves every ``xlate`` field zero except ``s1_perm`` when
-       ``s1_perm_valid`` is set, and ``gpa`` zero except on a guest-page
-       fault. A walk with a Bare first stage sets ``s1_perm`` to all ones.
+       ``s1_perm_valid`` is set and ``is_global``, and ``gpa`` zero except
+       on a guest-page fault. With a paged first stage, ``is_global`` of a
+       fault is set when a first-stage pointer read above the stopping PTE
+       has its G bit set, or, for a fault of the final guest physical
+       address, the first-stage leaf has. With a Bare first stage it is
+       clear. A walk with a Bare first stage sets ``s1_perm`` to all ones.
        A fault names where the walk stopped, and a level-L PTE maps
        2\ :sup:`12+9L` bytes. With a paged first stage, ``fault_level`` is
        the level of the first-stage PTE that the walk had reached: the PTE
@@ -820,8 +838,15 @@ broadcast that covers it is removed by that broadcast.
        a Bare first stage, ``fault_level`` is the level of the G-stage PTE
        that failed, or the G-stage root level when the address is out of
        the G-stage range. ``fault_g_stage`` is set on every guest-page fault
-       and every access fault on a G-stage read. An answer without fault
-       has both zero. A hit answer from a bank has ``gpa``, ``implicit`` and
+       and every access fault on a G-stage read. ``fault_s1_leaf`` is set
+       when a first-stage PTE decides the fault: every page fault or access
+       fault on a first-stage read, and a guest-page fault or access fault
+       of the final guest physical address under a paged first stage. It
+       is clear for implicit faults, for access faults on the G-stage reads
+       of a first-stage PTE's address, and for every fault under a Bare
+       first stage. An address fence covers only leaf PTEs, so it reaches a
+       fault through that PTE alone. An answer without fault has all three
+       zero. A hit answer from a bank has ``gpa``, ``implicit`` and
        ``s1_perm_valid`` zero.
    * - walk done, walker pool to tracker
      - ``o_walk_done_valid``, ``o_walk_done`` (``walk_done_t``)
@@ -829,20 +854,23 @@ broadcast that covers it is removed by that broadcast.
        inside the pool and reports only its final answer. Every broadcast
        is judged by ``hs_fence_cover`` against what the walk has reached:
        until the first-stage leaf is known, a fault at the level of the
-       first-stage PTE being read or translated in the G stage, and then a
-       translation of that leaf at its level, global when its G bits say
-       so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
+       first-stage PTE being read or translated in the G stage (with
+       ``fault_s1_leaf`` set only while that PTE is read), global when a
+       pointer read so far is, and then a translation of that leaf at its
+       level, global when its G bits say so. HFENCE.GVMA overtakes every covered walk at once. An SFENCE.VMA
        or HFENCE.VVMA without address that covers the walk overtakes it at
        once when it names no ASID. When it names the ASID, the step that
        settles the walk (its first-stage leaf, or a fault) restarts it
        unless the walk is global. A covering address fence overtakes a walk
-       that holds its leaf at once. Over a read in flight it is only marked,
-       and the step that checks the PTE restarts the walk if the walk stops
-       there (a first-stage leaf, an invalid PTE or any fault). A walk with a
-       Bare first stage follows HFENCE.GVMA only. The PTE where a fault
-       answer stopped is therefore never one read from memory before an
-       address fence of its region, unless it is a global first-stage leaf
-       and the fence names an ASID.
+       that holds its leaf at once. Over a first-stage read in flight it is
+       only marked, and the step that checks the PTE restarts the walk if
+       the walk stops there (a first-stage leaf, an invalid PTE or any
+       fault). An address fence during the G-stage reads of a first-stage
+       PTE's address is ignored, because it covers neither the PTE read
+       after them nor a G-stage fault of those reads. A walk with a
+       Bare first stage follows HFENCE.GVMA only. The first-stage PTE that
+       decides a fault answer is therefore never one read from memory
+       before an address fence that covers the answer.
    * - memory read, walker pool to AXI master
      - ``o_rd_valid``, ``i_rd_ready``, ``o_rd`` (``rd_req_t``)
      - Valid and ready. ``id`` is the walk context.

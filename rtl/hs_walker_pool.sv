@@ -94,17 +94,32 @@ module hs_walker_pool
   // is checked and the next read or the result computed. Look: the walk
   // caches compare their tags with the next read. Write back: the context is
   // updated, unless a fence overtook it, and a walk cache hit is taken.
-  logic               pick_valid;
-  logic [INDEX_W-1:0] pick_index;
+  //
+  // The pick is chosen a cycle ahead from the contexts that will be ready,
+  // so the state and beat selects run from the grant register. A context
+  // asks in the cycle its last beat arrives or its walk cache PTE is on the
+  // way, so neither waits a cycle longer for the pick.
+  logic                   pick_valid;
+  logic [NUM_WALKERS-1:0] pick_grant;
+  logic [    INDEX_W-1:0] pick_index;
+  logic [NUM_WALKERS-1:0] pick_request;
+
+  for (genvar k = 0; k < NUM_WALKERS; k++) begin : g_pick_request
+    assign pick_request[k] = ready[k] || (status_r[k] == STATUS_CACHE)
+                          || (waiting[k] && i_beat_valid && i_beat.last
+                           && (i_beat.id == AXI_ID_W'(k)));
+  end
 
   hs_walk_arbiter #(
-      .N(NUM_WALKERS)
+      .N         (NUM_WALKERS),
+      .REGISTERED(1'b1)
   ) u_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(ready),
+      .i_request(pick_request),
       .i_advance(1'b1),
       .o_valid  (pick_valid),
+      .o_grant  (pick_grant),
       .o_index  (pick_index)
   );
 
@@ -121,8 +136,23 @@ module hs_walker_pool
   logic        [INDEX_W-1:0] cache_index_r2;
   logic        [   XLEN-1:0] cache_pte;
   logic                      pick_cached;
+  walk_state_t               pick_state;
+  pte_beat_t                 pick_beat;
+  logic                      pick_from_cache;
 
-  assign pick_cached = cache_valid_r2 && (cache_index_r2 == pick_index);
+  assign pick_cached = cache_valid_r2 && pick_grant[cache_index_r2];
+
+  // one-hot selects
+  always_comb begin
+    pick_state      = '0;
+    pick_beat       = '0;
+    pick_from_cache = 1'b0;
+    for (int k = 0; k < NUM_WALKERS; k++) begin
+      pick_state      = pick_state | (state_r[k] & {$bits(walk_state_t){pick_grant[k]}});
+      pick_beat       = pick_beat | (beat_r[k] & {$bits(pte_beat_t){pick_grant[k]}});
+      pick_from_cache = pick_from_cache | (from_cache_r[k] & pick_grant[k]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,14 +165,14 @@ module hs_walker_pool
   always_ff @(posedge i_clk) begin
     if (pick_valid) begin
       check_index_r <= pick_index;
-      check_state_r <= state_r[pick_index];
+      check_state_r <= pick_state;
       if (pick_cached) begin
         check_beat_r.data  <= cache_pte;
         check_beat_r.error <= 1'b0;
         check_from_cache_r <= 1'b1;
       end else begin
-        check_beat_r       <= beat_r[pick_index];
-        check_from_cache_r <= from_cache_r[pick_index];
+        check_beat_r       <= pick_beat;
+        check_from_cache_r <= pick_from_cache;
       end
     end
   end
@@ -505,6 +535,10 @@ module hs_walker_pool
       .i_request(issue),
       .i_advance(issue_load),
       .o_valid  (issue_valid),
+      // The read issue uses the index only.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_grant  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_index  (issue_index)
   );
 
@@ -765,6 +799,10 @@ module hs_walker_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       g_context[k].dispatch_here |-> !owed_r[k])
     else $error("context %0d took a walk before answering the last", k);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_grant[k] |-> (status_r[k] == STATUS_READY))
+    else $error("context %0d picked while not ready", k);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wb_finish && (wb_index_r == INDEX_W'(k))) |-> owed_r[k])

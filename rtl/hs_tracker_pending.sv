@@ -183,7 +183,20 @@ module hs_tracker_pending #(
   assign o_next       = next_r;
   assign o_head_load  = head_load;
   assign o_count      = count_r;
-  assign o_empty      = !head_valid_r && !next_valid_r && (count_r == '0);
+  // The empty flag is registered from the next state, which keeps the count
+  // decode off the tracker's late-waiter paths. An empty store has a zero count.
+  logic empty_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_r <= 1'b1;
+    end else begin
+      empty_r <= !(head_load || (head_valid_r && !pop)) && !(read || (next_live && !head_load))
+              && (((stored_r & ~read_word & ~i_join_words) | push_word) == '0);
+    end
+  end
+
+  assign o_empty      = empty_r;
   assign o_word_valid = stored_r;
   assign o_words      = mem_r;
 
@@ -208,6 +221,9 @@ module hs_tracker_pending #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_push_soon);
   a_join_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_join_next |-> next_live);
+  a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    empty_r == (!head_valid_r && !next_valid_r && (count_r == '0)));
 `endif
 
 endmodule

@@ -14,8 +14,9 @@ described in ``tools/README.rst``.
 - Cells are the ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C). RVT
   is the only threshold that the platform's default flow uses, so LVT and
   SLVT cells are not given. The platform's don't-use list applies.
-- The macros are ``fakeram7_128x64`` and ``fakeregfile_32x46``, timed from
-  their own Liberty files.
+- The macros are ``fakeram7_128x64``, timed from its own Liberty file. The
+  libraries also hold ``fakeregfile_32x46``, which the current RTL no longer
+  places, because the tracker's pending queue is now in flops.
 - The constraints are ``syn/constraints.sdc``, read through ``syn/synth.sdc``.
   The libraries and the don't-use list are set in ``syn/libraries.mk``.
 - The reset input is the one timing exception. It reaches every register and
@@ -34,10 +35,14 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-``make synth`` was run twice on the current RTL and gave the same netlist
-figures both times, in 540 s and 429 s on three threads on a shared
-machine. They are pre-layout estimates. The layout of the units and of the
-small top is described below under Layout.
+``make synth`` was run twice on the RTL of commit 6918d13, which holds the
+walker pool's registered pick and the pending queue's registered empty flag
+described below, together with the tracker's coalescing of late waiters and
+pending joins and the fault answers that carry where a walk stopped. Both
+runs gave the same netlist, the same figures and the same worst paths, in
+340 s and 348 s on three threads on a shared machine. They are pre-layout
+estimates. The layout of the units and of the small top is
+described below under Layout.
 
 .. list-table::
    :header-rows: 1
@@ -52,45 +57,73 @@ small top is described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,191,163
+     - 1,229,119
      - none
      - ``make synth``
    * - Flip-flops
-     - 235,938
+     - 243,613
      - none
      - ``make synth``
    * - Macros
-     - 33 ``fakeram7_128x64``, 4 ``fakeregfile_32x46``
+     - 33 ``fakeram7_128x64``
      - none
      - ``make synth``
    * - Area, macros included
-     - 176,892 um\ :sup:`2`
+     - 181,771 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -28.5 ps
+     - +58.7 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -850.6 ps
+     - 0 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +40 ps (39.6 ps)
+     - +60 ps (60.1 ps)
      - 0 ps or more
      - ``make synth``
 
-The setup target is met by the layout estimate and missed by the netlist
-timing, so ``make synth`` fails. Every missing path is in the walker pool,
-from a walk context's status register through the round-robin pick into
-the registered PTE beat of the check stage (``check_beat_r``). The pick
-index selects a 64-bit beat out of every context's beat register, and in
-this netlist its select nets drive 34 and 63 loads through single small
-cells. The scheduler and the banks meet setup with 108.8 ps and 86.5 ps.
-Before repair, 5,043 nets exceed the slew limit and 168 the capacitance
-limit, because synthesis leaves the buffering of wide nets to layout. Of
-240,734 endpoints, 395 are untimed. They are write-data pins of the
-macros that the wrappers tie to zero to pad a word to the macro width.
+The setup target is met by both timings, so ``make synth`` passes. Before
+repair, 5,203 nets exceed the slew limit and 115 the capacitance limit,
+because synthesis leaves the buffering of wide nets to layout. Of 247,993
+endpoints, 194 are untimed. They are write-data pins of the macros that the
+wrappers tie to zero to pad a word to the macro width.
+
+On the RTL before these two changes, with the same tracker and fault
+changes, one run of ``make synth`` missed by 91.3 ps (total -6,868.5 ps) while
+the layout estimate met with 7 ps. The misses were in the scheduler, from
+the rank's registered ``o_list_port`` through the resolve stage into a port
+queue's valid bits, and in the tracker, from the pending queue's count
+(``u_pending.count_r``) into the answer's waiters (``answer_waiters_r``)
+at -4.5 ps. The walker pool met with 68.7 ps. An earlier pair of runs, on
+the RTL before the walker pool's change, missed by 28.5 ps (total
+-850.6 ps) in the walker pool, from a walk context's status register
+through the round-robin pick into the check stage's registered PTE beat
+(``check_beat_r``). We changed two things:
+
+- The walker pool picks its context from a one-hot grant register, chosen
+  a cycle ahead by the walk arbiter's registered mode. The pick index used
+  to select the state and the 64-bit beat of every context, and its select
+  nets drove 36 and 63 loads through small cells. The state and the beat
+  are now selected by AND and OR with the grant bits. A context asks in
+  the cycle before it is ready, that is when its last beat arrives or its
+  walk cache PTE is on the way, so a step waits no longer than before,
+  except a walk just dispatched or restarted by a fence, which waits one
+  cycle more. ``top:measure_walk`` gives 2.11 reads and 16.4 cycles per
+  walk on this RTL (2.10 and 16.3 before), against 2.5 and 20.
+- The pending queue loads its empty flag from its next state. The flag was
+  decoded from the count in the cycle and fanned out to the match of late
+  waiters against a taken answer.
+
+The scheduler's path was not changed. Its source is the same in the run
+that missed by 91.3 ps and in the two that met with 58.7 ps, so this path
+has the least margin against the spread between runs. Whole-block runs are
+not stable to better than a few tens of picoseconds in a unit's worst path,
+and here by about 150 ps, because synthesis trades spare time for area
+against its own estimate. The walker pool path above met by 179.8 ps in
+the runs on the release RTL, also with no change to its source.
 
 The release RTL missed by 36.2 ps in the scheduler, from a bank's
 registered ``o_slot_open`` through the resolve stage into its registered
@@ -112,14 +145,9 @@ to its valid-bit copies. We changed the microarchitecture in three ways:
   one set register (synthesis joined the three equal ones) fed a compare in
   each of the 128 sets ahead of the read mux into ``set_v_copy_r``.
 
-Whole-block runs are not stable to better than a few tens of picoseconds in
-a unit's worst path, because synthesis trades spare time for area against
-its own estimate. The same walker pool path met by 179.8 ps in the runs on
-the release RTL, and the walker pool's worst path (another one) met by
-7.8 ps in the run with the first change alone, with no change to the walker
-pool's source in between. The L1's fan-out copies sit in a kept module
-(``hs_l1_copy``) instead of under ``dont_touch`` attributes, which made
-synthesis warn that it could not keep the copies apart.
+The L1's fan-out copies sit in a kept module (``hs_l1_copy``) instead of
+under ``dont_touch`` attributes, which made synthesis warn that it could
+not keep the copies apart.
 
 Paths by unit
 ~~~~~~~~~~~~~
@@ -136,50 +164,51 @@ Names are those of the RTL, with the instance index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_walker_pool``
-     - -28.5
-     - ``u_walker_pool.status_r``
-     - ``u_walker_pool.check_beat_r``
-   * - ``hs_l1_tlb``
-     - 44.9
-     - ``g_l1[3].u_l1_tlb.u_miss.waiter_access_r``
-     - ``g_l1[3].u_l1_tlb.answer_r``
-   * - ``hs_l2_bank``
-     - 86.5
-     - ``g_bank[1].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[1].u_l2_bank.u_plru.read_tree_r``
-   * - ``hs_miss_tracker``
-     - 88.3
-     - ``u_miss_tracker.u_answer_age.offerable_r``
-     - ``u_miss_tracker.u_answer_rr.grant_above_r``
    * - ``hs_sched``
-     - 108.8
+     - 58.7
      - ``u_sched.u_rank.o_list_port``
-     - ``u_sched.g_queue[13].u_queue.valid_r``
+     - ``u_sched.g_queue[15].u_queue.valid_r``
+   * - ``hs_l2_bank``
+     - 102.5
+     - ``g_bank[2].u_l2_bank.u_inv_ctrl.read_r``
+     - ``g_bank[2].u_l2_bank.set_v_copy_r``
+   * - ``hs_walker_pool``
+     - 115.0
+     - ``u_walker_pool.check_state_r``
+     - ``u_walker_pool.look_step_r``
+   * - ``hs_l1_tlb``
+     - 120.7
+     - ``g_l1[6].u_l1_tlb.u_array.valid_r``
+     - ``g_l1[6].u_l1_tlb.u_array.xlate_r``
+   * - ``hs_miss_tracker``
+     - 129.3
+     - ``u_miss_tracker.new_miss_r``
+     - ``u_miss_tracker.free_pick_r``
+   * - output ports
+     - 451.4
+     - ``g_l1[3].u_l1_tlb.u_miss.u_free_copy.value_r``
+     - ``o_lookup_ready[3]``
    * - ``hs_shootdown``
-     - 382.6
+     - 513.5
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
    * - ``hs_axi_rd``
-     - 416.0
-     - ``i_axi_arready``
-     - ``u_axi_rd.ar_addr_r``
-   * - output ports
-     - 441.8
-     - ``g_l1[13].u_l1_tlb.u_miss.u_free_copy.value_r``
-     - ``o_lookup_ready[13]``
+     - 532.6
+     - ``i_axi_rid[1]``
+     - ``u_axi_rd.busy_r``
    * - ``hs_resp_net``
-     - 638.2
+     - 708.4
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
 The worst path inside each unit is the one above, except in the shootdown
-engine (+586.5 ps) and the AXI read master (+697.4 ps), whose worst paths
-start at input ports. The layout estimate meets the clock with 39.6 ps to
-spare, on a path from the shootdown engine's fence register to a walker
-pool status register. No signal between units is combinational except the
-scheduler's walk-answer ready and the banks' ``o_slot_open_next`` (see the
-interface specification, walk answer and bank slot rows).
+engine (+542.0 ps) and the AXI read master (+870.3 ps), whose worst paths
+start at input ports. The layout estimate meets the clock with 60.1 ps to
+spare, on a path from the shootdown engine's fence
+register to a walker pool status register. No signal between units is
+combinational except the scheduler's walk-answer ready and the banks'
+``o_slot_open_next`` (see the interface specification, walk answer and bank
+slot rows).
 
 L1 alone
 ~~~~~~~~
@@ -233,7 +262,7 @@ is not a run of ``make synth-units``.
 
 Before the walk caches chose their next victim from registers alone, the
 whole block's worst walker-pool path ran through the VS-stage walk cache's
-victim decode (-9.5 ps). On the current RTL the walker pool
+victim decode (-9.5 ps). On the RTL before its registered pick, the walker pool
 synthesized alone (``make synth-units``) meets setup with 126.2 ps in the
 netlist timing and 22.8 ps by the layout estimate. Its worst inner paths are
 the G-stage TLB's victim choice at +126.5 ps and the VS-stage walk cache's
@@ -280,8 +309,9 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
 
 Every array over 4,096 bits that is read one entry per cycle sits behind a
 RAM wrapper: the 4 KiB ways of each bank and the G-stage TLB data in
-``fakeram7_128x64`` macros, and the tracker's pending queue (5,344 bits) in
-``fakeregfile_32x46`` macros. The large arrays that stay in flops do so for
+``fakeram7_128x64`` macros. The tracker's pending queue is now in flops,
+because every stored word is compared with each new entry. The flip-flop
+counts above are from a netlist before that change. The large arrays that stay in flops do so for
 these reasons:
 
 * The L1 entries, the bank's superpage array, the G-stage TLB tags, the walk

@@ -498,10 +498,10 @@ Where requests meet
   mapping in memory after the invalidation.
 * A walk against broadcasts that do not cover it: a miss is walked again
   only after a broadcast that covers it under the coverage rules of the fill
-  report. A translation is covered by fences of its page, ASID or VMID, but a
-  fault is covered by every fence of its V, ASID and VMID, so an address
-  fence of another page of the same address space also sends a faulting miss
-  back to walk. Broadcasts that cover nothing of a miss, in any number and at
+  report. A translation is covered by fences of its page, ASID or VMID, and
+  a fault by fences of the region of the PTE where its walk stopped, as that
+  row states, so an address fence of another region never sends a faulting
+  miss back to walk. Broadcasts that cover nothing of a miss, in any number and at
   any rate, never make it walk twice, and its answer waits at the scheduler
   for at most two usable slots of its home bank.
 * Several misses on one page and context: the tracker decides a miss two

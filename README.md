@@ -5,7 +5,9 @@ RISC-V server cluster. It has sixteen non-blocking L1 TLBs, a
 Candidate-Conflict request scheduler, a four-bank 2,048-entry L2 TLB, a
 coalescing miss tracker, sixteen two-stage page walkers with walk caches, a
 broadcast shootdown engine with epochs, and an AXI4 read master. It is
-written in SystemVerilog for 600 MHz on ASAP7. This is release 1.0.
+written in SystemVerilog for 600 MHz on ASAP7. It is not yet released,
+because the layout runs have not been repeated on the current RTL (see the
+known issues).
 
 ```
  core lookups x16        fences x8       cross-cluster req/ack
@@ -36,13 +38,17 @@ written in SystemVerilog for 600 MHz on ASAP7. This is release 1.0.
   and VMID-wide fences sweep only the sets that hold entries, one every
   other cycle.
 - Miss tracker with 32 entries and a 32-deep pending queue, coalescing misses
-  from every port onto one walk. An answer waiting for its bank follows
-  broadcasts that do not cover it, so only a covering fence makes a miss
-  walk again.
+  from every port onto one walk. A miss that arrives after its page's answer
+  was taken is answered from the stored result while no miss waits in the
+  pending queue, and pending misses of a page join the entry that the first
+  of them allocates. An answer waiting for its bank follows broadcasts that
+  do not cover it, so only a covering fence makes a miss walk again.
 - Sixteen concurrent walk contexts for Sv39 and Sv48, and every mix of Bare,
   Sv39 or Sv48 VS stage over Bare, Sv39x4 or Sv48x4 G stage, with the
   hypervisor extension's fault reporting. A 64-line VS-stage walk cache and a
-  128-entry G-stage TLB.
+  128-entry G-stage TLB. A fault answer carries the level of the PTE where
+  its walk stopped, so a fence covers it only inside the region that PTE
+  maps, and a stream of fences of other pages cannot hold it back.
 - Shootdown engine for SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA from eight
   cores and a cross-cluster port, with epochs instead of waiting for memory.
 - AXI4 read master with 64-bit data and one ID per walk context.
@@ -105,58 +111,34 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 None of them returns a wrong or stale translation in simulation.
 
-- A faulting lookup has no forward progress under a stream of fences of its
-  address space. A fault carries no size, so every fence of its V, ASID and
-  VMID covers it, while the walker pool restarts only for a fence of the
-  faulting page. Address fences of other pages of the same ASID, each landing
-  just after the walk ends, drop every answer and the lookup is never
-  answered (design review row R24). Translations are not affected. The rule
-  is stated in `doc/interface.rst`. Narrowing it needs the level where the
-  walk stopped in every fault answer and in the coverage compares of the
-  L1s, banks and tracker, which this release does not have.
-  `fault_progress`, `fault_progress_vs` and `fault_progress_guest` (known
-  failures) run that stream and fail by the testbench's cycle watchdog on
-  this RTL. They are expected to pass once the fault-region rule is in the
-  RTL.
-- `miss_tracker:coalesce_race` (known failure): two races still start a
-  second walk for a page. A miss that arrives while its page's answer is on
-  offer walks again when the scheduler takes the answer one or two cycles
-  after the miss is taken, because the tracker decides a miss two cycles
-  after intake. Two misses on one page that wait in the pending queue of a
-  full tracker, with other pages between them, walk once each. Both answers
-  are correct. `doc/interface.rst` states which misses share one walk. A fix
-  that reopens a taken entry for late joiners passed the unit tests but
-  broke the induction of the tracker's 40-cycle answer bound, so it was left
-  out. The top-level walk monitor lets a miss taken within three cycles of
-  its page's answer leaving walk again while `TB_LATE_MISS_WALKS` is
-  defined in `dv/top/files.f`, so it does not see the first race. Without
-  the define `coalesce_storm`, `corner_1` and `corner_2` fail on it.
-- Timing: the whole-block synthesis of the release RTL misses setup in the
-  netlist timing by 36.2 ps (total -785.6 ps) and meets it by 31 ps in the
-  layout estimate, the same in both runs (`make synth`). The scheduler's
-  worst path runs from a bank's registered `o_slot_open` through the
-  resolve stage into its registered grant marks. Two rounds of changes
-  this release took the scheduler from -117.2 ps on its nomination and
-  taken-mark paths to this figure, and took the tracker's answer round
-  robin from -204.7 ps to +136.7 ps. A bank misses by 17.1 ps from its
-  pseudo-LRU touch register to its valid-bit copies, a path that met by
-  25.3 ps in a run on nearly equal RTL. The netlist timing takes wires by
-  fan-out before buffering, and the scheduler and bank meet setup at both
-  corners in their layouts below. Units alone still miss on input-port
-  paths at the block's port delays. Hold is not timed before layout.
-- Layout: every run of `make pnr` on the release RTL (the small top and
-  each unit alone) routed with no router DRC violation and met setup and
-  hold at both corners, but fast-corner hold margins are thin: 9.6 ps in
-  the walker pool, 12.4 ps in the small top and 14.3 ps in the tracker.
-  The runs were started one by one (`make pnr-RUN`) as each unit's RTL
-  became final, on a shared machine. All nine routed netlists were
-  proved equal to their RTL.
+- Timing: `make synth` met setup at 600 MHz in both runs on the RTL of
+  commit 6918d13 (+58.7 ps netlist timing, total 0 ps, +60 ps layout
+  estimate). The changes after it, the Bare VS rule of the shared fence
+  compare (one more input to a compare the L1 history already selects from
+  registers) and the tracker's intake round robin, were not synthesized
+  again. The scheduler's worst path, from the rank's registered lists
+  through the resolve stage into a port queue's valid bits, has the least
+  margin: one run on nearly equal RTL, with the scheduler's source
+  unchanged, missed it by 91.3 ps, because synthesis trades spare time for
+  area differently from run to run. Registering the per-queue grant a cycle
+  earlier would remove the risk and is not done. Hold is not timed before
+  layout.
+- Layout: `make pnr` was not run on the current RTL. Its last runs, on the
+  previous release RTL, routed the small top and each unit alone with no
+  router DRC violation, met setup and hold at both corners (fast-corner
+  hold margins as thin as 9.6 ps in the walker pool, 12.4 ps in the small
+  top and 14.3 ps in the tracker) and proved all nine routed netlists equal
+  to their RTL. The RTL has since changed in every unit (fault answers, the
+  tracker's coalescing and flop pending queue, the registered slot offer
+  and walk pick), so these figures do not stand for it, and the block is
+  not released until they are repeated.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
   the small size. A unit alone takes the block's port delays, or 15 % of the
   period on inputs driven by a register of another unit.
-- The gate-level tests (both pass on the release RTL) run on the small
+- The gate-level tests (both passed on the previous release RTL, not run on
+  the current one) run on the small
   top's synthesized netlist, not on a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
@@ -230,8 +212,7 @@ None of them returns a wrong or stale translation in simulation.
   ahead, so an allocation just after an entry frees can evict a valid entry
   while a free one waits. A walk overtaken by a first-stage address fence can
   still fill walk-cache entries that the fence does not cover. The Murphi
-  model still drops these fills on any epoch change, and it does not follow
-  the tracker's epoch advance for answers on offer.
+  model still drops these fills on any epoch change.
 - A home-bank address fence acknowledges after four cycles, and a cacheable
   fill placed just before a planned set read delays that read by one slot.
   The bank's fill-age assertion sees the epoch distance modulo 16 only. A
@@ -272,12 +253,12 @@ None of them returns a wrong or stale translation in simulation.
   cycle, and one arm of the victim choice in `hs_victim_choice`), and the
   bin of a guest 512 GiB page over a host 1 GiB page stayed empty on the
   current draws.
-- In the last full `make ci` run, with layout and synthesis running beside
-  it, `formal:shootdown-bound` and `formal:miss_tracker-prove` gave no
-  result within the 600 s limit. Run again on the release tree with less
-  beside them, they passed in 192 s and 280 s. `formal:shootdown-bound`
-  now closes by k-induction in 3 s. `formal:miss_tracker-prove` was not
-  run again and can still miss the limit on a loaded machine.
+- Formal tasks near the 600 s limit were cut: `formal:shootdown-bound`
+  now closes by k-induction in 3 s, `formal:miss_tracker-prove` at depth 3
+  in 35 s and `formal:stale-walker` at depth 3 in 99 s, each run one or
+  two at a time on a loaded machine. The slowest tasks are now
+  `formal:sched-head` (162 s to 272 s) and `formal:sched-bound` (119 s to
+  171 s).
 - The older top-level tests still draw their stimulus procedurally. The
   constrained-random scenario tests run on three seeds, and in Verilator a
   weighted choice is drawn through weight variables, so the draws are not

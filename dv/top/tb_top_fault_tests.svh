@@ -259,6 +259,8 @@
     int        level;   // first-stage level of the region the fences stay out of
     int        span;    // pages of the region that a trial may look up
     fence_t    fence;   // kind, ASID and VMID of the stream
+    bit        in_region;  // fence other pages inside the region, not beside it
+    bit        fresh;      // look up the page numbered by the offset, so a translation is walked each time
   } progress_case_t;
 
   int fault_progress_failures;
@@ -284,6 +286,24 @@
     return tb_world::canonical(mode, address);
   endfunction
 
+  // Another page inside the region of the level, never the looked-up one.
+  // With a Bare VS stage the address is guest physical and is left as drawn.
+  function automatic bit [63:0] inside_page(progress_case_t item, mode_e mode, bit [63:0] vaddr);
+    bit [63:0] size;
+    bit [63:0] base;
+    bit [63:0] address;
+    size = level_bytes(item.level);
+    base = item.page & ~(size - 1);
+    do address = base + ((64'($urandom) << 12) & (size - 1));
+    while ((address >> 12) == (vaddr >> 12));
+    return mode == MODE_BARE ? address : tb_world::canonical(mode, address);
+  endfunction
+
+  function automatic bit [63:0] stream_address(progress_case_t item, mode_e mode, bit [63:0] vaddr);
+    if (!item.fence.has_addr) return 0;
+    return item.in_region ? inside_page(item, mode, vaddr) : outside_page(item, mode);
+  endfunction
+
   task automatic fault_progress_trial(progress_case_t item, int offset);
     lookup_req_t request;
     bit [52:0] word;
@@ -292,12 +312,13 @@
     int waited;
     int bursts;
     int walks;
+    int index;
     bit pending;
     longint unsigned seen;
     longint unsigned trigger;
     mode_e mode;
-    request = make_req(item.ctx, item.page + 64'($urandom_range(item.span - 1)) * 4096 + 64'($urandom_range(4095)),
-                       ACCESS_LOAD);
+    index = item.fresh ? offset : $urandom_range(item.span - 1);
+    request = make_req(item.ctx, item.page + 64'(index) * 4096 + 64'($urandom_range(4095)), ACCESS_LOAD);
     mode = item.ctx.s1_mode;
     word = stop_word(request, reads);
     bound = fault_progress_bound(reads);
@@ -318,7 +339,7 @@
           if (fencers[core].idle()) begin
             fence_t fence;
             fence = item.fence;
-            fence.addr = outside_page(item, mode);
+            fence.addr = stream_address(item, mode, request.vaddr);
             void'(fencers[core].items.try_put(fence));
           end
         pending = 0;
@@ -456,4 +477,122 @@
     item.span = 512;
     items.push_back(item);
     fault_progress_run("fault_progress_guest", items);
+  endtask
+
+  // FAULTS THAT NO FENCE OF THE STREAM COVERS
+  // The streams below fence pages inside the region of the stopping PTE, or
+  // carry no address, and still cover nothing under the privileged
+  // specification: an ASID never reaches a global fault, an address fence
+  // reaches no implicit fault, and HFENCE.VVMA orders nothing made with a
+  // Bare VS stage.
+
+  // Guest-page fault of the final address under a global 2 MiB VS leaf,
+  // fenced with the lookup's ASID and, as a control, with another one
+  task automatic test_fault_progress_global();
+    progress_case_t items[$];
+    progress_case_t item;
+    ctx_t ctx;
+    tb_vm vm;
+    bit [55:0] gpa;
+    vm = world.new_vm(MODE_SV48, 14'h0E9);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h00E9, vm);
+    gpa = FAULT_PROGRESS_GPA + 56'h0020_0000;
+    void'(world.map_leaf(ctx, vm, FAULT_PROGRESS_VA + 64'h0040_0000, 1,
+                         make_pte(44'(gpa >> 12), PTE_LEAF_ALL | PTE_G)));
+    item.ctx = ctx;
+    item.page = FAULT_PROGRESS_VA + 64'h0040_0000;
+    item.level = 1;
+    item.span = 512;
+    item.in_region = 1;
+    item.fence = make_fence(FENCE_HFENCE_VVMA, 1, 0, 1, ctx.asid, 1, vm.vmid);
+    item.name = "fault_progress_global final 2m, its ASID";
+    items.push_back(item);
+    item.fence.asid = ctx.asid ^ 16'h0001;
+    item.name = "fault_progress_global final 2m, another ASID";
+    items.push_back(item);
+    fault_progress_run("fault_progress_global", items);
+  endtask
+
+  // Implicit read of a VS-stage level-2 PTE whose table the G stage does not
+  // map, fenced at other pages of that PTE's 1 GiB region
+  task automatic test_fault_progress_implicit();
+    progress_case_t items[$];
+    progress_case_t item;
+    ctx_t ctx;
+    tb_vm vm;
+    bit [55:0] gpa;
+    vm = world.new_vm(MODE_SV48, 14'h0EB);
+    ctx = world.new_ctx(1, MODE_SV48, 16'h00EB, vm);
+    gpa = FAULT_PROGRESS_GPA + 56'h0000_4000_0000;
+    void'(world.map_leaf(ctx, vm, FAULT_PROGRESS_VA + 64'h0000_0080_0000_0000, 3,
+                         make_pte(44'(gpa >> 12), PTE_V)));
+    item.ctx = ctx;
+    item.page = FAULT_PROGRESS_VA + 64'h0000_0080_0000_0000 + 64'h0000_0001_0000_0000;
+    item.level = 2;
+    item.span = 512;
+    item.in_region = 1;
+    item.fence = make_fence(FENCE_HFENCE_VVMA, 1, 0, 1, ctx.asid, 1, vm.vmid);
+    item.name = "fault_progress_implicit level 2";
+    items.push_back(item);
+    fault_progress_run("fault_progress_implicit", items);
+  endtask
+
+  // Bare VS stage whose G-stage level-1 PTE is invalid, fenced by HFENCE.VVMA
+  // of the VMID without ASID at other pages of that 2 MiB region
+  task automatic test_fault_progress_bare();
+    progress_case_t items[$];
+    progress_case_t item;
+    ctx_t ctx;
+    tb_vm vm;
+    bit [55:0] gpa;
+    vm = world.new_vm(MODE_SV48, 14'h0EA);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm);
+    gpa = FAULT_PROGRESS_GPA + 56'h0000_4000_0000;
+    void'(world.g_tables.slot(vm.g_root, MODE_SV48, 64'(gpa), 1));
+    item.ctx = ctx;
+    item.page = 64'(gpa);
+    item.level = 1;
+    item.span = 512;
+    item.in_region = 1;
+    item.fence = make_fence(FENCE_HFENCE_VVMA, 1, 0, 0, 0, 1, vm.vmid);
+    item.name = "fault_progress_bare g level 1";
+    items.push_back(item);
+    fault_progress_run("fault_progress_bare", items);
+  endtask
+
+  // Bare VS stage lookups, a translation and a fault at an invalid G-stage
+  // level-0 PTE, under HFENCE.VVMA of the VMID without address or ASID
+  task automatic test_fault_progress_bare_vvma();
+    progress_case_t items[$];
+    progress_case_t item;
+    ctx_t ctx;
+    tb_vm vm;
+    bit [55:0] gpa;
+    vm = world.new_vm(MODE_SV48, 14'h0EC);
+    ctx = world.new_ctx(1, MODE_BARE, 16'h0000, vm);
+    item.ctx = ctx;
+    item.level = 0;
+    item.in_region = 0;
+    item.fence = make_fence(FENCE_HFENCE_VVMA, 0, 0, 0, 0, 1, vm.vmid);
+
+    // Translations through G-stage 4 KiB leaves, a new page for each offset
+    // because the TLBs keep the last one
+    gpa = FAULT_PROGRESS_GPA + 56'h0000_0000_3000;
+    for (int page = 0; page < FAULT_PROGRESS_OFFSETS; page++)
+      void'(world.map_g(vm, gpa + 56'(page) * 4096, 0, make_pte(44'h00_0650_0000 + 44'(page), PTE_LEAF_ALL)));
+    item.page = 64'(gpa);
+    item.span = FAULT_PROGRESS_OFFSETS;
+    item.fresh = 1;
+    item.name = "fault_progress_bare_vvma translation";
+    items.push_back(item);
+
+    // G-stage level-0 PTE invalid, in the table of those leaves
+    gpa = FAULT_PROGRESS_GPA + 56'h0000_0010_0000;
+    void'(world.g_tables.slot(vm.g_root, MODE_SV48, 64'(gpa), 0));
+    item.page = 64'(gpa);
+    item.span = 1;
+    item.fresh = 0;
+    item.name = "fault_progress_bare_vvma g level 0";
+    items.push_back(item);
+    fault_progress_run("fault_progress_bare_vvma", items);
   endtask

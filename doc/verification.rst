@@ -360,7 +360,17 @@ the seven fences queued ahead may take the single-address sync target of
 of 20 reads). A lookup still unanswered at its bound fails the test by the
 testbench's cycle watchdog, the fences stop, and the next trial starts once
 the lookup has drained. Each answered lookup must also have been walked
-exactly once.
+exactly once. Four more tests fence pages inside the stopping PTE's region,
+or send no address, with fences that still cover nothing under the
+privileged specification: ``fault_progress_global`` (HFENCE.VVMA with the
+lookup's ASID, and with another ASID as a control, over a guest-page fault
+under a global 2 MiB VS leaf), ``fault_progress_implicit`` (with the ASID,
+over an implicit guest-page fault at a VS-stage level-2 PTE),
+``fault_progress_bare`` (with the VMID and no ASID, over a Bare VS stage
+whose G-stage level-1 PTE is invalid) and ``fault_progress_bare_vvma``
+(with the VMID and no address, over a Bare VS translation and a G-stage
+fault). The same bound and single walk apply, and all four passed on this
+RTL in under 10 s each, build included (``make test-one TEST=top:NAME``).
 
 .. list-table::
    :header-rows: 1

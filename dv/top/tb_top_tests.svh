@@ -2258,6 +2258,10 @@
       "fault_progress": test_fault_progress();
       "fault_progress_vs": test_fault_progress_vs();
       "fault_progress_guest": test_fault_progress_guest();
+      "fault_progress_global": test_fault_progress_global();
+      "fault_progress_implicit": test_fault_progress_implicit();
+      "fault_progress_bare": test_fault_progress_bare();
+      "fault_progress_bare_vvma": test_fault_progress_bare_vvma();
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();

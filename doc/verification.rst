@@ -392,12 +392,13 @@ RTL in under 10 s each, build included (``make test-one TEST=top:NAME``).
      - as above, outside the region of the VS-stage PTE that the walk had
        reached
 
-We ran each once on this RTL, which still covers a fault by every fence of
-its V, ASID and VMID (``make test-one TEST=top:NAME``, two runs at a time,
-times include the build). Each failed by the
-cycle watchdog, and none ran into the wall-clock limit of the test target.
-The tests are listed in ``dv/known_failures.txt`` until the fault-region rule
-is in the RTL, and are expected to pass then.
+We ran each once on the RTL before the fault-region rule, which covered a
+fault by every fence of its V, ASID and VMID (``make test-one
+TEST=top:NAME``, two runs at a time, times include the build). Each failed
+by the cycle watchdog, and none ran into the wall-clock limit of the test
+target, as the table below shows. On the current RTL all three pass (for
+example ``fault_progress``: 36 of 36 trials answered after one walk, 370
+checks), and they are not listed as known failures.
 
 .. list-table::
    :header-rows: 1

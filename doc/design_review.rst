@@ -37,7 +37,9 @@ pending slots behind 64 MSHRs. R25 was found by reading the walker pool.
 The fault-region change and the bank slot offer a cycle ahead were reviewed
 from the specification, the architecture and the RTL, and added R26 to R29.
 R28 and R29 were shown by copies of the fault progress test whose fences
-fall inside the region of the stopping PTE.
+fall inside the region of the stopping PTE. Their fixes led to R30, shown
+the same way. The fixes of R28 to R30 were not reviewed again by a
+reviewer who had no part in them.
 
 .. list-table::
    :header-rows: 1
@@ -397,10 +399,17 @@ fall inside the region of the stopping PTE.
        a row. The scheduler's grant-bound proofs assume a bank never closes
        two cycles in a row.
      - medium
-     - No fix. The condition is stated as one the block does not guarantee,
-       beside the bounded whole-block grant check.
-     - ``formal:l2_bank-bound`` (a slot closed at most three cycles in a
-       row), ``formal:tlb-grant`` (bounded, a known failure).
+     - The bank now offers its slot a cycle ahead. A planned read moves at
+       most once, because the slot after the fill is its write slot, which
+       the read's plan had already closed, so set reads close at most two
+       slots in a row. The grant bound is stated with each closing cause
+       and its longest run, and the scheduler's proof takes runs of that
+       length.
+     - Assertions ``a_read_moved_once`` and ``a_read_closes_two`` in every
+       bank test, ``formal:l2_bank-slots`` (closed at most 5 cycles in a
+       row while the tracker takes a waiting miss within two cycles),
+       ``formal:sched-bound``, ``formal:tlb-grant`` (bounded, a known
+       failure).
    * - R23
      - Two cores miss on one page in one cycle. The scheduler may grant the
        second miss up to 63 cycles after the first, and if that lookup
@@ -524,10 +533,13 @@ fall inside the region of the stopping PTE.
        leaf's global bit in its answer (``xlate.is_global``, beside
        ``s1_perm``), and ``hs_fence_cover`` takes such a fault as global.
        The fault depends only on that leaf and the G stage, so this is
-       exact.
-     - No test in the repository yet. A throwaway copy of
-       ``fault_progress`` with this stream (run once, seed 75) shows the
-       failure, and its control with another ASID passes.
+       exact. Fixed so: every fault under a paged first stage carries the
+       G bits of the first-stage PTEs read above its stopping PTE, and
+       ``hs_fence_cover`` applies the global rule to faults as to
+       translations.
+     - ``top:fault_progress_global`` (the stream above and its control
+       with another ASID, both answered in every offset), walker pool, L1
+       and bank unit cases of global faults against ASID fences.
    * - R29
      - A G-stage fault that no first-stage PTE decides is still covered by
        first-stage address fences inside its region. With a Bare first
@@ -554,7 +566,24 @@ fall inside the region of the stopping PTE.
        pool no longer marks address fences during a G-stage read before
        the leaf is known. An access fault on a first-stage read is also
        covered by its region though the PTE's content does not decide it.
-       We did not run that case.
-     - No test in the repository yet. Two throwaway copies of
-       ``fault_progress`` with these streams (run once each, seeds 76 and
-       77) show the failures.
+       We did not run that case. Fixed so: a fault answer carries
+       ``fault_s1_leaf``, set when a first-stage PTE decides the fault, and
+       only such faults are covered by first-stage address fences.
+     - ``top:fault_progress_implicit`` and ``top:fault_progress_bare``
+       (both streams answered in every offset), walker pool, L1 and bank
+       unit cases with ``fault_s1_leaf`` clear and set.
+   * - R30
+     - With a Bare VS stage the walker pool follows HFENCE.GVMA only, but
+       the shared fence compare covered every V=1 translation and fault by
+       HFENCE.VVMA of its VMID. A stream of HFENCE.VVMA with the VMID and
+       no address, each landing just after the walk ends, dropped every
+       answer downstream, so a Bare VS lookup was never answered (8 of 9
+       offsets in a copy of the fault progress test). Found by a probe
+       after the fix of R29.
+     - medium
+     - HFENCE.VVMA orders only VS-stage translation, so it covers nothing
+       made with a Bare VS stage, in every unit. The bank's fast clear of
+       every V=1 way still removes Bare VS ways, which is safe.
+     - ``top:fault_progress_bare_vvma`` (a translation and a G-stage fault
+       under the stream, answered in every offset), L1, bank, tracker and
+       walker pool unit cases.

@@ -38,8 +38,10 @@ The fault-region change and the bank slot offer a cycle ahead were reviewed
 from the specification, the architecture and the RTL, and added R26 to R29.
 R28 and R29 were shown by copies of the fault progress test whose fences
 fall inside the region of the stopping PTE. Their fixes led to R30, shown
-the same way. The fixes of R28 to R30 were not reviewed again by a
-reviewer who had no part in them.
+the same way. The fixes of R28 to R30 were then reviewed from the
+specification, the privileged specification and the RTL by a reviewer who
+had no part in them, and a probe on a copy of the walker pool unit test
+added R31.
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +539,20 @@ reviewer who had no part in them.
        G bits of the first-stage PTEs read above its stopping PTE, and
        ``hs_fence_cover`` applies the global rule to faults as to
        translations.
+
+       The fix was reviewed. We worked a fault under a global pointer
+       against SFENCE.VMA and HFENCE.VVMA with the ASID, with and without
+       an address. The privileged specification requires a fence without
+       ASID once any PTE on the path has G set, so neither fence needs to
+       cover it. We also worked a pointer read in flight that returns a
+       stale G bit (a stale G set means the old path was global, which only
+       a fence without ASID orders), the leaf's own G bit left out of a leaf
+       fault, a final G-stage fault under a global leaf against HFENCE.GVMA
+       and HFENCE.VVMA without ASID in and out of the leaf region, a G bit
+       taken from the VS-stage walk cache, and a global fault in the L1
+       history and the bank's checks. None returned a stale fault. The
+       walker pool's restart does not apply the global rule to faults,
+       which leaves the progress fault of R31.
      - ``top:fault_progress_global`` (the stream above and its control
        with another ASID, both answered in every offset), walker pool, L1
        and bank unit cases of global faults against ASID fences.
@@ -569,6 +585,22 @@ reviewer who had no part in them.
        We did not run that case. Fixed so: a fault answer carries
        ``fault_s1_leaf``, set when a first-stage PTE decides the fault, and
        only such faults are covered by first-stage address fences.
+
+       The fix was reviewed. We worked an implicit fault whose VS-stage
+       pointer above is changed and fenced by HFENCE.VVMA with the ASID and
+       no address: the walk's mark lasts until the fault settles it, and
+       downstream the compare without address covers the answer. With that
+       pointer global the fault is not covered, as the specification allows.
+       We worked the restart with the marks during G-stage reads dropped. A
+       VS-stage PTE read is issued only by the step that ends its G-stage
+       reads, so an address fence that lands during them comes before the
+       read, and a read in flight is in the first-stage phase, where it is
+       marked. The VS-stage walk cache supplies valid pointers only. We also
+       worked first-stage faults and final G-stage faults with
+       ``fault_s1_leaf`` set, an access fault on a first-stage read
+       (covered by its region, which is safe), the G-stage range check of a
+       pointer, and G-stage faults under a Bare VS stage. None returned a
+       stale fault or translation. No fault found.
      - ``top:fault_progress_implicit`` and ``top:fault_progress_bare``
        (both streams answered in every offset), walker pool, L1 and bank
        unit cases with ``fault_s1_leaf`` clear and set.
@@ -584,6 +616,43 @@ reviewer who had no part in them.
      - HFENCE.VVMA orders only VS-stage translation, so it covers nothing
        made with a Bare VS stage, in every unit. The bank's fast clear of
        every V=1 way still removes Bare VS ways, which is safe.
+
+       The fix was reviewed. We worked a change of vsatp.MODE between Bare
+       and Sv48 with no fence, which the specification allows: every L1 and
+       bank entry, tracker tag and walk context carries ``vs_bare`` and a
+       lookup must match it, so no entry made in the other mode hits. We
+       worked HFENCE.VVMA against Bare VS entries, answers and G-stage
+       faults in the L1 array, history and held answers, the bank's fill
+       and answer checks, the tracker's snoop and the walker pool, and the
+       bank's one-cycle clear of every V=1 way, which still takes Bare VS
+       ways and leaves later fills to the compare. None returned a stale
+       answer. No fault found. A change between Sv39 and Sv48 under one
+       ASID was not worked.
      - ``top:fault_progress_bare_vvma`` (a translation and a G-stage fault
        under the stream, answered in every offset), L1, bank, tracker and
        walker pool unit cases.
+   * - R31
+     - A first-stage fault under a global pointer is restarted by ASID
+       fences without address that cover nothing. A fence that lands before
+       the global pointer is read marks the walk, and the step that settles
+       the walk restarts it unless it holds a global leaf, which a fault
+       never does. The tracker, banks and L1s take the fault as global and
+       would keep it. Stimulus: Sv48 at V=0 and Sv48 over Sv48x4 at V=1, an
+       invalid level-0 PTE under a level-1 pointer with G set, one walk
+       under SFENCE.VMA (V=0) or HFENCE.VVMA with the VMID (V=1) naming
+       the walk's ASID with no address, one every two to five cycles.
+       Expected: answered under the stream with no more reads than the walk
+       cold (3 at V=0, 5 at V=1). Seen: not answered after 300 fences, with
+       57 and 47 reads. Shown with a copy of the walker pool unit test's
+       ASID fence stream case whose leaf was made invalid.
+     - medium
+     - Not fixed yet. The step that settles a fault should report its
+       global bit as it does a global leaf's, so that ``o_step``'s
+       ``s1_global_leaf`` is also set for a fault whose ``is_global`` is
+       set. Not restarting is safe by the argument of R25: a pointer read
+       in flight that returns G set means a global path, which only a
+       fence without ASID orders. On a copy with this change and the new
+       case, ``walker_pool:1`` and ``walker_pool:2`` pass, and the global
+       fault is answered after one walk (3 and 5 reads).
+     - No test yet. The walker pool's ASID fence stream needs a fourth
+       kind, a global pointer above an invalid leaf.

@@ -646,13 +646,13 @@ added R31.
        57 and 47 reads. Shown with a copy of the walker pool unit test's
        ASID fence stream case whose leaf was made invalid.
      - medium
-     - Not fixed yet. The step that settles a fault should report its
-       global bit as it does a global leaf's, so that ``o_step``'s
-       ``s1_global_leaf`` is also set for a fault whose ``is_global`` is
-       set. Not restarting is safe by the argument of R25: a pointer read
-       in flight that returns G set means a global path, which only a
-       fence without ASID orders. On a copy with this change and the new
-       case, ``walker_pool:1`` and ``walker_pool:2`` pass, and the global
-       fault is answered after one walk (3 and 5 reads).
-     - No test yet. The walker pool's ASID fence stream needs a fourth
-       kind, a global pointer above an invalid leaf.
+     - The step that settles a fault reports its global bit as it does a
+       global leaf's, so ``o_step``'s ``s1_global_leaf`` is also set for a
+       fault whose ``is_global`` is set. Not restarting is safe by the
+       argument of R25: a pointer read in flight that returns G set means
+       a global path, which only a fence without ASID orders.
+     - ``walker_pool:1`` and ``walker_pool:2``: the ASID fence stream case
+       has a fourth kind, an invalid leaf under a global pointer, at V=0
+       and V=1 (answered under the stream with 3 and 5 reads, as cold).
+       Without the fix the same case failed on a copy (not answered after
+       300 fences).

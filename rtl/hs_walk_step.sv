@@ -273,7 +273,7 @@ module hs_walk_step
     o_step                = '0;
     o_step.state          = next;
     o_step.settles        = settles;
-    o_step.s1_global_leaf = s1_global_leaf;
+    o_step.s1_global_leaf = s1_global_leaf || ((fault != FAULT_NONE) && fault_global);
     o_step.stops          = s1_leaf || (fault != FAULT_NONE);
     o_step.g_entry        = g_check && !i_beat.error && !pte_fault;
     o_step.g_leaf         = !pte_pointer;

@@ -1461,16 +1461,20 @@ module tb_walker_pool
   int stream_cases;
 
   // Sets the G bits of a walk's first-stage PTEs: the leaf's, and that of
-  // the last pointer.
-  function automatic void set_global(target_t target, bit leaf_global, bit pointer_global);
+  // the last pointer. The leaf can be made invalid, for a fault under a
+  // global pointer.
+  function automatic void set_global(target_t target, bit leaf_global, bit pointer_global,
+                                     bit leaf_invalid = 1'b0);
     walk_result_t r;
     load_t        s1_loads[$];
     r = model.walk(contexts[target.ctx_index], target.vpn, NOW);
     foreach (model.trace[n]) if (!model.trace[n].g_stage) s1_loads.push_back(model.trace[n]);
     foreach (s1_loads[n]) begin
       bit [63:0] pte = s1_loads[n].pte;
-      if (!is_pointer(pte)) pte[5] = leaf_global;
-      else pte[5] = pointer_global && (n == s1_loads.size() - 2);
+      if (!is_pointer(pte)) begin
+        pte[5] = leaf_global;
+        if (leaf_invalid) pte[0] = 1'b0;
+      end else pte[5] = pointer_global && (n == s1_loads.size() - 2);
       memory.write(s1_loads[n].pa, pte);
     end
   endfunction
@@ -1501,7 +1505,8 @@ module tb_walker_pool
     actions.push_back(action);
   endtask
 
-  // Kind 0: global leaf, 1: global pointer above the leaf, 2: nothing global.
+  // Kind 0: global leaf, 1: global pointer above the leaf, 2: nothing global,
+  // 3: invalid leaf under a global pointer, which faults.
   task automatic stream_case(bit v, int kind);
     int        c;
     bit [37:0] base;
@@ -1517,7 +1522,7 @@ module tb_walker_pool
     c      = region_context(v, base, pages);
     ctx    = contexts[c];
     target = pages[0];
-    set_global(target, kind == 0, kind == 1);
+    set_global(target, kind == 0, kind == 1 || kind == 3, kind == 3);
     check(model.walk(ctx, target.vpn, NOW).xlate.is_global == (kind != 2),
           $sformatf("stream: context %0d kind %0d, global bit of the walk not as planned", c, kind));
     ready_percent = 100;
@@ -2148,7 +2153,7 @@ module tb_walker_pool
 
     // ASID FENCES WITHOUT ADDRESS UNDER ONE WALK
     for (int v = 0; v < 2; v++) begin
-      for (int kind = 0; kind < 3; kind++) stream_case(1'(v), kind);
+      for (int kind = 0; kind < 4; kind++) stream_case(1'(v), kind);
     end
     for (int has_addr = 0; has_addr < 2; has_addr++) bare_stream_case(1'(has_addr));
 
@@ -2266,7 +2271,7 @@ module tb_walker_pool
     check(line_cases == line_contexts.size(), "walk cache line cases missing");
     check(g_cases == g_contexts.size(), "G-stage change cases missing");
     check(dense_cases == 2, "dense broadcast cases missing");
-    check(stream_cases == 6, "ASID fence stream cases missing");
+    check(stream_cases == 8, "ASID fence stream cases missing");
     check(bare_stream_cases == 2, "Bare VS stream cases missing");
     check(line_count > 0 && pwc_hits > 0 && pwc_fills > 0, "walk cache never filled or hit");
     check(gtlb_hits > 0 && gtlb_fills > 0, "G-stage TLB never filled or hit");

@@ -684,7 +684,7 @@ module hs_miss_tracker
       .i_raddr(answer_pick_index),
       .o_rdata(result_read_bits),
       .i_we   (|walk_done_onehot),
-      .i_waddr(i_walk_done.entry),
+      .i_waddr(i_walk_done.entry[INDEX_W-1:0]),
       .i_wdata(result_write_bits)
   );
 
@@ -987,7 +987,7 @@ module hs_miss_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n) miss_hold[bank] |=> !miss_changed[bank]);
     a_report_filling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_report_valid[bank] |-> filling[i_fill_report[bank].entry]);
+      i_fill_report_valid[bank] |-> filling[i_fill_report[bank].entry[INDEX_W-1:0]]);
     for (genvar other = bank + 1; other < NUM_BANKS; other++) begin : g_pair
       a_one_report_per_entry :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1019,7 +1019,7 @@ module hs_miss_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_hold |=> $stable(o_walk_req));
   a_walk_req_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_walk_req_valid |-> requesting[walk_req_entry_r]);
+    o_walk_req_valid |-> requesting[walk_req_entry_r[INDEX_W-1:0]]);
   a_one_request_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) requesting_entries == 32'(walk_req_valid_r));
   a_free_pick :
@@ -1028,7 +1028,7 @@ module hs_miss_tracker
   ) && ((free_pick_r & ~free) == '0) && ((|free) == (|free_pick_r)));
   a_walk_done_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_done_valid |-> state_r[i_walk_done.entry] == ENTRY_WALKING);
+    i_walk_done_valid |-> state_r[i_walk_done.entry[INDEX_W-1:0]] == ENTRY_WALKING);
   a_alloc_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc & ~free_pick_r) == '0 && (alloc_any -> alloc_write));
   a_take_late_filling :

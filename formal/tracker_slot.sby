@@ -34,4 +34,5 @@ rtl/hs_tracker_answer_age.sv
 rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 formal/hs_miss_tracker_formal.sv
+formal/hs_miss_tracker_dut.svh
 formal/hs_tracker_slot_formal.sv

@@ -776,7 +776,10 @@ broadcast that covers it is removed by that broadcast.
        lookup always goes here. The bank closes its slot when the queue could
        overflow. The tracker's ready is a round-robin grant to one bank per
        cycle, starting at bank 0 after reset, and depends on the banks'
-       valid signals.
+       valid signals. The turn moves only past a bank that was granted.
+       No grant is made while the pending queue and the two intake
+       registers could overflow. A waiting miss is taken within W = 4
+       cycles, its first cycle of valid counted as cycle 1.
    * - fill report, bank to tracker
      - ``o_fill_report_valid``, ``o_fill_report`` (``fill_report_t``)
      - One report per fill, two cycles after the fill, no back-pressure.

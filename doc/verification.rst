@@ -1336,36 +1336,48 @@ The links of the composition at the small block are these:
      - ``l2_bank-slots``, given that the tracker takes a waiting miss
        within two cycles
    * - the tracker takes a waiting miss within two cycles
-     - not proved, see below
+     - not met. The tracker's own bound is four cycles, the condition of
+       the four-cycle tasks, see below
 
-The tracker takes from the banks in turn, one bank a cycle, while its
-intake is open, and its intake closes while the pending queue and the two
-intake registers could overflow it. Its sizes cover every L1 MSHR, half
-entries and half pending slots as at full size (2 and 2 for the four MSHRs
-of the small block, which the whole-block harness checks when it is
-built). The slot contract of the tracker, that a waiting miss is taken by
-its fourth cycle (``TAKE_WAIT`` = 3 cycles of wait, the condition of the
-four-cycle tasks below), is written in ``formal/hs_tracker_slot_formal.sv``
-on top of the tracker harness and its place invariants. It was not run to a result,
-because the tracker harness no longer elaborates on the merged tracker
-RTL (it reads a pending RAM that the tracker no longer has). The tracker
-harness's own bound task allows a closed intake for up to two cycles, and
-a bounded search of the slot property (``smtbmc``, from reset, with the
-tracker harness's environment and none of its assertions) found a bank's
-miss taken only in its fourth cycle: the intake closes in every other
-cycle while the pending queue drains, and the round-robin pointer, which
-moves every cycle, gives each open cycle to the other bank. So the
-two-cycle condition does not hold, and the bank's run C grows with the
-tracker's wait. Whether that wait is bounded at all, independently of the
-walks, is not decided. For a tracker that takes a waiting miss within
-four cycles the bank's offer is closed for at most C = 7 cycles in a row
-(``l2_bank-slots_wait4``, pdr, fails with a limit of 6), and the
+The tracker takes from the banks in turn while its intake is open, and
+its round-robin pointer moves only past a bank that it granted. The
+intake closes while the pending queue and the two intake registers could
+overflow it. When a bank's miss waits at a closed intake, the capacity
+that covers every MSHR leaves at least one entry free (each busy entry
+holds a miss of its own), so the registered misses and the pending queue
+move on without waiting for a walk. This is an argument, not a proof. The
+small block's tracker has 8 entries and 8 pending slots, which cover its
+16 MSHRs (4 ports of 4) as the full size covers its own.
+
+The slot contract, that a bank's waiting miss is taken by its fourth
+cycle (``TAKE_WAIT`` = 3 cycles of wait), is written in
+``formal/hs_tracker_slot_formal.sv`` on top of the tracker harness. It
+adds no assumption to that harness, so it assumes the harness's place and
+state invariants, which ``miss_tracker-prove`` proves on every trace, and
+checks only the wait. At the tracker harness's size (2 banks, 2 entries,
+2 pending slots, 4 ports of 2 MSHRs, at most 4 misses held) it is proved
+by k-induction at depth 8 in ``tracker_slot-prove``. A take within two
+cycles, the condition of the 71-cycle chain, does not hold, because
+``tracker_slot-cover`` reaches a bank miss taken only in its fourth cycle.
+With the four-cycle wait the bank's offer is closed for at most C = 7
+cycles in a row (``l2_bank-slots_wait4``, pdr, fails with a limit of 6), and the
 scheduler's bound task with C = 7 proves B = 19 + 4·17 = 87 cycles
 (``sched-bound_wait4``, k-induction at depth 8). With a wait of three
 cycles the bank's run is at most 6 (pdr, run once outside ``make
-formal``). Until the tracker's link is proved the grant bound at the block
-is not proved, and the 71 cycles of ``sched-bound`` and ``l2_bank-slots``
-hold only under a tracker condition that the tracker does not meet.
+formal``).
+
+The chain is therefore closed for 87 cycles only where the tracker proof
+holds, at 2 entries and 2 pending slots, which are the tracker's sizes in
+the whole-block harness (4 MSHRs, one per port). At the small block's 8
+and 8 the four-cycle wait is checked only by bounded searches from reset,
+run once outside ``make formal`` with every assertion but the wait
+removed: no longer wait was found in steps 0 to 20 at 4 entries, 4
+pending slots and 8 MSHRs, nor in steps 0 to 16 at 8 entries, 8 pending
+slots and 16 MSHRs. The intake's wait is not bounded by construction. It
+rests on how fast the pending queue drains into free entries, and it is
+proved only at the harness's size. The 71
+cycles of ``sched-bound`` and ``l2_bank-slots`` hold only under a tracker
+condition that the tracker does not meet.
 
 The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
 small block. A miss is first at the scheduler in step 3 at the earliest,
@@ -1442,6 +1454,14 @@ other solver runs shared the eight-core machine:
    * - ``sched-bound_wait4`` (87 cycles)
      - k-induction, depth 8
      - pass
+     - 152 s
+   * - ``tracker_slot-prove`` (taken by the fourth cycle)
+     - k-induction, depth 8
+     - pass
+     - 25 s
+   * - ``tracker_slot-cover``
+     - cover, depth 20
+     - 5 points reached, a bank miss that waited 3 cycles among them
      - 152 s
    * - ``sched-bound_cover``
      - cover, depth 28

@@ -177,22 +177,22 @@ None of them returns a wrong or stale translation in simulation.
   this no longer happens after a reset (`top:corner_4` passes), but it can
   when an ASID-wide fence meets a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
-  small block's guaranteed 71 cycles (`doc/verification.rst`, Grant bound)
-  and needs 75 steps, while the search reaches step 39 within 600 s. The scheduler's part of the bound is proved
-  (`formal:sched-bound`, one miss per port, offers closed for at most 5
-  cycles in a row) and so is the bank's run of 5 cycles
-  (`formal:l2_bank-slots`), but only while the tracker takes a waiting
-  miss within two cycles. That condition is false: a bounded search found
-  a bank miss taken only in its fourth cycle, with the tracker's intake
-  closed every other cycle and its round-robin turn at the other bank in
-  each open cycle. For a four-cycle wait the bank's run is 7 and the
-  scheduler's bound 87 cycles (`formal:l2_bank-slots_wait4`,
-  `formal:sched-bound_wait4`), and whether the tracker's wait is bounded
-  at all is not decided.
-- `formal:tracker_slot-prove` and `formal:tracker_slot-cover` (known
-  failures): the tracker's slot contract is written but fails to elaborate
-  with the tracker harness it builds on, and the two-cycle wait it states
-  is false (see above).
+  small block's 71 cycles (`doc/verification.rst`, Grant bound) and needs
+  75 steps, while the search reaches step 39 within 600 s. The scheduler's
+  part of the bound is proved (`formal:sched-bound`, one miss per port,
+  offers closed for at most 5 cycles in a row) and so is the bank's run of
+  5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
+  waiting miss within two cycles, which it does not: the tracker's slot
+  contract is proved for four cycles (`formal:tracker_slot-prove`, at 2
+  entries and 2 pending slots, the whole-block harness's sizes) and a
+  search reaches a miss taken in its fourth cycle
+  (`formal:tracker_slot-cover`). For the four-cycle wait the bank's run is
+  7 and the scheduler's bound 87 cycles (`formal:l2_bank-slots_wait4`,
+  `formal:sched-bound_wait4`).
+- The tracker's four-cycle wait is not proved at the small block's tracker
+  sizes (8 entries, 8 pending slots, 16 MSHRs), only searched from reset
+  to a bounded depth, and the intake has no bound by construction: the
+  wait rests on the pending queue draining into free entries.
 - The stale-answer invariant is proved unit by unit and composed
   (`formal/stale.sby`: engine, L1, bank, tracker, walker pool and their
   composition), not on the whole block. It rests on cuts that a whole-block

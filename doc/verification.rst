@@ -1291,8 +1291,9 @@ miss queue) the bank's offer is closed for at most C = 5 cycles in a row
 when the tracker takes a waiting miss within two cycles (``l2_bank-slots``,
 a full proof, which fails with a limit of four: two lookups that miss fill
 the queue, the tracker takes their misses in turn and an address fence's
-set read follows the miss path's run). The small block has four ports of
-one MSHR, so B = 19 + 4·13 = 71 cycles. At full size the interface
+set read follows the miss path's run). The whole-block harness has four
+ports of one MSHR, so B = 19 + 4·13 = 71 cycles, and 19 + 4·17 = 87 cycles
+with the tracker's four-cycle wait (C = 7, see below). At full size the interface
 specification gives runs of at most C = 4 while the tracker's intake is
 open, which with one request per port would give 19 + 16·11 = 195 cycles.
 Ports there hold four requests, and a port's older requests for other
@@ -1340,14 +1341,24 @@ The links of the composition at the small block are these:
        the four-cycle tasks, see below
 
 The tracker takes from the banks in turn while its intake is open, and
-its round-robin pointer moves only past a bank that it granted. The
-intake closes while the pending queue and the two intake registers could
-overflow it. When a bank's miss waits at a closed intake, the capacity
-that covers every MSHR leaves at least one entry free (each busy entry
-holds a miss of its own), so the registered misses and the pending queue
-move on without waiting for a walk. This is an argument, not a proof. The
-small block's tracker has 8 entries and 8 pending slots, which cover its
-16 MSHRs (4 ports of 4) as the full size covers its own.
+its round-robin pointer moves only past a bank that it granted, so a bank
+that waits through a grant to the other bank has the next turn. The intake
+is closed while the stored pending words and the two intake registers
+could overflow the pending queue. A bank that waited through a closed
+cycle has no priority over a miss that the other bank offers in the next
+open cycle. The cover trace of the fourth-cycle take shows this: the
+intake is closed, the other bank's new miss is granted, the intake is
+closed again for that miss, and the waiting miss is taken. Giving the
+waiting bank priority was not tried. We expect it would not shorten the
+worst case, because a grant closes the intake for the two cycles that its
+miss spends in the registers whenever the queue is one word short of
+full. A third closed cycle needs a full queue. We expect no such third cycle while a bank's
+miss waits, at any size, but this is an argument and not a proof: the
+capacity that covers every MSHR then leaves an entry free (each busy
+entry holds a miss of its own), so the pending head takes or joins an
+entry and a stored word moves up in every cycle, without waiting for a
+walk. The small block's tracker has 8 entries and 8 pending slots, which
+cover its 16 MSHRs (4 ports of 4) as the full size covers its own.
 
 The slot contract, that a bank's waiting miss is taken by its fourth
 cycle (``TAKE_WAIT`` = 3 cycles of wait), is written in

@@ -1384,7 +1384,10 @@ and 8 the four-cycle wait is checked only by bounded searches from reset,
 run once outside ``make formal`` with every assertion but the wait
 removed: no longer wait was found in steps 0 to 20 at 4 entries, 4
 pending slots and 8 MSHRs, nor in steps 0 to 16 at 8 entries, 8 pending
-slots and 16 MSHRs. The intake's wait is not bounded by construction. It
+slots and 16 MSHRs. The harness offers four pages, so at 8 entries few
+misses reach the pending queue. With sixteen pages (a copy of the harness
+with two more page bits) the search at 8 and 8 checked steps 0 to 22 and
+had not finished step 23 after ten minutes. The intake's wait is not bounded by construction. It
 rests on how fast the pending queue drains into free entries, and it is
 proved only at the harness's size. The 71
 cycles of ``sched-bound`` and ``l2_bank-slots`` hold only under a tracker

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 8
 cover: mode cover
 cover: depth 20
 
@@ -34,4 +34,5 @@ rtl/hs_tracker_answer_age.sv
 rtl/hs_tracker_walk_pick.sv
 rtl/hs_miss_tracker.sv
 formal/hs_miss_tracker_formal.sv
+formal/hs_miss_tracker_dut.svh
 formal/hs_tracker_slot_formal.sv

@@ -1526,8 +1526,7 @@ k-induction (``smtbmc`` with Yices). Both close at depth 4 at the full
 harness size, and the one-MSHR task ``l1_tlb-prove`` now closes the same
 way. The same L1 harness with 4 MSHRs, 2-bit tags and 4 pages
 (``l1_tlb-mshrs4``) closes at depth 4 too, so the contract also holds at
-the block's 4 MSHRs. ``l1_tlb-mshrs4`` is run with ``make test-one`` and is
-not yet in the task list of ``make formal``.
+the block's 4 MSHRs. ``l1_tlb-mshrs4`` is in the task list of ``make formal``.
 
 * Walker pool (2 walkers, walk caches of 4 entries, 2 tracker entries).
   Every busy entry is held by exactly one running context or by the walk

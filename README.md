@@ -190,8 +190,7 @@ None of them returns a wrong or stale translation in simulation.
   contract at two MSHRs (`formal:l1_tlb-mshrs`), both proved by k-induction
   at their harness sizes (2 walkers with walk caches of 4 entries, 2
   MSHRs). The L1 contract also holds at the block's 4 MSHRs
-  (`formal:l1_tlb-mshrs4`), a task that is not yet in the list that
-  `make formal` runs. That every
+  (`formal:l1_tlb-mshrs4`). That every
   lookup is answered at all is only checked bounded (`formal:tlb-bound`, to
   step 83) and in simulation, because the grant bound and a walk-time bound
   are not proved. The unit contract proofs use one context, 4 KiB pages and

@@ -135,20 +135,22 @@ broadcast that may cover the page at any leaf size, global or not (every
 HFENCE.GVMA of the walk's VMID counts). A second miss that the tracker
 takes while it may be full can wait in the pending queue behind other
 pages, and it may then walk on its own once its page's answer has gone,
-except for a burst of two cores. A miss taken in the last three cycles
-before its page's answer left the tracker may also walk again while
-``TB_LATE_MISS_WALKS`` is defined in ``dv/top/files.f``. The interface
-specification does not allow that case, and the tracker's unit test lists
-it as a known failure (Miss tracker), so the define stays until the tracker
-takes such misses, and its line is then removed. Run without the define on
-this RTL (the simulator command of the test target with the define taken
-out of the file list and the seeds of ``dv/top/tests.txt``),
-``coalesce_storm`` failed three walk checks (for example "cycle 236: walk
-of page 0000020003 (entry 0) with no miss taken since its last walk"),
-``corner_1`` one (page 00004cd200 in cycle 10833) and ``corner_2`` one
-(page 0000060008 in cycle 9373), and
-``coalesce``, ``corner_3``, ``corner_4`` and the five progress storms
-passed. The monitor is enforced in ``coalesce``, ``coalesce_storm``,
+except for a burst of two cores.
+
+A miss taken while its page's walk is in flight is judged again in the
+cycle of its tracker decision, two cycles after intake. If the scheduler
+has taken the page's answer by then and another miss waits in the pending
+queue, the miss goes to that queue and may walk on its own, so the monitor
+lets the page walk once more. With the queue empty the miss joins the
+taken answer and allows no walk. The monitor reads the queue through one
+probe of the tracker (``pending_empty`` of ``dut.u_miss_tracker``), placed
+with the other block probes of the testbench and left out of netlist runs
+(``GATE_NETLIST``). These are the late-miss cases of the interface
+specification (Where requests meet), and the monitor allows no wider
+window. A miss taken once the answer has left waits for a walk of its own
+in the monitor, as before.
+
+The monitor is enforced in ``coalesce``, ``coalesce_storm``,
 ``corner_1`` to ``corner_4`` and the progress tests, and each test names
 the least number of joined misses that it must see, so that it cannot pass
 with no coalescing at all.

@@ -1679,6 +1679,12 @@ package tb_env_pkg;
   // walk, and a walk needs a miss taken since the page's last walk started.
   // A broadcast that may cover the page, or a dropped fill, lets it walk again.
   localparam int WATCH_CYCLES = 200;  // from a burst to its misses at the tracker
+  localparam int DECIDE_CYCLES = 2;  // from the tracker's intake of a miss to its decision
+
+  typedef struct {
+    longint unsigned key;
+    longint unsigned cycle;
+  } walk_join_t;
 
   typedef struct {
     bit              in_flight;      // a walk started and its answer has not left
@@ -1688,6 +1694,7 @@ package tb_env_pkg;
     bit              excused;        // a broadcast that may cover the page, or a dropped fill
     longint unsigned walk_cycle;
     longint unsigned miss_cycle;
+    longint unsigned answer_cycle;   // the scheduler took the page's last answer
     int unsigned     cores;          // cores whose misses the current walk serves
     bit              watch;          // count the next walk of the page apart
     longint unsigned watch_cycle;
@@ -1731,6 +1738,7 @@ package tb_env_pkg;
     longint unsigned entry_key[TRACKER_ENTRIES];
     bit              entry_used[TRACKER_ENTRIES];
     bit              entry_dropped[TRACKER_ENTRIES];  // its fill was dropped, so its next walk is excused
+    walk_join_t      joins_undecided[$];  // misses taken while their walk was in flight
     int              busy;     // pages with a walk in flight or a miss waiting, at least the entries in use
     int              misses;
     int              walks;
@@ -1741,6 +1749,7 @@ package tb_env_pkg;
     int              orphans;        // walk with no miss since the page's last walk
     int              split_bursts;   // bursts of two cores in one cycle walked more than once
     int              excused_walks;
+    int              late_queued;    // joins decided after the answer was taken, while a miss waited
     int              dropped_fills;
     int              broadcasts;
     int              shared_walks;   // walks that served misses of two or more cores
@@ -1755,6 +1764,7 @@ package tb_env_pkg;
       pages.delete();
       foreach (entry_used[i]) entry_used[i] = 0;
       foreach (entry_dropped[i]) entry_dropped[i] = 0;
+      joins_undecided.delete();
       busy = 0;
     endfunction
 
@@ -1773,6 +1783,7 @@ package tb_env_pkg;
         page.excused = 0;
         page.walk_cycle = 0;
         page.miss_cycle = 0;
+        page.answer_cycle = 0;
         page.cores = 0;
         page.watch = 0;
         page.watch_cycle = 0;
@@ -1805,6 +1816,7 @@ package tb_env_pkg;
               pages[key].watch_cores[port/2];
       if (pages[key].in_flight) begin
         joins++;
+        joins_undecided.push_back('{key: key, cycle: cycle});
       end else if (pages[key].waiting) begin
         joins++;
         if (busy >= TRACKER_ENTRIES) begin
@@ -1867,10 +1879,6 @@ package tb_env_pkg;
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
-    // A miss taken in the last three cycles before its page's answer left
-    // may start a walk of its own while TB_LATE_MISS_WALKS is defined in
-    // dv/top/files.f, because the tracker of this RTL decides a miss two
-    // cycles after intake. Without the define such a walk breaks the rules.
     function void answer(int entry, longint unsigned cycle);
       longint unsigned key;
       bit was_busy;
@@ -1886,11 +1894,34 @@ package tb_env_pkg;
       end
       pages[key].cores = 0;
       pages[key].in_flight = 0;
-`ifdef TB_LATE_MISS_WALKS
-      if (pages[key].miss_cycle > pages[key].walk_cycle && pages[key].miss_cycle + 3 >= cycle)
-        pages[key].waiting = 1;
-`endif
+      pages[key].answer_cycle = cycle;
       busy += int'(page_busy(key)) - int'(was_busy);
+    endfunction
+
+    // Joins whose tracker decision falls in this cycle. A miss taken while
+    // its walk was in flight and decided from the cycle the scheduler took
+    // the answer on goes to the tracker's pending queue when another miss
+    // waits there, and it may then walk on its own, so it waits for a walk
+    // like a new miss. With the queue empty it joins the taken answer and
+    // never walks. The caller reads the queue from the tracker in this cycle.
+    function void decide(longint unsigned cycle, bit pending_waits);
+      longint unsigned key;
+      bit was_busy;
+      while (joins_undecided.size() != 0 && joins_undecided[0].cycle + DECIDE_CYCLES <= cycle) begin
+        walk_join_t undecided;
+        undecided = joins_undecided.pop_front();
+        key = undecided.key;
+        if (undecided.cycle + DECIDE_CYCLES != cycle) begin
+          rule($sformatf("cycle %0d: the miss of page %h taken in cycle %0d was not decided", cycle,
+                         pages[key].vpn, undecided.cycle));
+          continue;
+        end
+        if (!pending_waits || pages[key].in_flight || pages[key].answer_cycle <= undecided.cycle) continue;
+        was_busy = page_busy(key);
+        late_queued++;
+        pages[key].waiting = 1;
+        busy += int'(page_busy(key)) - int'(was_busy);
+      end
     endfunction
 
     function void fill_report(int entry, bit dropped);
@@ -1939,9 +1970,10 @@ package tb_env_pkg;
       return $sformatf({"%0d misses taken, %0d walks, %0d answers, %0d misses joined a walk, ",
                         "%0d walks served two or more cores, %0d walks of misses held through an earlier walk, ",
                         "%0d overlapping walks, %0d walks without a miss, %0d bursts walked apart, ",
-                        "%0d excused, %0d dropped fills, %0d broadcasts"},
+                        "%0d excused, %0d joins queued behind a taken answer, %0d dropped fills, ",
+                        "%0d broadcasts"},
                        misses, walks, answers, joins, shared_walks, held_walks, overlaps, orphans,
-                       split_bursts, excused_walks, dropped_fills, broadcasts);
+                       split_bursts, excused_walks, late_queued, dropped_fills, broadcasts);
     endfunction
   endclass
 

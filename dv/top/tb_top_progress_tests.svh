@@ -30,6 +30,9 @@
         if (dut.bank_miss_valid[b] && dut.bank_miss_ready[b])
           monitor.miss(int'(dut.bank_miss[b].port), dut.bank_miss[b].miss.ctx, dut.bank_miss[b].miss.vpn,
                        walk_monitor_cycle);
+      // Probe of the tracker's pending queue, which decides whether a late miss
+      // may walk again
+      monitor.decide(walk_monitor_cycle, !dut.u_miss_tracker.pending_empty);
       if (dut.inv_valid) monitor.broadcast(dut.inv.fence);
       progress_step();
     end

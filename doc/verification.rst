@@ -137,18 +137,26 @@ takes while it may be full can wait in the pending queue behind other
 pages, and it may then walk on its own once its page's answer has gone,
 except for a burst of two cores.
 
-A miss taken while its page's walk is in flight is judged again in the
-cycle of its tracker decision, two cycles after intake. If the scheduler
-has taken the page's answer by then and another miss waits in the pending
-queue, the miss goes to that queue and may walk on its own, so the monitor
-lets the page walk once more. With the queue empty the miss joins the
-taken answer and allows no walk. The monitor reads the queue through one
-probe of the tracker (``pending_empty`` of ``dut.u_miss_tracker``), placed
-with the other block probes of the testbench and left out of netlist runs
-(``GATE_NETLIST``). These are the late-miss cases of the interface
-specification (Where requests meet), and the monitor allows no wider
-window. A miss taken once the answer has left waits for a walk of its own
-in the monitor, as before.
+Once the scheduler has taken a page's answer, the monitor judges each
+miss of that page again in the cycle of its tracker decision, two cycles
+after intake, by the late-miss rules of the interface specification (Where
+requests meet). Up to the cycle of the page's written fill report, a miss
+decided while no miss waits in the tracker's pending queue joins the taken
+answer and allows no walk. A miss decided while one waits there goes to the
+queue, so the page may walk once more for it. A miss decided after the
+written fill report may walk. The monitor reads the queue through one probe
+of the tracker (``pending_empty`` of ``dut.u_miss_tracker``), placed with
+the other block probes of the testbench and left out of netlist runs
+(``GATE_NETLIST``). Misses that join a taken answer keep the page open to
+the broadcast excuse until its next walk, because a covering broadcast
+sends the answer offered to them back to walk. Two cases stay looser than
+the rule. A miss decided while the answer is offered again to late waiters
+may walk in the monitor, and when a second miss arrives before the first
+one's decision, both keep the page's walk allowed. With these rules
+``coalesce``, ``coalesce_storm`` and ``corner_1`` to ``corner_4`` pass on
+the seeds of ``dv/top/tests.txt`` (``make test-one TEST=top:NAME``), and
+their walk summaries count 8 misses queued behind a taken answer and 5
+that joined one.
 
 The monitor is enforced in ``coalesce``, ``coalesce_storm``,
 ``corner_1`` to ``corner_4`` and the progress tests, and each test names

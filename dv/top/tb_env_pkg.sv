@@ -1684,17 +1684,20 @@ package tb_env_pkg;
   typedef struct {
     longint unsigned key;
     longint unsigned cycle;
+    bit              opened;  // the miss started the page's wait for a walk
   } walk_join_t;
 
   typedef struct {
     bit              in_flight;      // a walk started and its answer has not left
     bit              waiting;        // a miss taken since the last walk started, none in flight
+    bit              late;           // misses joined a taken answer and wait for it to be offered again
     int              held;           // misses that may wait in the pending queue of a full tracker
     int              burst_held;     // of them, misses of a burst that is watched
     bit              excused;        // a broadcast that may cover the page, or a dropped fill
     longint unsigned walk_cycle;
     longint unsigned miss_cycle;
     longint unsigned answer_cycle;   // the scheduler took the page's last answer
+    longint unsigned fill_cycle;     // a written fill report of the page
     int unsigned     cores;          // cores whose misses the current walk serves
     bit              watch;          // count the next walk of the page apart
     longint unsigned watch_cycle;
@@ -1738,7 +1741,8 @@ package tb_env_pkg;
     longint unsigned entry_key[TRACKER_ENTRIES];
     bit              entry_used[TRACKER_ENTRIES];
     bit              entry_dropped[TRACKER_ENTRIES];  // its fill was dropped, so its next walk is excused
-    walk_join_t      joins_undecided[$];  // misses taken while their walk was in flight
+    walk_join_t      joins_undecided[$];  // misses taken after their page's last walk started
+    longint unsigned decide_cycle;
     int              busy;     // pages with a walk in flight or a miss waiting, at least the entries in use
     int              misses;
     int              walks;
@@ -1750,6 +1754,7 @@ package tb_env_pkg;
     int              split_bursts;   // bursts of two cores in one cycle walked more than once
     int              excused_walks;
     int              late_queued;    // joins decided after the answer was taken, while a miss waited
+    int              late_joins;     // misses taken after the answer left that joined it
     int              dropped_fills;
     int              broadcasts;
     int              shared_walks;   // walks that served misses of two or more cores
@@ -1778,12 +1783,14 @@ package tb_env_pkg;
         walk_page_t page;
         page.in_flight = 0;
         page.waiting = 0;
+        page.late = 0;
         page.held = 0;
         page.burst_held = 0;
         page.excused = 0;
         page.walk_cycle = 0;
         page.miss_cycle = 0;
         page.answer_cycle = 0;
+        page.fill_cycle = 0;
         page.cores = 0;
         page.watch = 0;
         page.watch_cycle = 0;
@@ -1816,7 +1823,7 @@ package tb_env_pkg;
               pages[key].watch_cores[port/2];
       if (pages[key].in_flight) begin
         joins++;
-        joins_undecided.push_back('{key: key, cycle: cycle});
+        joins_undecided.push_back('{key: key, cycle: cycle, opened: 0});
       end else if (pages[key].waiting) begin
         joins++;
         if (busy >= TRACKER_ENTRIES) begin
@@ -1827,6 +1834,8 @@ package tb_env_pkg;
         if (pages[key].watch && cycle > pages[key].watch_cycle + WATCH_CYCLES) pages[key].watch = 0;
         pages[key].cores = 0;
         pages[key].waiting = 1;
+        if (pages[key].answer_cycle > pages[key].walk_cycle)
+          joins_undecided.push_back('{key: key, cycle: cycle, opened: 1});
       end
       pages[key].cores |= 1 << (port / 2);
       pages[key].miss_cycle = cycle;
@@ -1871,6 +1880,7 @@ package tb_env_pkg;
       end
       pages[key].in_flight = 1;
       pages[key].waiting = 0;
+      pages[key].late = 0;
       if (!entry_dropped[entry]) pages[key].excused = 0;
       pages[key].walk_cycle = cycle;
       entry_key[entry] = key;
@@ -1898,15 +1908,17 @@ package tb_env_pkg;
       busy += int'(page_busy(key)) - int'(was_busy);
     endfunction
 
-    // Joins whose tracker decision falls in this cycle. A miss taken while
-    // its walk was in flight and decided from the cycle the scheduler took
-    // the answer on goes to the tracker's pending queue when another miss
-    // waits there, and it may then walk on its own, so it waits for a walk
-    // like a new miss. With the queue empty it joins the taken answer and
-    // never walks. The caller reads the queue from the tracker in this cycle.
+    // Misses whose tracker decision falls in this cycle, once the page's
+    // answer was taken. Up to the cycle of the page's fill report a miss
+    // joins the taken answer while the tracker's pending queue is empty, and
+    // it never walks. With a miss waiting there it goes to the queue and may
+    // walk on its own. A miss decided after a written fill report walks.
+    // The caller reads the queue from the tracker in this cycle.
     function void decide(longint unsigned cycle, bit pending_waits);
       longint unsigned key;
       bit was_busy;
+      bit filling;
+      decide_cycle = cycle;
       while (joins_undecided.size() != 0 && joins_undecided[0].cycle + DECIDE_CYCLES <= cycle) begin
         walk_join_t undecided;
         undecided = joins_undecided.pop_front();
@@ -1916,16 +1928,29 @@ package tb_env_pkg;
                          pages[key].vpn, undecided.cycle));
           continue;
         end
-        if (!pending_waits || pages[key].in_flight || pages[key].answer_cycle <= undecided.cycle) continue;
         was_busy = page_busy(key);
-        late_queued++;
-        pages[key].waiting = 1;
+        filling = pages[key].fill_cycle < pages[key].answer_cycle || pages[key].fill_cycle == cycle;
+        if (undecided.opened) begin
+          // only the last miss of the page, since a later one waits behind it
+          if (!pending_waits && filling && !pages[key].in_flight && pages[key].miss_cycle == undecided.cycle) begin
+            late_joins++;
+            pages[key].waiting = 0;
+            pages[key].late = 1;
+          end
+        end else if (pending_waits && !pages[key].in_flight && pages[key].answer_cycle > undecided.cycle) begin
+          late_queued++;
+          pages[key].waiting = 1;
+        end
         busy += int'(page_busy(key)) - int'(was_busy);
       end
     endfunction
 
+    // Reports come ahead of the decisions of their cycle
     function void fill_report(int entry, bit dropped);
-      if (!dropped) return;
+      if (!dropped) begin
+        if (entry_used[entry] && pages.exists(entry_key[entry])) pages[entry_key[entry]].fill_cycle = decide_cycle + 1;
+        return;
+      end
       dropped_fills++;
       if (entry_used[entry]) entry_dropped[entry] = 1;
     endfunction
@@ -1933,7 +1958,7 @@ package tb_env_pkg;
     function void broadcast(fence_t fence);
       broadcasts++;
       foreach (pages[key])
-        if ((pages[key].in_flight || pages[key].waiting || pages[key].held != 0) &&
+        if ((pages[key].in_flight || pages[key].waiting || pages[key].late || pages[key].held != 0) &&
             walk_may_cover(fence, pages[key].ctx, pages[key].vpn))
           pages[key].excused = 1;
     endfunction
@@ -1970,10 +1995,10 @@ package tb_env_pkg;
       return $sformatf({"%0d misses taken, %0d walks, %0d answers, %0d misses joined a walk, ",
                         "%0d walks served two or more cores, %0d walks of misses held through an earlier walk, ",
                         "%0d overlapping walks, %0d walks without a miss, %0d bursts walked apart, ",
-                        "%0d excused, %0d joins queued behind a taken answer, %0d dropped fills, ",
-                        "%0d broadcasts"},
+                        "%0d excused, %0d joins queued behind a taken answer, ",
+                        "%0d misses joined a taken answer, %0d dropped fills, %0d broadcasts"},
                        misses, walks, answers, joins, shared_walks, held_walks, overlaps, orphans,
-                       split_bursts, excused_walks, late_queued, dropped_fills, broadcasts);
+                       split_bursts, excused_walks, late_queued, late_joins, dropped_fills, broadcasts);
     endfunction
   endclass
 

@@ -142,16 +142,25 @@ None of them returns a wrong or stale translation in simulation.
   top's synthesized netlist, not on a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
-- The 64-cycle grant bound holds while every bank opens its slot at least
-  every other cycle, walk answers are rare next to lookups and misses spread
-  over the banks. A request that has waited 16 cycles is served ahead of the
-  class weights, oldest first. With every port on one bank the bound holds
-  only while that bank is open every cycle: 64 requests then reach the bank
-  in their 63rd cycle, and a bank closed every other cycle gives 127. A
-  walk answer waits for at most two usable slots of its home bank, four
-  cycles while the bank opens every other cycle. The stress test closes
-  banks at random, outside the stated condition, and passes on the seeds
-  run, which is no guarantee.
+- The specification's 64-cycle grant bound is met under its own load,
+  sixteen ports of uniform random L2 hits (25 cycles at most,
+  `top:measure_l2_throughput`). Under any other traffic the bound is a
+  formula in the parameters, B = U + S + 1 + P·M·(2C + 3)
+  (`doc/verification.rst`, Grant bound), where C is the longest run of
+  closed slots at a bank. It is derived for one miss per port only, so no
+  full-size figure is derived or proved, and with every port on one bank
+  the full-size block can exceed 64 cycles. At the whole-block harness's
+  size (four ports of one MSHR) the chain `tracker_slot-prove` (a waiting
+  miss taken by its fourth cycle), `l2_bank-slots_wait4` (C = 7) and
+  `sched-bound_wait4` (87 cycles) is proved unit by unit; the composed
+  whole-block check is `formal:tlb-grant` below.
+- The top-level walk monitor judges a late miss at the tracker's decision,
+  two cycles after intake, and reads whether a miss waits in the pending
+  queue through one probe of the tracker (`doc/verification.rst`). It is
+  looser than the interface rule in two cases (a miss decided while an
+  answer is offered again to late waiters, and a second miss that arrives
+  before the first one's decision), and by reasoning, not seen in a run, a
+  walk that follows a dropped fill's walk can be flagged in a rare timing.
 - `sched:sweep` (known failure): the unit test scripts the slot pattern of
   a full bank under a sweep, which opens every other cycle, while about 30
   misses reach that bank together. Its last request is at the bank after 78

@@ -18,51 +18,14 @@ module tb_l2_bank_sweep
   localparam int unsigned SWEPT     = 3;  // context whose ASID the sweeps name
   localparam int unsigned KEPT      = 4;  // context that no sweep covers
 
-  // DUT
-  logic         rst_n;
-  logic         slot_open;
-  logic         lookup_valid;
-  bank_req_t    lookup;
-  logic         fill_valid;
-  walk_ans_t    fill;
-  logic         rsp_valid;
-  bank_rsp_t    rsp;
-  logic         miss_valid;
-  bank_req_t    miss;
-  logic         report_valid;
-  fill_report_t report;
-  logic         inv_valid;
-  inv_t         inv;
-  logic         inv_ack;
+  localparam int unsigned WAYS       = 4;
+  localparam int unsigned SUPERPAGES = 4;
+  localparam int unsigned MISS_DEPTH = 4;
+  localparam int unsigned HISTORY    = 4;
 
-  hs_l2_bank #(
-    .NUM_BANKS (BANKS),
-    .BANK_INDEX(HOME_BANK),
-    .SETS      (SETS),
-    .WAYS      (4),
-    .SUPERPAGES(4),
-    .MISS_DEPTH(4),
-    .HISTORY   (4)
-  ) u_dut (
-    .i_clk              (i_clk),
-    .i_rst_n            (rst_n),
-    .o_slot_open        (slot_open),
-    .o_slot_open_next   (),
-    .i_lookup_valid     (lookup_valid),
-    .i_lookup           (lookup),
-    .i_fill_valid       (fill_valid),
-    .i_fill             (fill),
-    .o_rsp_valid        (rsp_valid),
-    .o_rsp              (rsp),
-    .o_miss_valid       (miss_valid),
-    .i_miss_ready       (1'b1),
-    .o_miss             (miss),
-    .o_fill_report_valid(report_valid),
-    .o_fill_report      (report),
-    .i_inv_valid        (inv_valid),
-    .i_inv              (inv),
-    .o_inv_ack          (inv_ack)
-  );
+  `include "tb_l2_bank_dut.svh"
+
+  assign miss_ready = 1'b1;
 
   // STATE
   ctx_t               contexts         [6];

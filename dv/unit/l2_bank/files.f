@@ -1,3 +1,4 @@
++incdir+dv/unit/l2_bank
 rtl/hs_pkg.sv
 rtl/hs_ram_1p.sv
 rtl/hs_first_index.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit/miss_tracker
 rtl/hs_pkg.sv
 rtl/hs_ram_2p.sv
 rtl/hs_first_one.sv

@@ -1875,8 +1875,10 @@ module tb_l1_tlb
   // page outside the region. The expected outcome is the content model's.
   function automatic held_t fault_entry(lookup_req_t request, level_e level, bit s1_leaf, bit is_global);
     held_t entry;
-    entry             = '{default: '0};
     entry.version     = 0;
+    entry.level       = LEVEL_4K;
+    entry.guest_level = LEVEL_4K;
+    entry.covered     = 0;
     entry.fault       = 1'b1;
     entry.fault_level = level;
     entry.fault_s1_leaf = s1_leaf;

@@ -1718,7 +1718,10 @@ module tb_walker_pool
           $sformatf("position: context %0d vpn %h, %s: got fault %0d at %0d stage G %0d, expected %0d at %0d stage G %0d",
                     target.ctx_index, target.vpn, what, result.fault, result.fault_level,
                     result.fault_g_stage, fault, level, g_stage));
-    note($sformatf("position fault %0d at level %0d%s", fault, level, g_stage ? " G stage" : ""));
+    // Two string literals of different lengths under ?: pad the shorter one
+    // in Verilator, so the stage is named in two calls
+    if (g_stage) note($sformatf("position fault %0d at level %0d G stage", fault, level));
+    else note($sformatf("position fault %0d at level %0d", fault, level));
     position_checks++;
   endtask
 

@@ -88,22 +88,27 @@ The tool flow and the tool behind each step are described in
 |---|---|---|---|
 | L2 hit latency, acceptance to answer at the port | at most 10 cycles | 10 | `make test` (top:measure_l2_latency) |
 | L2 hit latency, L1 driving the miss to the fill at the L1 | at most 8 cycles | 7 | `make test` (top:measure_l2_latency) |
-| L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.74 | `make test` (top:measure_l2_throughput) |
-| longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 25 (mean 10.2) | `make test` (top:measure_l2_throughput) |
-| longest acceptance-to-answer time, same load | none | 44 | `make test` (top:measure_l2_throughput) |
-| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.10 | `make test` (top:measure_walk) |
-| cycles per completed walk, walk workload | at most 20 | 16.3 | `make test` (top:measure_walk) |
+| L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.71 | `make test` (top:measure_l2_throughput) |
+| longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 27 (mean 10.3) | `make test` (top:measure_l2_throughput) |
+| longest acceptance-to-answer time, same load | none | 47 | `make test` (top:measure_l2_throughput) |
+| reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.11 | `make test` (top:measure_walk) |
+| cycles per completed walk, walk workload | at most 20 | 16.4 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 270 (mean 266.4) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -36.2 ps in both runs on the release RTL, in the scheduler's resolve stage (missed) | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +31 ps in both runs | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine layouts met on the release RTL (worst WC setup +44.2 ps, worst BC hold +9.6 ps) and all nine equivalence proofs passed | `make pnr` |
+| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | +58.7 ps in both runs on the RTL of commit 6918d13 (later RTL changes not synthesized, see the known issues) | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +60 ps in both runs on the same RTL | `make synth` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | not run on the current RTL; all nine layouts met on the previous release RTL | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 37 of 41 in the last full runs; `sched-bound` and `tlb-grant` are listed known failures, and `walker_pool-prove` and `l1_tlb-mshrs`, known failures then, have since passed when run one at a time | `make formal` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 47 of 48; `tlb-grant` is a listed known failure (step 39 of the 76 it needs) | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
-The measurement tests fail when a figure misses its target.
+The measurement tests fail when a figure misses its target. The throughput
+and grant-wait figures were 3.74 and 25 on the same seed before the walker
+pool's registered context pick, which adds a cycle to a newly dispatched
+walk. The scheduler and banks did not change between the two runs, so we
+expect the difference to come from the warm-up that fills the L2, but this
+was not traced.
 
 ## Known issues
 

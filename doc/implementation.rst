@@ -210,6 +210,56 @@ combinational except the scheduler's walk-answer ready and the banks'
 ``o_slot_open_next`` (see the interface specification, walk answer and bank
 slot rows).
 
+Runs on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After commit 6918d13 the RTL changed in the shared fence compare (the Bare
+VS input and the explicit fault inputs), in the walker pool's step (the
+global bit of a fault), and in the tracker's entry indexing (the index
+width of the small build). None of these touches the scheduler or the
+tracker's pending queue, but ``make synth`` on the current RTL misses
+setup, the same in two runs (660 s on two threads and 413 s on three):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 20 15
+
+   * - Figure
+     - Measured
+     - Target
+     - Make target
+   * - Worst setup slack, netlist timing
+     - -99.0 ps
+     - 0 ps or more
+     - ``make synth``
+   * - Total negative setup slack, netlist timing
+     - -6,759.4 ps
+     - 0
+     - ``make synth``
+   * - Worst setup slack, layout estimate
+     - +16 ps
+     - 0 ps or more
+     - ``make synth``
+   * - Cells, flip-flops
+     - 1,228,661 and 243,613
+     - none
+     - ``make synth``
+
+Two units miss. The scheduler misses by 99.0 ps from the tracker's answer
+tag register (``u_miss_tracker.answer_tag_r``) through the walk answer's
+placement and the resolve stage into ``u_sched.u_resolve.nominee_granted_r``,
+and by 61.5 ps on its own path from ``answer_open_r`` to the same
+register. The tracker misses by 28.9 ps from the pending queue's empty
+register through the late-join match into ``answer_waiters_r``. The same
+three paths met by 58.7 ps or more on 6918d13, and the first run of the
+integrated RTL before the walker pool's and the pending queue's changes
+gave -91.3 ps on the scheduler's rank-to-queue path, so synthesis moves
+these paths by about 150 ps between nearly equal RTL. Both are one
+decision deep: the walk answer's home bank and waiters could be decoded
+into a register a cycle before the answer is offered, and the late-join
+mask could be registered with the pending queue's state. Neither was done
+in this round.
+
 L1 alone
 ~~~~~~~~
 

@@ -96,8 +96,8 @@ The tool flow and the tool behind each step are described in
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | +58.7 ps in both runs on the RTL of commit 6918d13 (later RTL changes not synthesized, see the known issues) | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +60 ps in both runs on the same RTL | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -99.0 ps in both runs on the current RTL (missed, scheduler and tracker); +58.7 ps in both runs on commit 6918d13 | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +16 ps in both runs on the current RTL (+60 ps on 6918d13) | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | not run on the current RTL; all nine layouts met on the previous release RTL | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 47 of 48; `tlb-grant` is a listed known failure (step 39 of the 76 it needs) | `make formal` |
@@ -116,18 +116,18 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 None of them returns a wrong or stale translation in simulation.
 
-- Timing: `make synth` met setup at 600 MHz in both runs on the RTL of
-  commit 6918d13 (+58.7 ps netlist timing, total 0 ps, +60 ps layout
-  estimate). The changes after it, the Bare VS rule of the shared fence
-  compare (one more input to a compare the L1 history already selects from
-  registers) and the tracker's intake round robin, were not synthesized
-  again. The scheduler's worst path, from the rank's registered lists
-  through the resolve stage into a port queue's valid bits, has the least
-  margin: one run on nearly equal RTL, with the scheduler's source
-  unchanged, missed it by 91.3 ps, because synthesis trades spare time for
-  area differently from run to run. Registering the per-queue grant a cycle
-  earlier would remove the risk and is not done. Hold is not timed before
-  layout.
+- Timing: `make synth` misses setup at 600 MHz on the current RTL by
+  99.0 ps in the netlist timing (total -6,759.4 ps), the same in two runs,
+  and meets it by 16 ps in the layout estimate. The scheduler's path runs
+  from the tracker's walk-answer tag register through the answer's
+  placement and the resolve stage into its registered grant marks, and the
+  tracker misses by 28.9 ps from its pending queue's empty register into
+  the answer's waiters. Both runs on commit 6918d13, which differs only in
+  the shared fence compare, the walker pool's fault global bit and the
+  tracker's index width, met with +58.7 ps, so synthesis moves these paths
+  by about 150 ps between nearly equal RTL. Registering the answer's bank
+  decode and the late-join mask a cycle earlier would remove them, and was
+  not done (`doc/implementation.rst`). Hold is not timed before layout.
 - Layout: `make pnr` was not run on the current RTL. Its last runs, on the
   previous release RTL, routed the small top and each unit alone with no
   router DRC violation, met setup and hold at both corners (fast-corner

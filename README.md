@@ -167,9 +167,9 @@ None of them returns a wrong or stale translation in simulation.
   before the first one's decision), and by reasoning, not seen in a run, a
   walk that follows a dropped fill's walk can be flagged in a rare timing.
 - `sched:sweep` (known failure): the unit test scripts the slot pattern of
-  a full bank under a sweep, which opens every other cycle, while about 30
-  misses reach that bank together. Its last request is at the bank after 78
-  cycles under any order. Since sweeps read only the sets that hold entries,
+  a full bank under a sweep, which opens every other cycle, while 27
+  misses reach that bank together. Its last request waits 72 cycles, the
+  least that any order reaches. Since sweeps read only the sets that hold entries,
   this no longer happens after a reset (`top:corner_4` passes), but it can
   when an ASID-wide fence meets a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the

@@ -99,8 +99,8 @@ The tool flow and the tool behind each step are described in
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -99.0 ps in both runs on the current RTL (missed, scheduler and tracker); +58.7 ps in both runs on commit 6918d13 | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +16 ps in both runs on the current RTL (+60 ps on 6918d13) | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | not run on the current RTL; all nine layouts met on the previous release RTL | `make pnr` |
-| line and branch coverage of `rtl/` | at least 90 % | 100.0 % of lines, 99.8 % of branches (936 of 938), 184 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 47 of 48; `tlb-grant` is a listed known failure (step 39 of the 76 it needs) | `make formal` |
+| line and branch coverage of `rtl/` | at least 90 % | 99.8 % of lines (2,657 of 2,661), 99.5 % of branches (987 of 992), 185 of 185 covergroup bins | `make coverage` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 47 of 48; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target. The throughput
@@ -261,17 +261,19 @@ None of them returns a wrong or stale translation in simulation.
   MSHR in order. The instruction-side L1 array (32 entries) was not run with
   the dropped-install fix reverted.
 - Coverage counts statement blocks and branch arms, not expressions. Empty
-  covergroup bins do not fail the target. On the release RTL two branch
-  arms are never taken (the copy register of `hs_l1_copy` that loads every
-  cycle, and one arm of the victim choice in `hs_victim_choice`), and the
-  bin of a guest 512 GiB page over a host 1 GiB page stayed empty on the
-  current draws.
+  covergroup bins do not fail the target. On the current RTL four lines
+  and five branch arms are never taken: the pending queue's push pick when
+  a push meets an empty pick register with a free slot (`hs_tracker_pending`,
+  lines 127 to 131), the copy register of `hs_l1_copy` that loads every
+  cycle, and one arm of the victim choice in `hs_victim_choice`.
 - Formal tasks near the 600 s limit were cut: `formal:shootdown-bound`
   now closes by k-induction in 3 s, `formal:miss_tracker-prove` at depth 3
-  in 35 s and `formal:stale-walker` at depth 3 in 99 s, each run one or
-  two at a time on a loaded machine. The slowest tasks are now
-  `formal:sched-head` (162 s to 272 s) and `formal:sched-bound` (119 s to
-  171 s).
+  and `formal:stale-walker` at depth 3. In the last `.ci/run` before the
+  stop, in a clean clone with synthesis running beside it, the slowest
+  tasks were `formal:tlb-bound` (349 s, above half the 600 s limit),
+  `formal:l1_tlb-mshrs4` (295 s), `formal:sched-head` (258 s),
+  `formal:miss_tracker-bound` (223 s) and `formal:tracker_slot-cover`
+  (219 s). `formal:tlb-grant` runs into the limit as a known failure.
 - The older top-level tests still draw their stimulus procedurally. The
   constrained-random scenario tests run on three seeds, and in Verilator a
   weighted choice is drawn through weight variables, so the draws are not

@@ -1931,21 +1931,23 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 100.0 % of lines and 99.8 % of branches (936 of
-938) in ``rtl/`` on the release RTL, from 72 of 74 runs, in the last full
-``make ci``. The runs without data are the known failures ``sched:sweep``,
-which stops on the grant bound by design of the case, and
-``miss_tracker:coalesce_race``. The two branch arms never taken are the
-hold arm of ``hs_l1_copy``, whose free-slot copy loads in every cycle, and
-one arm of the kept-line compare in ``hs_victim_choice``. Four files have no point: the two packages,
-``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous assignments
-and instances.
+``make coverage`` measured 99.8 % of lines (2,657 of 2,661) and 99.5 % of
+branches (987 of 992) in ``rtl/`` on the current RTL, from 81 of 82 runs, in
+the last ``.ci/run`` in a clean clone. The run without data is the known
+failure ``sched:sweep``, which stops on the grant bound by design of the
+case. The points never taken are the pending queue's push pick when a push
+meets an empty pick register with a free slot (``hs_tracker_pending``,
+lines 127 to 131, two lines and two arms), the hold arm of ``hs_l1_copy``,
+whose free-slot copy loads in every cycle, and one arm of the kept-line
+compare in ``hs_victim_choice``. Four files have no point: the two
+packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous
+assignments and instances.
 
 The top-level covergroups, with the corner-case covergroups
 (``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
-``cg_burst``), have 185 bins. The release run hit 184 of them. The empty
-bin is a guest 512 GiB page over a host 1 GiB page (``cg_answer.cp_levels``),
-which the random draws reached in the run before and not in this one. One of them, an
+``cg_burst``), have 185 bins, and the last run hit all of them. The bin of
+a guest 512 GiB page over a host 1 GiB page (``cg_answer.cp_levels``) is
+reached only by some random draws and was empty in the release run. One of them, an
 HLVX lookup answered with an access fault on the final G-stage read, was
 empty in the run before, because no test aimed at it and the random tests
 reached it or not by chance. ``access_fault_final`` now sends an HLVX

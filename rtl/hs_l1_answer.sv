@@ -13,6 +13,7 @@ module hs_l1_answer
     output logic o_refetch  // G-stage denial that only a walk can report
 );
 
+  logic [VPN_W-1:0] vpn_low_mask;
   logic [PPN_W-1:0] low_mask;
   logic [GPA_W-1:0] access_gpa;
 
@@ -20,8 +21,11 @@ module hs_l1_answer
   logic unused_fault_stop;
   assign unused_fault_stop = ^{i_result.fault_g_stage, i_result.fault_level, i_result.fault_s1_leaf};
 
-  assign low_mask   = PPN_W'(~level_vpn_mask(i_result.xlate.level));
-  assign access_gpa = {i_result.gpa[GPA_W-1:PAGE_OFFSET_W], i_offset};
+  // Inverted at VPN width, because a cast would widen the operand first
+  // and set the frame bits above the VPN.
+  assign vpn_low_mask = ~level_vpn_mask(i_result.xlate.level);
+  assign low_mask     = PPN_W'(vpn_low_mask);
+  assign access_gpa   = {i_result.gpa[GPA_W-1:PAGE_OFFSET_W], i_offset};
 
   // FAULT SELECTION
   always_comb begin

@@ -72,13 +72,14 @@ Clock and reset
 
 Reset empties every TLB, queue, tracker entry and walk context, and returns
 the epoch to zero. RAM contents are not reset, because flop valid bits cover
-them. While ``i_rst_n`` is low, and in the cycle in which it is sampled low,
-no port accepts a transfer: ``o_lookup_ready``, ``o_answer_valid``,
+them. No port accepts a transfer in any cycle in which ``i_rst_n`` is low.
+In every such cycle ``o_lookup_ready``, ``o_answer_valid``,
 ``o_fence_done``, ``o_xc_req_valid``, ``o_xc_ack_valid``, ``o_axi_arvalid``
-and ``o_axi_rready`` are all low. Lookups, walks and reads in flight are
-abandoned and get no answer. The AXI interconnect is reset with the block.
+and ``o_axi_rready`` are low. Lookups, walks and reads in flight are
+abandoned and get no answer. The AXI interconnect must be reset with the
+block.
 
-In the first cycle after ``i_rst_n`` is sampled high, ``o_lookup_ready`` is
+In the first cycle in which ``i_rst_n`` is high again, ``o_lookup_ready`` is
 high on every port and a lookup presented in that cycle is accepted. Requests
 held on the fence and cross-cluster ports across a reset are processed again
 afterwards, which is safe because invalidations are idempotent.
@@ -631,7 +632,8 @@ after it) on every L1, bank and the walker pool. The engine never broadcasts
 before every agent has acknowledged the previous broadcast, so broadcasts are
 at least two cycles apart. Only the home bank of an address fence (the bank
 of the fenced 4 KiB page, its VPN modulo ``NUM_BANKS``) reads the fenced set.
-``o_slot_open`` is low during reset and in the first cycle after it.
+``o_slot_open`` is low in every cycle in which ``i_rst_n`` is low and in
+the first cycle in which it is high again.
 
 A fill that reaches a bank in the broadcast cycle is checked against the
 incoming epoch. A hit compared at a bank in the broadcast cycle carries the

@@ -311,10 +311,12 @@ Fence bus
      - the address operand: virtual for SFENCE.VMA and HFENCE.VVMA, guest
        physical (``rs1`` shifted left by two) for HFENCE.GVMA
    * - ``has_asid``, ``asid``
-     - the ASID operand of SFENCE.VMA and HFENCE.VVMA
+     - the ASID operand of SFENCE.VMA and HFENCE.VVMA, ignored for
+       HFENCE.GVMA
    * - ``has_vmid``, ``vmid``
-     - the VMID operand of HFENCE.GVMA; HFENCE.VVMA always names the
-       ``hgatp.VMID`` of the core with ``has_vmid`` set
+     - the VMID operand of HFENCE.GVMA, ignored for SFENCE.VMA.
+       HFENCE.VVMA always names the ``hgatp.VMID`` of the core with
+       ``has_vmid`` set
 
 ``FENCE_SFENCE_VMA`` covers translations with V=0 only. ``FENCE_HFENCE_VVMA``
 covers V=1 translations made with a paged VS stage only. A translation or

@@ -229,6 +229,8 @@ rules.
   address.
 * An AXI error response (SLVERR or DECERR) on any PTE read is
   ``FAULT_ACCESS``.
+* No fault is cached in an L1 or a bank. Only the lookups that share a walk
+  get its fault, and a later lookup walks again.
 * The root of an Sv39x4 or Sv48x4 G stage is a 16 KiB table, so bits 1:0 of
   ``ctx.g_root`` are ignored.
 
@@ -766,8 +768,7 @@ broadcast that covers it is removed by that broadcast.
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle
        N+2, or goes to the miss queue instead. A hit answers one waiter, a
-       fill every waiter in ``waiters``. Fault answers are sent but never
-       cached.
+       fill every waiter in ``waiters``.
    * - L1 fill, response network to L1
      - ``o_fill_valid``, ``o_fill`` (``l1_fill_t``)
      - One register stage: a bank answer in cycle N is at the L1 in cycle

@@ -583,7 +583,7 @@ Targets
 -------
 
 These are the specification's figures. The measurements are run by
-``make test``.
+``make test``, and their results are given in the README (Measured results).
 
 .. list-table::
    :header-rows: 1
@@ -606,16 +606,18 @@ These are the specification's figures. The measurements are run by
        the queue sizes, the urgent rule and the longest run of closed slots
        (verification notes, Grant bound).
    * - reads per walk
-     - at most 2.5 reads per nested 4 KiB walk on average
+     - at most 2.5 reads per nested 4 KiB walk on average. A read is one AR
+       transaction, so a line of eight PTEs counts as one read.
      - walk workload below
    * - walk rate
      - one completed walk every 20 cycles or less
      - walk workload below
    * - single-address sync
-     - at most 40 cycles from request to done
+     - at most 40 cycles, the cycle of ``o_fence_done`` less the cycle in
+       which ``i_fence_valid`` rises
      - walk workload, far end acknowledging 16 cycles after it sees a request
    * - ASID-wide sync
-     - at most 400 cycles
+     - at most 400 cycles, counted the same way
      - as above
 
 The walk workload is a 1 GiB guest virtual footprint of 4 KiB pages over a

@@ -70,6 +70,11 @@ Clock and reset
      - in
      - synchronous, active low
 
+Every port, the cross-cluster port included, is synchronous to ``i_clk``.
+The engine takes an acknowledge as a one-cycle pulse and captures a request
+in the first cycle of its valid, so a far end on another clock must be
+connected through a bridge that the integrator supplies.
+
 Reset empties every TLB, queue, tracker entry and walk context, and returns
 the epoch to zero. RAM contents are not reset, because flop valid bits cover
 them. No port accepts a transfer in any cycle in which ``i_rst_n`` is low.

@@ -82,6 +82,23 @@ CI runs `bash .ci/run`, which installs what it needs and calls `make ci`.
 The tool flow and the tool behind each step are described in
 [tools/README.rst](tools/README.rst).
 
+## Integration
+
+The rules for the integrator are stated in
+[doc/interface.rst](doc/interface.rst), in the sections named here:
+
+- Every port, the cross-cluster port included, is synchronous to `i_clk`.
+  A far end on another clock needs a clock-crossing bridge, which the
+  integrator supplies (Clock and reset).
+- The AXI interconnect is reset with the block (Clock and reset).
+- A request's valid and its acknowledge must cross between the clusters,
+  there and back, in less than a reset pulse, and a far end must leave a
+  withdrawn request unanswered (Cross-cluster port).
+- Resets must be further apart than the time of `NUM_CORES + 1` fences for
+  every core's held fence to complete (Fence bus).
+- HFENCE.GVMA of a VMID must complete before that VMID's G-stage mode
+  changes (Fence bus).
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -231,12 +248,10 @@ None of them returns a wrong or stale translation in simulation.
   The bank's fill-age assertion sees the epoch distance modulo 16 only. A
   sweep of a full bank still takes about 259 cycles, as the wide sync
   figures above, measured with every bank at least 90 % full, show.
-- The cross-cluster protocol is safe only if a request's valid and its
-  acknowledge cross between the clusters, there and back, in less than a
-  reset pulse, and if every far end leaves a withdrawn request unanswered.
-  A far end that answers withdrawn requests can retire a fence on another
-  request's acknowledge after three near resets. Both are rules for the
-  integrator in `doc/interface.rst`.
+- The cross-cluster protocol is safe only under the round-trip and
+  withdrawn-request rules of Integration above. A far end that answers
+  withdrawn requests can retire a fence on another request's acknowledge
+  after three near resets.
 - After a reset the engine serves the incoming port first and then the
   cores in order, so a core's held fence completes only if resets are
   further apart than `c + 2` broadcasts, as `doc/interface.rst` states.

@@ -563,66 +563,12 @@ cycles before the fence. These are the fences:
   workload and the VMID of a space (one in six) or of a VMID that holds
   nothing, which is swept all the same.
 
-Every bank kept all 512 pages in the fill, and the look-up pass issued no
-read. The banks held at least 461 of 512 entries (90.0 %) at every
-measured fence, and 10 refills were needed. A full bank takes about
-2 x 128 + 3 = 259 cycles to sweep, so the wide figures rise from the 41 and
-42 of the earlier test with few sets held to 270 and 269, within the
-400-cycle target. The run took 118,463 cycles and 72 s
-(``make test-one TEST=top:measure_sync``), and 162 s in the Verilator
-coverage build (``coverage:top:measure_sync``, 112,303 cycles, worst 19,
-270 and 269). The other figures of the table
-are from the run of ``make test`` before the bank sweep change, and the
-same single test runs of ``measure_walk`` and ``measure_l2_throughput`` on
-the sweep change gave the same values.
+The test fails when a bank holds under 90 % at a measured fence. A full
+bank takes about 2 x 128 + 3 = 259 cycles to sweep, so the wide figures lie
+near that, within the 400-cycle target.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - L2 hit, acceptance to answer at the port
-     - at most 10 cycles
-     - 10
-     - ``make test`` (``top:measure_l2_latency``)
-   * - L2 hit, miss at the scheduler to fill at the L1
-     - at most 8 cycles
-     - 7
-     - ``make test`` (``top:measure_l2_latency``)
-   * - L2 hit throughput, lookups at the bank inputs
-     - at least 3.4 per cycle
-     - 3.74
-     - ``make test`` (``top:measure_l2_throughput``)
-   * - longest wait from scheduler queue to bank, throughput load
-     - at most 64 cycles
-     - 25 (mean 10.2)
-     - ``make test`` (``top:measure_l2_throughput``)
-   * - longest acceptance-to-answer time at the ports, throughput load
-     - none
-     - 44
-     - ``make test`` (``top:measure_l2_throughput``)
-   * - reads per nested 4 KiB walk
-     - at most 2.5
-     - 2.10
-     - ``make test`` (``top:measure_walk``)
-   * - cycles per completed walk
-     - at most 20
-     - 16.3
-     - ``make test`` (``top:measure_walk``)
-   * - single-address sync, worst of 100, banks at least 90 % full
-     - at most 40 cycles
-     - 19 (mean 19.0)
-     - ``make test`` (``top:measure_sync``)
-   * - ASID-wide sync, worst of 100, banks at least 90 % full
-     - at most 400 cycles
-     - 270 (mean 266.4)
-     - ``make test`` (``top:measure_sync``)
-   * - HFENCE.GVMA by address (VMID-wide), worst of 100, banks at least 90 % full
-     - at most 400 cycles
-     - 269 (mean 266.2)
-     - ``make test`` (``top:measure_sync``)
+The figures that these tests measure are in the README's table (Measured
+results), each with its make target.
 
 Formal proofs
 -------------

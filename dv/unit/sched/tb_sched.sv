@@ -17,6 +17,24 @@ module tb_sched;
   localparam int unsigned SWEEP_FULL_FROM = 30;  // hot bank's miss queue full, from reset
   localparam int unsigned SWEEP_FULL_TO = 70;
 
+  // SWEEP BURST
+  // Bank and prefetch bit of each port's miss in the four cycles of the burst,
+  // port 0 first. They are fixed rather than drawn, so the case places 27
+  // requests on bank 0 whatever ran before it and on either simulator.
+  localparam int unsigned SWEEP_BURST = 4;
+  localparam int SWEEP_BANK[SWEEP_BURST][PORTS] = '{
+      '{2, 2, 2, 3, 1, 2, 1, 2, 0, 0, 0, 0, 3, 1, 1, 3},
+      '{0, 0, 3, 0, 3, 0, 2, 2, 0, 0, 3, 0, 0, 0, 0, 0},
+      '{3, 0, 1, 3, 1, 0, 0, 2, 3, 0, 2, 1, 0, 0, 0, 1},
+      '{2, 2, 1, 1, 0, 3, 0, 1, 3, 1, 1, 0, 0, 2, 0, 2}
+  };
+  localparam bit SWEEP_PREFETCH[SWEEP_BURST][PORTS] = '{
+      '{0, 1, 0, 0, 1, 1, 1, 0, 1, 0, 0, 0, 0, 1, 1, 0},
+      '{1, 0, 1, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 1, 0, 1},
+      '{0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0, 0, 0}
+  };
+
   // DUT
   logic                          clk;
   logic                          rst_n;
@@ -346,7 +364,11 @@ module tb_sched;
     hs_pkg::miss_req_t [PORTS-1:0] next_miss;
     logic              [BANKS-1:0] next_open;
     bit                            next_rst_n;
+    longint                        slot;
+    int                            burst;
 
+    slot       = cycle + 2 - sweep_start;  // sweep cycle of the slot offer driven now
+    burst      = int'(cycle - sweep_start) - 1;
     next_rst_n = (reset_hold == 0);
     if (reset_hold > 0) reset_hold--;
 
@@ -357,7 +379,8 @@ module tb_sched;
       if (next_rst_n && credits[p] > 0 && send && p < active_ports) begin
         int       bank;
         request_t request;
-        if (hot_bank >= 0 && (hot_percent >= 100 || pick_percent(hot_percent))) bank = hot_bank;
+        if (sweep && burst >= 0 && burst < SWEEP_BURST) bank = SWEEP_BANK[burst][p];
+        else if (hot_bank >= 0 && (hot_percent >= 100 || pick_percent(hot_percent))) bank = hot_bank;
         else bank = int'($urandom_range(BANKS - 1, 0));
         if (!rst_n && directed_port == p) begin
           bank          = directed_bank;
@@ -366,6 +389,7 @@ module tb_sched;
         end
         next_miss_valid[p]   = 1'b1;
         next_miss[p]         = random_miss(bank, next_id);
+        if (sweep && burst >= 0 && burst < SWEEP_BURST) next_miss[p].prefetch = SWEEP_PREFETCH[burst][p];
         request.id           = next_id;
         request.port         = p;
         request.bank         = bank;
@@ -388,11 +412,12 @@ module tb_sched;
 
     // Banks open every other cycle, as in the sweep after reset. The hot
     // bank's miss queue fills for a while and closes half of its open slots.
+    // The pattern counts from the sweep's start, so it does not depend on
+    // the cycle the case starts in.
     if (sweep) begin
       for (int b = 0; b < BANKS; b++) begin
-        next_open[b] = (cycle + 2) % 2 == 0;
-        if (b == hot_bank && cycle + 2 >= sweep_start + SWEEP_FULL_FROM
-            && cycle + 2 < sweep_start + SWEEP_FULL_TO && (cycle + 2) % 4 == 0) begin
+        next_open[b] = slot % 2 == 1;
+        if (b == hot_bank && slot >= SWEEP_FULL_FROM && slot < SWEEP_FULL_TO && slot % 4 == 3) begin
           next_open[b] = 1'b0;
         end
       end
@@ -628,7 +653,6 @@ module tb_sched;
     close_percent  = 0;
     answer_percent = 0;
     hot_bank       = 0;
-    hot_percent    = 30;
     hot_first.delete();
     hot_open.delete();
     hot_idle       = 0;
@@ -698,49 +722,9 @@ module tb_sched;
     check(outstanding.size() == 0, $sformatf("%0d requests never granted", outstanding.size()));
   endtask
 
-  initial begin
-    cycle = 0;
-    checks = 0;
-    failures = 0;
-    grants = 0;
-    worst_wait = 0;
-    fills_placed = 0;
-    write_slots_masked = 0;
-    answers_held = 0;
-    answer_wait = 0;
-    answer_slots_seen = 0;
-    answer_worst_wait = 0;
-    answer_worst_slots = 0;
-    urgent_cycles = 0;
-    hot_grants = 0;
-    hot_worst_wait = 0;
-    active_ports = PORTS;
-    answer_home = -1;
-    open_every_other = 1'b0;
-    requests_dropped_by_reset = 0;
-    next_id = 1;
-    checking = 1'b0;
-    miss_percent = 0;
-    close_percent = 0;
-    answer_percent = 0;
-    prefetch_percent = 0;
-    hot_bank = -1;
-    hot_percent = 100;
-    sweep = 1'b0;
-    reset_burst = 1'b0;
-    reset_hold = 3;
-    directed_port = -1;
-    latency_id = -1;
-    latency_seen = -1;
-    for (int p = 0; p < PORTS; p++) credits[p] = DEPTH;
-    rst_n = 1'b0;
-    miss_valid = '0;
-    miss = '0;
-    slot_open = '0;
-    slot_open_next = '1;
-    walk_ans_valid = 1'b0;
-    walk_ans = '0;
-
+  // Latency, throughput, random rounds with resets, the urgent hold, and
+  // the stress rounds on request.
+  task automatic run_standard();
     // one request in the first cycle after reset, alone in the block
     directed_port = 3;
     directed_bank = BANKS - 1;
@@ -803,11 +787,59 @@ module tb_sched;
       $display("sched: %0d cycles a walk answer waited for an urgent lookup", answers_held);
       check(answers_held > 0, "no walk answer waited for an urgent lookup");
     end
+  endtask
+
+  initial begin
+    cycle = 0;
+    checks = 0;
+    failures = 0;
+    grants = 0;
+    worst_wait = 0;
+    fills_placed = 0;
+    write_slots_masked = 0;
+    answers_held = 0;
+    answer_wait = 0;
+    answer_slots_seen = 0;
+    answer_worst_wait = 0;
+    answer_worst_slots = 0;
+    urgent_cycles = 0;
+    hot_grants = 0;
+    hot_worst_wait = 0;
+    active_ports = PORTS;
+    answer_home = -1;
+    open_every_other = 1'b0;
+    requests_dropped_by_reset = 0;
+    next_id = 1;
+    checking = 1'b0;
+    miss_percent = 0;
+    close_percent = 0;
+    answer_percent = 0;
+    prefetch_percent = 0;
+    hot_bank = -1;
+    hot_percent = 100;
+    sweep = 1'b0;
+    reset_burst = 1'b0;
+    reset_hold = 3;
+    directed_port = -1;
+    latency_id = -1;
+    latency_seen = -1;
+    for (int p = 0; p < PORTS; p++) credits[p] = DEPTH;
+    rst_n = 1'b0;
+    miss_valid = '0;
+    miss = '0;
+    slot_open = '0;
+    slot_open_next = '1;
+    walk_ans_valid = 1'b0;
+    walk_ans = '0;
 
     // Misses on every port after a reset, nearly half for one bank, while
-    // the banks sweep. The bank cannot take them within the grant bound.
+    // the banks sweep. The bank cannot take them within the grant bound, so
+    // the case runs alone and its failure excuses no other check.
     if ($test$plusargs("sweep")) begin
+      wait (rst_n === 1'b1);
       run_sweep();
+    end else begin
+      run_standard();
     end
 
     $display("sched: %0d grants, %0d requests dropped by resets", grants,

@@ -166,12 +166,15 @@ None of them returns a wrong or stale translation in simulation.
   answer is offered again to late waiters, and a second miss that arrives
   before the first one's decision), and by reasoning, not seen in a run, a
   walk that follows a dropped fill's walk can be flagged in a rare timing.
-- `sched:sweep` (known failure): the unit test scripts the slot pattern of
-  a full bank under a sweep, which opens every other cycle, while 27
-  misses reach that bank together. Its last request waits 72 cycles, the
-  least that any order reaches. Since sweeps read only the sets that hold entries,
-  this no longer happens after a reset (`top:corner_4` passes), but it can
-  when an ASID-wide fence meets a full bank and a burst of misses to it.
+- `sched:sweep` (known failure): this run holds only the scheduler unit
+  test's sweep case, which scripts the slot pattern of a full bank under a
+  sweep, open every other cycle, while a fixed burst of 27 misses reaches
+  that bank. Its last request waits 72 cycles, the least that any order
+  reaches, so the 64-cycle grant bound check fails. The unit test's other
+  phases on the same seed run as `sched:seed12`, which must pass. Since
+  sweeps read only the sets that hold entries, this no longer happens after
+  a reset (`top:corner_4` passes), but it can when an ASID-wide fence meets
+  a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
   small block's 71 cycles (`doc/verification.rst`, Grant bound) and needs
   75 steps, while the search reaches step 39 within 600 s. The scheduler's

@@ -231,8 +231,8 @@ the first condition above, and ``top:corner_4`` is expected to pass. A full
 bank under a sweep still opens only every other cycle, and a full L2 miss
 queue closes more slots. A bank open every other cycle takes about 30
 requests in 64 cycles, and each further closed slot costs two cycles. The
-unit case ``sched:sweep`` scripts that slot pattern with 30 requests for one
-bank, where the last one is at the bank in its 79th cycle under any order.
+unit case ``sched:sweep`` scripts that slot pattern with 27 requests for one
+bank, where the last one is at the bank in its 72nd cycle under any order.
 It stays a known failure and checks that the scheduler leaves no slot empty
 and reaches the least worst wait.
 

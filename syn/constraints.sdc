@@ -4,8 +4,11 @@ set clock_period 1667
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 # PORT DELAYS
-# The cores, the fence bus and the memory side register both ends, so each
-# port gets a third of the period outside the block at most.
+# The cores, the fence bus and the memory side register both ends, and the
+# logic outside the block gets 0.30 of the period (500 ps) on each side of a
+# port at most: inputs arrive by then after the clock edge, and outputs are
+# needed by then before the next edge (the interface specification, clock and
+# reset, gives this budget).
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $data_inputs
 set_input_delay -clock core_clock -min 40 $data_inputs
@@ -18,14 +21,10 @@ set_output_delay -clock core_clock -min -20 [all_outputs]
 # clock-to-output time and a wire across the block (15 % of the period) in
 # place of the block's port delay, so that it times the paths the block has.
 # The scheduler's L1 miss ports and the tracker's walk answer come from
-# registers. The banks' slot offer (i_slot_open_next) does not. Each bank
-# computes it in the cycle from its miss count, the lookup valid and the
-# broadcast's set-read plan, and the scheduler passes it through one gate
-# into its own register. It keeps the full port delay as its budget behind
-# the banks. The tracker's fill reports, walk results and broadcasts come
-# from registers of the banks, the walker pool and the shootdown engine. Its
-# walk answer ready keeps the full port delay, which is its budget behind
-# the scheduler. The whole-block run has none of these ports and is not
+# registers. The banks' slot offer (i_slot_open_next) does not, and takes
+# its split below. The tracker's fill reports, walk results and broadcasts
+# come from registers of the banks, the walker pool and the shootdown engine.
+# The whole-block and small-top runs have none of these ports and are not
 # changed.
 # The L1's fills leave a register of the response network, its broadcasts one
 # of the shootdown engine and its miss credits one of the scheduler. Its
@@ -39,6 +38,56 @@ set unit_registered_inputs [dict create \
 dict for {mark inputs} $unit_registered_inputs {
   if {[llength [get_ports -quiet $mark]] > 0} {
     set_input_delay -clock core_clock -max [expr {0.15 * $clock_period}] [get_ports $inputs]
+  }
+}
+
+# COMBINATIONAL SIGNALS BETWEEN UNITS
+# These unit outputs are formed by logic in the cycle, from registers of the
+# producing unit and, for most of them, from its inputs, and the consuming
+# unit takes them through logic into its own registers in the same cycle.
+# Each has one split of the period, the producer's share from the clock edge
+# until the signal reaches the consumer, wires included, and the consumer's
+# share for the rest. A run of the producer alone gives the output the
+# consumer's share as output delay, a run of the consumer alone gives the
+# input the producer's share as input delay, so the two runs add up to one
+# period. The interface specification lists the same signals and splits.
+# - the banks' slot offer, formed from the lookup valid, the fill, the
+#   broadcast and the bank's registers, through one gate into a register of
+#   the scheduler;
+# - the scheduler's walk answer ready, three gate levels from the answer's
+#   valid and home bank;
+# - the banks' miss valid and miss, a count compare and the head select of
+#   the miss queue, into the tracker's round-robin grant and intake register;
+# - the tracker's miss ready, that grant, into the bank's queue pointers;
+# - the walker pool's walk request ready, an OR of its idle walkers;
+# - the AXI master's read ready, formed from the top's i_axi_arready (which
+#   keeps the port delay in that run) and the read's ID.
+# Every other signal between units leaves a register, at most through the
+# reset's AND gate, and keeps the treatment above.
+# A unit is known by a port that only it has.
+set unit_marks [dict create \
+  sched i_slot_open_next* \
+  bank o_slot_open_next* \
+  tracker i_fill_report* \
+  walkers i_beat* \
+  axi o_beat*]
+# producer, its outputs, consumer, its inputs, producer's share of the period
+set unit_combinational_signals {
+  {bank    o_slot_open_next*  sched   i_slot_open_next*  0.80}
+  {sched   o_walk_ans_ready*  tracker i_walk_ans_ready*  0.30}
+  {bank    o_miss_valid*      tracker i_miss_valid*      0.30}
+  {bank    o_miss             tracker i_miss             0.50}
+  {tracker o_miss_ready*      bank    i_miss_ready*      0.65}
+  {walkers o_walk_req_ready*  tracker i_walk_req_ready*  0.40}
+  {axi     o_rd_ready*        walkers i_rd_ready*        0.52}
+}
+foreach signal $unit_combinational_signals {
+  lassign $signal producer outputs consumer inputs share
+  if {[llength [get_ports -quiet [dict get $unit_marks $producer]]] > 0} {
+    set_output_delay -clock core_clock -max [expr {(1.0 - $share) * $clock_period}] [get_ports $outputs]
+  }
+  if {[llength [get_ports -quiet [dict get $unit_marks $consumer]]] > 0} {
+    set_input_delay -clock core_clock -max [expr {$share * $clock_period}] [get_ports $inputs]
   }
 }
 

@@ -205,10 +205,14 @@ The worst path inside each unit is the one above, except in the shootdown
 engine (+542.0 ps) and the AXI read master (+870.3 ps), whose worst paths
 start at input ports. The layout estimate meets the clock with 60.1 ps to
 spare, on a path from the shootdown engine's fence
-register to a walker pool status register. No signal between units is
-combinational except the scheduler's walk-answer ready and the banks'
-``o_slot_open_next`` (see the interface specification, walk answer and bank
-slot rows).
+register to a walker pool status register. Seven signals between units are
+combinational: the banks' ``o_slot_open_next``, ``o_miss_valid`` and
+``o_miss``, the scheduler's walk-answer ready, the tracker's
+``o_miss_ready``, the walker pool's ``o_walk_req_ready`` and the AXI
+master's ``o_rd_ready``. Every other one leaves a register, at most through
+an AND with the reset. The interface specification (Combinational signals
+between units) gives each of the seven one split of the period, which both
+unit runs apply.
 
 Runs on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,10 +439,17 @@ Layout settings
      - 10 ps margin
    * - Port delays
      - inputs 500 ps maximum (0.30 of the period) and 40 ps minimum, outputs
-       500 ps maximum and -20 ps minimum, on every port but the clock
+       500 ps maximum and -20 ps minimum, on every port but the clock, the
+       budget of the interface specification (Port timing); the two rows
+       below change the maximum in runs of a unit alone
    * - Unit inputs driven by registers in the block
      - 250 ps maximum (0.15 of the period) on those of the L1, the
        scheduler and the tracker, as in synthesis
+   * - Combinational signals between units
+     - in the producer's run, the consumer's share as maximum output delay;
+       in the consumer's run, the producer's share as maximum input delay
+       (interface specification, Combinational signals between units), as
+       in synthesis
 
 Layout times the reset input like any other input. Only synthesis leaves it
 untimed, because the reset gets its buffer tree at placement.

@@ -83,6 +83,109 @@ high on every port and a lookup presented in that cycle is accepted. Requests
 held on the fence and cross-cluster ports across a reset are processed again
 afterwards, which is safe because invalidations are idempotent.
 
+Port timing
+~~~~~~~~~~~
+
+The block is timed with a 600 MHz clock (1667 ps) at the slow corner. The
+logic around it must meet this budget at every port but ``i_clk``. The
+constraints (``syn/constraints.sdc``) apply it as input and output delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement on the surrounding logic
+     - Budget
+     - Delay in the constraints
+   * - an input arrives after the clock edge, from the driving register
+       through its logic and wires
+     - 500 ps (0.30 of the period) at most
+     - maximum input delay 500 ps
+   * - an input keeps its value after the clock edge, by the shortest
+       path from the driving register
+     - 40 ps at least
+     - minimum input delay 40 ps
+   * - an output is needed before the next clock edge, for the receiving
+       logic and wires and the setup of its register
+     - 500 ps (0.30 of the period) at most
+     - maximum output delay 500 ps
+   * - the receiving register's hold time less the shortest path from the
+       output to it
+     - 20 ps at most
+     - minimum output delay -20 ps
+
+The block's own paths from an input and to an output thus get the other
+1167 ps. ``i_rst_n`` takes the input budget like any other input.
+
+Combinational signals between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inside the block every signal between units leaves a register, at most
+through an AND with the reset, except those in the table below. Each of
+these is formed by logic in the cycle, and the unit that takes it passes it
+through logic into its registers in the same cycle. Each has one split of
+the period. The producer's share runs from the clock edge until the signal
+reaches the consumer, wires included, and the consumer's share is the rest
+up to the next edge, its register's setup included. A unit synthesized or
+laid out alone applies the split: the producer's run takes the consumer's
+share as output delay, the consumer's run takes the producer's share as
+input delay. The two shares add up to one period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Producer to consumer
+     - Producer's share
+     - Consumer's share
+     - Formed from
+   * - ``o_slot_open_next``
+     - bank to scheduler
+     - 1334 ps (80 %)
+     - 333 ps (20 %)
+     - the bank's registers and the lookup valid, fill valid and fault and
+       broadcast of the cycle; one gate in the scheduler before its
+       registers
+   * - ``o_walk_ans_ready``
+     - scheduler to tracker (``i_walk_ans_ready``)
+     - 500 ps (30 %)
+     - 1167 ps (70 %)
+     - ``o_walk_ans_valid``, the two low bits of ``tag.vpn`` and one
+       register per bank, in three gate levels
+   * - ``o_miss_valid``
+     - bank to tracker
+     - 500 ps (30 %)
+     - 1167 ps (70 %)
+     - the miss queue's count compared with zero
+   * - ``o_miss``
+     - bank to tracker
+     - 834 ps (50 %)
+     - 833 ps (50 %)
+     - the miss queue's head entry, selected by the head pointer
+   * - ``o_miss_ready``
+     - tracker to bank (``i_miss_ready``)
+     - 1084 ps (65 %)
+     - 583 ps (35 %)
+     - the round-robin grant, from the banks' ``o_miss_valid`` of the cycle
+       and the tracker's intake room
+   * - ``o_walk_req_ready``
+     - walker pool to tracker (``i_walk_req_ready``)
+     - 667 ps (40 %)
+     - 1000 ps (60 %)
+     - an OR of the idle walkers
+   * - ``o_rd_ready``
+     - AXI master to walker pool (``i_rd_ready``)
+     - 867 ps (52 %)
+     - 800 ps (48 %)
+     - ``i_axi_arready`` of the cycle, and the read's ``id`` against the
+       IDs with a read in flight
+
+``o_miss_valid`` and ``o_miss_ready`` make one path through the bank, the
+tracker and the bank again, so both shares count from the same clock edge:
+the bank's valid reaches the tracker by 500 ps and the grant reaches the
+bank by 1084 ps. ``o_rd_ready`` carries ``i_axi_arready`` into the walker
+pool in the same cycle, so the input budget of ``i_axi_arready`` is part of
+the AXI master's share.
+
 Lookup ports
 ------------
 
@@ -664,11 +767,10 @@ broadcast that covers it is removed by that broadcast.
        ``o_slot_open`` (the bank's copy) is high in cycle N exactly when the
        scheduler's copy is. An offer registered in cycle N means the bank
        accepts a lookup or a fill in cycle N+1. ``o_slot_open_next`` is low
-       in reset. It is one of the two combinational signals between units.
-       The bank forms it from its registers and the lookup valid, the fill
-       valid and fault and the broadcast of that cycle, and it must leave
-       the bank within 70 % of the period (1167 ps) after the clock edge.
-       In the scheduler it passes one gate, with the write slot and the
+       in reset. It is combinational between units, with the split of the
+       period that Combinational signals between units gives. The bank
+       forms it from its registers and the lookup valid, the fill valid and
+       fault and the broadcast of that cycle. In the scheduler it passes one gate, with the write slot and the
        answer hold, before its register. The scheduler drives at
        most one of lookup and fill per bank per cycle, and at most one fill
        in all banks per cycle. In the cycle after it drives a fill that
@@ -752,12 +854,12 @@ broadcast that covers it is removed by that broadcast.
        and ``age`` as they are. An answer is
        never first offered with an ``age`` of ``ANSWER_AGE_LIMIT`` or more,
        nor after a broadcast that covers it has been applied. Every other
-       field is stable. ``i_walk_ans_ready`` is the other combinational
-       signal between units. The scheduler forms it from ``o_walk_ans_valid``, the
+       field is stable. ``i_walk_ans_ready`` is combinational between
+       units, with the split of the period that Combinational signals
+       between units gives. The scheduler forms it from ``o_walk_ans_valid``, the
        two low bits of ``tag.vpn`` and one register of its own per bank,
        which holds the bank's offer less the write slot and the answer hold,
-       in three gate levels, and it must reach the tracker within 30 % of
-       the period (500 ps) after the clock edge, wires included.
+       in three gate levels.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle

@@ -67,7 +67,7 @@ module hs_l2_miss_queue
   end
 
   // OUTPUTS
-  assign o_valid = i_rst_n && (count_r != '0);
+  assign o_valid = count_r != '0;  // the tracker's ready is low in reset
   assign o_req   = slots_r[head_r];
   assign o_count = count_r;
 

@@ -84,13 +84,13 @@ module hs_sched_resolve #(
   logic [NUM_BANKS-1:0] lookup_valid_nxt;
 
   // WALK ANSWER PLACEMENT
-  // The ready is a short select from the registers of the tracker and of
-  // this stage, because the tracker's answer register waits on it.
+  // The ready is a short select from registers, without the late reset input,
+  // because the tracker's answer register waits on it. Its valid is low in reset.
   logic [   BANK_W-1:0] answer_bank;
   logic                 place;
 
   assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
-  assign place            = i_walk_ans_valid && answer_open_r[answer_bank] && i_rst_n;
+  assign place            = i_walk_ans_valid && answer_open_r[answer_bank];
   assign o_walk_ans_ready = place;
 
   always_comb begin

@@ -84,7 +84,7 @@ module hs_walker_pool
     dispatch_state.phase = PHASE_START;
   end
 
-  assign o_walk_req_ready = i_rst_n && idle_any;
+  assign o_walk_req_ready = idle_any;  // the tracker's valid is low in reset
   // Reset holds every status at idle, so the state written here in a reset
   // cycle is never used. This keeps the reset input off the state enables.
   assign dispatch = i_walk_req_valid && idle_any;

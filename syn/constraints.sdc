@@ -9,11 +9,22 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 # port at most: inputs arrive by then after the clock edge, and outputs are
 # needed by then before the next edge (the interface specification, clock and
 # reset, gives this budget).
+# The budgets count from the clock edge at the registers on both sides, which
+# the chip's clock tree aligns. Once layout has built the block's own tree,
+# ports are therefore timed from the clock's arrival at one register of the
+# block, the first that the timer lists. Timed from the clock input instead,
+# every input would have to be delayed past the tree's insertion delay for
+# hold, which costs the same time again at the slow corner. Synthesis has an
+# ideal clock and times ports from the clock input, which is the same there.
+set port_clock [list -clock core_clock]
+if {![info exists ideal_clock]} {
+  lappend port_clock -reference_pin [lindex [all_registers -clock_pins] 0]
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $data_inputs
-set_input_delay -clock core_clock -min 40 $data_inputs
-set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] [all_outputs]
-set_output_delay -clock core_clock -min -20 [all_outputs]
+set_input_delay {*}$port_clock -max [expr {0.30 * $clock_period}] $data_inputs
+set_input_delay {*}$port_clock -min 40 $data_inputs
+set_output_delay {*}$port_clock -max [expr {0.30 * $clock_period}] [all_outputs]
+set_output_delay {*}$port_clock -min -20 [all_outputs]
 
 # UNITS ALONE
 # Inside the block some unit inputs come straight from a register of another
@@ -37,7 +48,7 @@ set unit_registered_inputs [dict create \
   i_fill_report* {i_fill_report* i_walk_done* i_inv*}]
 dict for {mark inputs} $unit_registered_inputs {
   if {[llength [get_ports -quiet $mark]] > 0} {
-    set_input_delay -clock core_clock -max [expr {0.15 * $clock_period}] [get_ports $inputs]
+    set_input_delay {*}$port_clock -max [expr {0.15 * $clock_period}] [get_ports $inputs]
   }
 }
 
@@ -84,10 +95,10 @@ set unit_combinational_signals {
 foreach signal $unit_combinational_signals {
   lassign $signal producer outputs consumer inputs share
   if {[llength [get_ports -quiet [dict get $unit_marks $producer]]] > 0} {
-    set_output_delay -clock core_clock -max [expr {(1.0 - $share) * $clock_period}] [get_ports $outputs]
+    set_output_delay {*}$port_clock -max [expr {(1.0 - $share) * $clock_period}] [get_ports $outputs]
   }
   if {[llength [get_ports -quiet [dict get $unit_marks $consumer]]] > 0} {
-    set_input_delay -clock core_clock -max [expr {$share * $clock_period}] [get_ports $inputs]
+    set_input_delay {*}$port_clock -max [expr {$share * $clock_period}] [get_ports $inputs]
   }
 }
 

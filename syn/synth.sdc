@@ -1,3 +1,4 @@
+set ideal_clock 1
 source [file join [file dirname [info script]] constraints.sdc]
 
 # RESET

@@ -129,6 +129,15 @@ module tb_l1_tlb
     return mask;
   endfunction
 
+  // Frame bits at and above a page's size. The VPN mask is inverted at its own
+  // width before it is widened, because a cast widens its operand first and
+  // would set bits 43:38 of the inverse.
+  function automatic logic [PPN_W-1:0] frame_mask(level_e level);
+    logic [VPN_W-1:0] below;
+    below = ~size_mask(level);
+    return ~PPN_W'(below);
+  endfunction
+
   function automatic logic [VPN_W-1:0] vpn_of(logic [XLEN-1:0] vaddr);
     return vaddr[PAGE_OFFSET_W+VPN_W-1:PAGE_OFFSET_W];
   endfunction
@@ -206,9 +215,9 @@ module tb_l1_tlb
     int unsigned pick;
     content = '0;
     content.ppn_base      = {$urandom, $urandom};
-    content.ppn_base      = content.ppn_base & ~PPN_W'(~size_mask(region.level));
+    content.ppn_base      = content.ppn_base & frame_mask(region.level);
     content.gpa_page_base = {$urandom, $urandom};
-    content.gpa_page_base = content.gpa_page_base & ~PPN_W'(~size_mask(region.guest_level));
+    content.gpa_page_base = content.gpa_page_base & frame_mask(region.guest_level);
     if (region.g_mode == MODE_SV39) begin
       content.gpa_page_base[PPN_W-1:29] = '0;
     end else begin
@@ -519,7 +528,7 @@ module tb_l1_tlb
     result.xlate.guest_level = region.guest_level;
     result.xlate.is_global   = region.is_global;
     result.xlate.ppn         = (content.ppn_base + page_offset_in(region, vpn)) &
-                               ~PPN_W'(~size_mask(region.level));
+                               frame_mask(region.level);
     result.xlate.s1_perm     = content.s1_perm;
     result.xlate.g_perm      = content.g_perm;
     if (from_walk) begin
@@ -753,6 +762,7 @@ module tb_l1_tlb
   int unsigned answered_in_two;
   int unsigned answered_later;
   int unsigned answered_old;
+  int unsigned high_frame_answers;  // matched, with a frame bit above the VPN width
   longint      last_answer_cycle;
 
   function automatic bit answer_matches(lookup_rsp_t got, lookup_rsp_t expected);
@@ -823,6 +833,7 @@ module tb_l1_tlb
       end
     end
     if (old) answered_old++;
+    if (matched && expected.fault == FAULT_NONE && expected.ppn[PPN_W-1:VPN_W] != '0) high_frame_answers++;
     if (!matched) begin
       expected = model_answer(entry.request, entry.region, region.versions.size() - 1);
     end
@@ -1558,8 +1569,9 @@ module tb_l1_tlb
     fill_delay_max = 30;
   endtask
 
-  // A 4 KiB region with full permissions, made for a directed case, or -1 if no free address was found.
-  function automatic int add_directed_region(int owner, bit is_global);
+  // A region with full permissions, 4 KiB unless a level is given, made for a directed case, or -1 if no
+  // free address was found.
+  function automatic int add_directed_region(int owner, bit is_global, level_e level = LEVEL_4K);
     region_c  region;
     content_t content;
     ctx_t     ctx;
@@ -1574,9 +1586,9 @@ module tb_l1_tlb
       region.is_global   = is_global && !region.vs_bare;
       region.s1_mode     = ctx.s1_mode;
       region.g_mode      = ctx.v ? ctx.g_mode : MODE_BARE;
-      region.level       = LEVEL_4K;
-      region.guest_level = LEVEL_4K;
-      region.vpn_base    = random_vpn(ctx, LEVEL_4K);
+      region.level       = level;
+      region.guest_level = level;
+      region.vpn_base    = random_vpn(ctx, level);
       clash = 0;
       foreach (regions[index]) begin
         if (regions_overlap(regions[index], region)) clash = 1;
@@ -2018,6 +2030,47 @@ module tb_l1_tlb
     random_stale = stale_before;
   endtask
 
+  // Frames with bits 43:38 set, answered by a fill and then by a hit, on
+  // 4 KiB pages and superpages with and without virtualization
+  task automatic directed_high_frames();
+    localparam int OWNERS[3] = '{1, 6, 10};
+    lookup_req_t request;
+    int          index;
+    int unsigned answers;
+    int unsigned in_two;
+    bit          stale_before;
+    logic [PPN_W-1:0] frame;
+
+    stale_before = random_stale;
+    random_stale = 0;
+    for (int round = 0; round < 14; round++) begin
+      level_e level;
+      int     owner;
+      frame = (round < 12) ? (PPN_W'(1) << (VPN_W + round % 6)) | PPN_W'(round + 1) : '1;
+      level = (round >= 6 && round != 12) ? LEVEL_2M : LEVEL_4K;
+      owner = OWNERS[round % 3];
+      index = add_directed_region(owner, 1'b0, level);
+      if (index < 0 || !directed_load(owner, index, request)) begin
+        check(0, $sformatf("high frame round %0d: no free page", round));
+        continue;
+      end
+      regions[index].versions[0].content.ppn_base = frame & frame_mask(level);
+      check(model_answer(request, index, 0).ppn[PPN_W-1:VPN_W] == frame[PPN_W-1:VPN_W],
+            $sformatf("high frame round %0d: the model drops frame bits of %h", round, frame));
+      wait_idle(3000);
+      answers = high_frame_answers;
+      issue(request, 1);
+      wait_idle(500);
+      in_two = answered_in_two;
+      issue(request, 1);
+      wait_idle(500);
+      check(answered_in_two == in_two + 1 && high_frame_answers == answers + 2,
+            $sformatf("high frame round %0d (frame %h, level %0d, context %0d): %0d of 2 answers matched, hit %0d",
+                      round, frame, level, owner, high_frame_answers - answers, answered_in_two - in_two));
+    end
+    random_stale = stale_before;
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -2106,17 +2159,20 @@ module tb_l1_tlb
     apply_reset(1);
     lookup_rate = 0;
     wait_idle(1000);
+    check(high_frame_answers != 0, "random traffic matched no answer with frame bits 43:38");
 
     // after the random traffic, so that it draws nothing that the cases above use
     directed_asid_fence();
     directed_history();
     directed_fault_region();
     directed_fault_drain();
+    directed_high_frames();
 
     $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);
     $display("tb_l1_tlb: %0d answers in two cycles (%0d local), %0d later, %0d old versions",
              answered_in_two, answered_local, answered_later, answered_old);
+    $display("tb_l1_tlb: %0d matched answers with frame bits 43:38", high_frame_answers);
     $display("tb_l1_tlb: events: %0d hits, %0d parked, %0d cached refetches, %0d fill refetches, %0d filtered hits, %0d invalidations during fill answers, %0d same-size replacements",
              count_hit, count_park, count_cached_refetch, count_fill_refetch, count_filtered_hit,
              count_inv_in_drain, count_replaced);

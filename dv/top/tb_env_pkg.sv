@@ -1115,9 +1115,15 @@ package tb_env_pkg;
       return flags;
     endfunction
 
+    // Host frames span bits 31:0 and 36, or all 44 bits with wide_frames set.
+    // The upper bits are drawn by a call of their own so that the other tests
+    // keep their draws.
+    static bit wide_frames;
+
     static function bit [43:0] random_frame(int level, bit misaligned);
       bit [43:0] ppn;
       ppn = {12'd0, $urandom} & ~((44'd1 << (LEVEL_VPN_W * level)) - 1);
+      if (wide_frames) ppn[43:32] = 12'($urandom);
       ppn[36] = 1'b1;
       if (misaligned && level > 0) ppn |= 44'd1 << $urandom_range(LEVEL_VPN_W * level - 1);
       return ppn;

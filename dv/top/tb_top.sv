@@ -399,5 +399,6 @@ module tb_top;
 `include "tb_top_l1_tests.svh"
 `include "tb_top_progress_tests.svh"
 `include "tb_top_fault_tests.svh"
+`include "tb_top_frame_tests.svh"
 
 endmodule

@@ -2242,6 +2242,8 @@
     case (test_name)
       "smoke": test_smoke();
       "random": test_random();
+      "high_frames": test_high_frames();
+      "high_frames_random": test_high_frames_random();
       "guest_2m_host_4k": test_guest_2m_host_4k();
       "coalesce": test_coalesce();
       "misaligned": test_misaligned();

@@ -747,7 +747,11 @@ before every agent has acknowledged the previous broadcast, so broadcasts are
 at least two cycles apart. Only the home bank of an address fence (the bank
 of the fenced 4 KiB page, its VPN modulo ``NUM_BANKS``) reads the fenced set.
 ``o_slot_open`` is low in every cycle in which ``i_rst_n`` is low and in
-the first cycle in which it is high again.
+the first cycle in which it is high again. Every other valid and ready
+between units is low in reset, except the scheduler's walk answer ready, the
+banks' miss valid and the walker pool's walk request ready. These carry no
+reset term, because each is combinational between units and the other side
+of its handshake is low in reset, so no transfer happens in a reset cycle.
 
 A fill that reaches a bank in the broadcast cycle is checked against the
 incoming epoch. A hit compared at a bank in the broadcast cycle carries the

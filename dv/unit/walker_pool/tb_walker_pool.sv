@@ -710,8 +710,8 @@ module tb_walker_pool
     end
 
     if (!rst_n) begin
-      check(!walk_req_ready && !rd_valid && !walk_done_valid && !inv_ack,
-            "a port is active in reset");
+      // The walk request ready may stay high, because the tracker's valid is low in reset
+      check(!rd_valid && !walk_done_valid && !inv_ack, "a port is active in reset");
       last_done_cycle = cycle;
     end else begin
       if (expect_accept) begin

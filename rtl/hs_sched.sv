@@ -29,9 +29,8 @@ module hs_sched #(
 
   localparam int unsigned PORT_W = hs_pkg::PORT_W;
   localparam int unsigned NOMINEES = 2;
-  localparam int unsigned GRANT_BOUND = 64;
   localparam int unsigned URGENT_WAIT = 16;
-  localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 1);
+  localparam int unsigned WAIT_W = 7;  // sized for the 64-cycle grant target, so waits saturate at 127
   localparam int unsigned PRIO_W = 4;
   localparam int unsigned KEY_W = PRIO_W + WAIT_W + PORT_W;
   localparam int unsigned COUNT_W = $clog2(NUM_PORTS + 1);
@@ -70,7 +69,6 @@ module hs_sched #(
         .NOMINEES   (NOMINEES),
         .PRIO_W     (PRIO_W),
         .WAIT_W     (WAIT_W),
-        .GRANT_BOUND(GRANT_BOUND),
         .URGENT_WAIT(URGENT_WAIT),
         .INSTRUCTION(port % 2 == 1)
     ) u_queue (
@@ -241,6 +239,90 @@ module hs_sched #(
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         nominee_to_bank[p][n] == (nominee_valid[p][n] ? NUM_BANKS'(1) << nominee_bank[p][n] : '0));
     end
+  end
+
+  // URGENT RULE
+  // A port's oldest request is ranked SETTLE cycles after it turned urgent
+  // or became the oldest, because its key is compared a cycle ahead of the
+  // ranking and the lists are registered. The oldest request is nominee 0,
+  // and it left in the last two cycles when that nominee was marked taken.
+  localparam int unsigned SETTLE = 2;
+  localparam int unsigned RANKED_WAIT = URGENT_WAIT + SETTLE;
+
+  logic [NUM_PORTS-1:0] head_taken_q;  // the oldest request was granted two cycles ago
+  logic [NUM_PORTS-1:0][WAIT_W-1:0] head_wait;
+  logic [NUM_PORTS-1:0] ranked;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] ranked_at;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] granted_at;
+  logic [NUM_PORTS-1:0] named;  // waiters of the walk answer placed now
+  logic [NUM_BANKS-1:0] granted_head;
+  logic [NUM_BANKS-1:0][WAIT_W-1:0] granted_wait;
+  logic [NUM_BANKS-1:0] unnamed_waits;
+  logic [NUM_BANKS-1:0][WAIT_W-1:0] unnamed_wait_max;
+  logic [NUM_BANKS-1:0] slot_open_q;
+  logic [NUM_BANKS-1:0] usable;
+  logic [NUM_BANKS-1:0] excused;
+  logic [NUM_BANKS-1:0][1:0] passed_r;  // usable slots passed without a lookup
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) head_taken_q[p] <= i_rst_n && nominee_taken[p][0];
+    slot_open_q <= i_rst_n ? i_slot_open_next : '0;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_wait[p] = nominee_key_nxt[p][0][PORT_W+:WAIT_W];
+      ranked[p] = head_wait[p] >= WAIT_W'(RANKED_WAIT) && !nominee_taken[p][0] && !head_taken_q[p];
+      named[p] = o_walk_ans_ready && i_walk_ans.waiters.valid[p];
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      granted_head[b]     = 1'b0;
+      granted_wait[b]     = '0;
+      unnamed_waits[b]    = 1'b0;
+      unnamed_wait_max[b] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        ranked_at[b][p]  = ranked[p] && nominee_bank[p][0] == BANK_W'(b);
+        granted_at[b][p] = 1'b0;
+        for (int s = 0; s < QUEUE_DEPTH; s++) begin
+          if (dequeue[p][s] && queue_entry[p][s].vpn[BANK_W-1:0] == BANK_W'(b))
+            granted_at[b][p] = 1'b1;
+        end
+        if (granted_at[b][p] && ranked_at[b][p] && dequeue[p] == QUEUE_DEPTH'(1) << nominee_slot[p][0]) begin
+          granted_head[b] = 1'b1;
+          granted_wait[b] = head_wait[p];
+        end
+        if (ranked_at[b][p] && !named[p]) begin
+          unnamed_waits[b] = 1'b1;
+          if (head_wait[p] > unnamed_wait_max[b]) unnamed_wait_max[b] = head_wait[p];
+        end
+      end
+      usable[b] = slot_open_q[b] && !(o_fill_valid[b] && o_fill.result.fault == hs_pkg::FAULT_NONE);
+      excused[b] = o_walk_ans_ready && i_walk_ans.tag.vpn[BANK_W-1:0] != BANK_W'(b) && |(ranked_at[b] & named);
+    end
+  end
+
+  // The count of usable slots starts with the first one in which a ranked
+  // request waits for the bank. A lookup granted to the bank, and a walk
+  // answer placed on another bank that names the port of a ranked request,
+  // start it again, since an answer's waiters sit out that cycle's matching.
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n || !(|ranked_at[b]) || |granted_at[b] || excused[b]) passed_r[b] <= '0;
+      else if (usable[b] && passed_r[b] != '1) passed_r[b] <= passed_r[b] + 2'd1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_urgent
+    // a bank with ranked requests takes a lookup by its second usable slot
+    a_ranked_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |ranked_at[b] && usable[b] && passed_r[b] != '0 && !excused[b] |-> |granted_at[b]);
+
+    // and it takes the ranked request that has waited longest, among those
+    // whose port the placed answer does not name
+    a_ranked_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |granted_at[b] && unnamed_waits[b] |-> granted_head[b] && granted_wait[b] >= unnamed_wait_max[b]);
   end
 `endif
 

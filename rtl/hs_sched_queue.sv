@@ -5,7 +5,6 @@ module hs_sched_queue #(
     parameter  int unsigned NOMINEES    = 2,
     parameter  int unsigned PRIO_W      = 4,
     parameter  int unsigned WAIT_W      = 7,
-    parameter  int unsigned GRANT_BOUND = 64,
     parameter  int unsigned URGENT_WAIT = 16,
     parameter  bit          INSTRUCTION = 1'b0,
     localparam int unsigned PORT_W      = hs_pkg::PORT_W,
@@ -311,6 +310,8 @@ module hs_sched_queue #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int unsigned SETTLE = 2;  // cycles from a nomination to the ranked lists
+
   initial begin
     assert (QUEUE_DEPTH == (1 << SLOT_W))
     else $fatal(1, "QUEUE_DEPTH must be a power of two");
@@ -318,10 +319,8 @@ module hs_sched_queue #(
     else $fatal(1, "NUM_BANKS must be a power of two of at least two");
     assert (2 + WAIT_W < PRIO_URGENT)
     else $fatal(1, "priority does not fit its width");
-    assert (URGENT_WAIT < GRANT_BOUND)
-    else $fatal(1, "requests must turn urgent within the grant bound");
-    assert (GRANT_BOUND < (1 << WAIT_W))
-    else $fatal(1, "wait counter must reach the grant bound");
+    assert (URGENT_WAIT + SETTLE < WAIT_MAX)
+    else $fatal(1, "requests must turn urgent before their wait saturates");
   end
 
   // Credits keep the queue from overflowing
@@ -334,12 +333,13 @@ module hs_sched_queue #(
   a_dequeue_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_dequeue & ~valid_r) == '0);
 
+  // A request that has been urgent for SETTLE cycles is passed by no younger
+  // request of its port
   for (genvar s = 0; s < QUEUE_DEPTH; s++) begin : g_assert_slot
-    // A request still queued after GRANT_BOUND - 2 cycles reaches its bank
-    // after its cycle GRANT_BOUND, counting its first cycle here as one
-    a_grant_bound :
+    a_urgent_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[s] |-> wait_r[s] < WAIT_W'(GRANT_BOUND - 1));
+      valid_r[s] && wait_r[s] >= WAIT_W'(URGENT_WAIT + SETTLE) |-> (i_dequeue & ~older_r[s]) == '0
+        || i_dequeue == QUEUE_DEPTH'(1) << s);
   end
 
   a_taken_valid :

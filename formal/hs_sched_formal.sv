@@ -6,7 +6,7 @@ module hs_sched_formal
     parameter int unsigned NUM_BANKS   = 2,
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned BOUND       = 64,
-    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound, 3 oldest urgent
+    parameter int unsigned CHECK       = 0,  // 0 slot rules, 1 credits and grant once, 2 grant bound, 3 oldest urgent, 4 urgent rule
     parameter int unsigned PORT_MISSES = QUEUE_DEPTH,  // misses an L1 can have out, its MSHRs
     parameter int unsigned CLOSED_RUN  = 1,  // longest run of closed slots in the grant bound task
     parameter int unsigned SLOT_GAP    = 5,  // longest wait for a lookup at the followed bank, in cycles
@@ -720,6 +720,124 @@ module hs_sched_formal
           if (queue_valid[port][slot] && !queue_marked[port][slot]) assume (queue_wait[port][slot] <= WAIT_W'(BOUND));
         end
       end
+    end
+  end
+
+  // URGENT RULE
+  // The scheduler's urgent rule as its assertions state it, here for any
+  // slot offers, any walk answers and misses up to the credits. A port's
+  // oldest request is ranked once it has waited URGENT_AT + 2 cycles and
+  // was the oldest two cycles before. The count of usable slots at a bank
+  // with ranked requests starts again after a lookup, a cycle without
+  // ranked requests and a walk answer placed on another bank that names
+  // the port of a ranked request. While it has passed a slot, the bank's
+  // last use was a fill and the answer hold is on.
+  localparam int unsigned RANKED_WAIT = URGENT_AT + 2;
+
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               head_at;  // oldest queued request, one-hot
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               head_q1;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               head_q2;
+  logic [NUM_PORTS-1:0][WAIT_W-1:0]                    head_wait;
+  logic [NUM_PORTS-1:0][BANK_W-1:0]                    head_bank;
+  logic [NUM_PORTS-1:0][QUEUE_DEPTH-1:0]               dequeue;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0]                 ranked_at;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0]                 granted_at;
+  logic [NUM_PORTS-1:0]                                named;
+  logic [NUM_BANKS-1:0]                                usable;
+  logic [NUM_BANKS-1:0]                                excused;
+  logic [NUM_BANKS-1:0]                                unnamed_waits;
+  logic [NUM_BANKS-1:0][WAIT_W-1:0]                    unnamed_wait_max;
+  logic [NUM_BANKS-1:0][1:0]                           passed_r;
+  logic [NUM_BANKS-1:0]                                hold_on;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rule_view
+    assign dequeue[port] = u_dut.dequeue[port];
+  end
+
+  assign hold_on = u_dut.u_resolve.fill_last_r & u_dut.u_resolve.answer_hold_r;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      head_wait[port] = '0;
+      head_bank[port] = '0;
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        head_at[port][slot] = queue_valid[port][slot] && (queue_valid[port] & queue_older[port][slot]) == '0;
+        if (head_at[port][slot]) begin
+          head_wait[port] = queue_wait[port][slot];
+          head_bank[port] = queue_bank[port][slot];
+        end
+      end
+      named[port] = walk_ans_ready && i_walk_ans_waiters[port];
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      unnamed_waits[bank]    = 1'b0;
+      unnamed_wait_max[bank] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ranked_at[bank][port] = head_at[port] != '0 && head_at[port] == head_q1[port] && head_at[port] == head_q2[port]
+          && head_wait[port] >= WAIT_W'(RANKED_WAIT) && head_bank[port] == BANK_W'(bank);
+        granted_at[bank][port] = 1'b0;
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          if (dequeue[port][slot] && queue_bank[port][slot] == BANK_W'(bank)) granted_at[bank][port] = 1'b1;
+        end
+        if (ranked_at[bank][port] && !named[port]) begin
+          unnamed_waits[bank] = 1'b1;
+          if (head_wait[port] > unnamed_wait_max[bank]) unnamed_wait_max[bank] = head_wait[port];
+        end
+      end
+      usable[bank]  = slot_seen_r[bank] && !fill_valid[bank];  // the harness's answers carry no fault
+      excused[bank] = walk_ans_ready && i_walk_ans_bank != BANK_W'(bank) && |(ranked_at[bank] & named);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      head_q1[port] <= i_rst_n ? head_at[port] : '0;
+      head_q2[port] <= i_rst_n ? head_q1[port] : '0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!i_rst_n || !(|ranked_at[bank]) || |granted_at[bank] || excused[bank]) passed_r[bank] <= '0;
+      else if (usable[bank] && passed_r[bank] != '1) passed_r[bank] <= passed_r[bank] + 2'd1;
+    end
+  end
+
+  logic rule_in_order;
+  logic rule_hold;
+  logic rule_slot;
+  logic rule_first;
+
+  always_comb begin
+    rule_in_order = 1'b1;
+    rule_hold     = 1'b1;
+    rule_slot     = 1'b1;
+    rule_first    = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (queue_valid[port][slot] && queue_wait[port][slot] >= WAIT_W'(RANKED_WAIT)
+            && (dequeue[port] & ~queue_older[port][slot] & ~(QUEUE_DEPTH'(1) << slot)) != '0) begin
+          rule_in_order = 1'b0;
+        end
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (|ranked_at[bank] && passed_r[bank] != '0 && !hold_on[bank]) rule_hold = 1'b0;
+      if (|ranked_at[bank] && usable[bank] && passed_r[bank] != '0 && !excused[bank] && !(|granted_at[bank])) begin
+        rule_slot = 1'b0;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (granted_at[bank][port] && unnamed_waits[bank]
+            && !(ranked_at[bank][port] && dequeue[port] == head_at[port] && head_wait[port] >= unnamed_wait_max[bank])) begin
+          rule_first = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (CHECK == 4 && i_rst_n && !start_r && past_rst_n_r) begin
+      a_rule_in_order : assert (rule_in_order);
+      a_rule_hold : assert (rule_hold);
+      a_rule_slot : assert (rule_slot);
+      a_rule_first : assert (rule_first);
     end
   end
 

@@ -470,14 +470,36 @@ Where requests meet
 * Two lookups to one page on one port: both are answered. The second may
   wait on the first one's miss, and the order of answers is free.
 * Misses of several ports for one bank: the order of their grants is free
-  until a request has waited ``URGENT_WAIT`` (16) cycles. From then on it is
-  urgent, urgent requests go ahead of every other request for their bank,
-  oldest first, and an urgent port nominates only its oldest request. After
-  a walk answer is placed on a bank that an urgent request waits for, the
-  bank's next usable slot is kept for a lookup. An urgent request therefore
-  reaches its bank once the requests at least as old as it have gone, each
-  within two usable slots, which gives the grant bound of the verification
-  notes (Grant bound).
+  until a request has waited ``URGENT_WAIT`` (16) cycles, its first cycle in
+  the queue counting as a wait of zero. From then on it is urgent, and a
+  port with an urgent request nominates only its oldest request, so no
+  younger request of the port is granted once the urgent one has waited
+  18 cycles. A port's oldest request is ranked S = 2 cycles after it turned
+  urgent or became the port's oldest, whichever is later, and stays ranked
+  until it is granted. Slots are matched a cycle ahead, so a usable slot
+  (bank slot row) belongs to the requests ranked in the cycle before it.
+  While ranked requests wait for a bank, two rules hold:
+
+  - A lookup in the bank's slot is a ranked request with the longest wait
+    among those whose port the walk answer placed in that slot does not
+    name, when there is one. An answer's waiters sit out that slot's
+    matching. Waits are counted up to 127 cycles, and equal counts go in
+    any order.
+  - The bank takes a lookup by its second usable slot. The count starts
+    with the first usable slot that belongs to a ranked request for the
+    bank. A lookup in the bank, a usable slot in which a walk answer placed
+    on another bank names the port of a ranked request for this bank, and
+    a cycle without ranked requests for it start the count again from the
+    next usable slot. After a walk answer is placed on a bank that an
+    urgent request waits for, the bank's next usable slot is kept for a
+    lookup.
+
+  An urgent request therefore reaches its bank once its port's older
+  requests and the requests for its bank that have waited at least as long
+  have gone, with a lookup at least every second usable slot, apart from
+  slots in which a walk answer names the port of a ranked request. How many
+  cycles that takes depends on how long the bank keeps its slots closed
+  (Targets, grant bound).
 * Two cores missing on one page and context in one cycle, with any access
   types: one walk answers both. Its answer does not depend on the access type,
   and each lookup is checked against its own access, so a store and a load on
@@ -595,11 +617,15 @@ These are the specification's figures. The measurements are run by
      - all sixteen ports offering uniform random L2 hits
    * - grant bound
      - every request is at its bank input by its 64th cycle in the
-       scheduler, counting its first cycle in the queue as the first
+       scheduler, counting its first cycle in the queue as the first. At
+       the ports, a lookup accepted while its L1 has a free MSHR is
+       answered within 73 cycles (the 64-cycle wait plus the uncontended
+       10-cycle path, less its one cycle in the queue).
      - all sixteen ports offering uniform random L2 hits. Under other
-       traffic a request can wait longer, within a bound that follows from
-       the queue sizes, the urgent rule and the longest run of closed slots
-       (verification notes, Grant bound).
+       traffic no cycle count is promised, because a bank keeps its slots
+       closed for as long as the tracker's intake is closed, which depends
+       on walk times. The urgent rule of Where requests meet holds under
+       all traffic.
    * - reads per walk
      - at most 2.5 reads per nested 4 KiB walk on average
      - walk workload below

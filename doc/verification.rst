@@ -1310,6 +1310,21 @@ the bank input one cycle later, so the bound is
 
   B = U + S + 1 + P·M·(2C + 3).
 
+In simulation the scheduler checks the steps of this derivation, not B,
+because C has no bound at full size. ``a_urgent_in_order`` (each port
+queue) checks that no younger request of a port is granted once a request
+has waited U + S = 18 cycles, and ``a_ranked_first`` and ``a_ranked_slot``
+(``hs_sched``) check the two rules for ranked requests of the interface
+specification (Where requests meet). No assertion checks a cycle count,
+since 64 requests for one bank, four from every port, cannot all reach a
+bank that takes one lookup a cycle within 64 cycles. The proofs read the
+RTL with ``SYNTHESIS`` defined and so read none of these assertions. The
+scheduler's harness states the same rules, and ``sched-rule`` proves them
+by k-induction at four ports, two banks and queues of four, for any slot
+offers, walk answers and misses up to the credits. Its answers carry no
+fault, so a fill without a write slot is checked only in simulation. The
+task is not in the list of ``make formal``.
+
 Every cause that closes an offer has its longest run in the bank slot row
 of the interface specification. At the small size (two banks, a 2-deep
 miss queue) the bank's offer is closed for at most C = 5 cycles in a row
@@ -1323,8 +1338,9 @@ specification gives runs of at most C = 4 while the tracker's intake is
 open, which with one request per port would give 19 + 16·11 = 195 cycles.
 Ports there hold four requests, and a port's older requests for other
 banks also come first, each with its own bank's slot and a new
-nomination. The derivation above does not cover M > 1, so no full-size
-figure is derived or proved.
+nomination, and a walk answer for another miss of a port keeps that port
+out of the slot in which it is placed. The derivation above does not cover
+M > 1, so no full-size figure is derived or proved.
 
 The scheduler's part is proved by k-induction in ``sched-bound`` at four
 ports, two banks and one request per port, with the bank's offers closed
@@ -1507,6 +1523,10 @@ other solver runs shared the eight-core machine:
      - 4 points reached, a settled request that had others ahead of it
        granted at step 23
      - 57 s
+   * - ``sched-rule``
+     - k-induction, depth 6
+     - pass
+     - 29 s to 41 s
 
 Each harness has a cover task, and every point in it is reached
 (``tlb_compose-cover`` 32 s, ``l1_tlb-cover`` 36 s, ``l2_bank-cover``

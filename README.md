@@ -90,7 +90,7 @@ The tool flow and the tool behind each step are described in
 | L2 hit latency, L1 driving the miss to the fill at the L1 | at most 8 cycles | 7 | `make test` (top:measure_l2_latency) |
 | L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.71 | `make test` (top:measure_l2_throughput) |
 | longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 27 (mean 10.3) | `make test` (top:measure_l2_throughput) |
-| longest acceptance-to-answer time, same load | none | 47 | `make test` (top:measure_l2_throughput) |
+| longest acceptance-to-answer time, same load | at most 73 cycles for a lookup accepted with a free MSHR (not yet checked by the test) | 47, over every L2 hit | `make test` (top:measure_l2_throughput) |
 | reads per nested 4 KiB walk, walk workload | at most 2.5 | 2.11 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.4 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
@@ -147,14 +147,18 @@ None of them returns a wrong or stale translation in simulation.
   top's synthesized netlist, not on a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
-- The specification's 64-cycle grant bound is met under its own load,
-  sixteen ports of uniform random L2 hits (25 cycles at most,
-  `top:measure_l2_throughput`). Under any other traffic the bound is a
-  formula in the parameters, B = U + S + 1 + P·M·(2C + 3)
+- The specification's 64-cycle grant bound, and the 73 cycles from
+  acceptance to answer that it gives at the ports, are stated only for
+  sixteen ports of uniform random L2 hits, where the wait is 27 cycles at
+  most (`top:measure_l2_throughput`). Under other traffic the specification
+  promises no cycle count, only the urgent rule (`doc/interface.rst`, Where
+  requests meet), which the scheduler's assertions check in every
+  simulation. The verification notes derive B = U + S + 1 + P·M·(2C + 3)
   (`doc/verification.rst`, Grant bound), where C is the longest run of
-  closed slots at a bank. It is derived for one miss per port only, so no
-  full-size figure is derived or proved, and with every port on one bank
-  the full-size block can exceed 64 cycles. At the whole-block harness's
+  closed slots at a bank, which has no bound while the tracker's intake is
+  closed. It is derived for one miss per port only, so no full-size figure
+  is derived or proved, and with every port on one bank the full-size
+  block can exceed 64 cycles. At the whole-block harness's
   size (four ports of one MSHR) the chain `tracker_slot-prove` (a waiting
   miss taken by its fourth cycle), `l2_bank-slots_wait4` (C = 7) and
   `sched-bound_wait4` (87 cycles) is proved unit by unit; the composed

@@ -1865,7 +1865,10 @@
                   $sformatf("%0d", GRANT_BOUND),
                   misses.grants != 0 && misses.unmatched == 0 && misses.max_wait <= GRANT_BOUND);
     $display("FIGURE grant_wait_mean %0.1f no target make test", misses.mean_wait());
-    $display("FIGURE l2_hit_answer_time_max %0d no target make test", sb.window_max_slow);
+    // Every answer past the L1 counts, which includes lookups accepted without
+    // a free MSHR, so the check is at least as strict as the target.
+    report_figure("l2_hit_answer_time_max", $sformatf("%0d", sb.window_max_slow),
+                  $sformatf("%0d", L2_HIT_ANSWER_BOUND), sb.window_max_slow <= L2_HIT_ANSWER_BOUND);
     $display("l2 hit throughput window: %0d cycles, %0d answers, %0d past the L1 (%0.2f per cycle), %0d reads",
              window, sb.window_answers, sb.window_slow_answers, answer_rate, window_ar_count);
     $display("grant waits: %0d misses queued, %0d granted, %0d grants unmatched, %0d over %0d cycles, by 8-cycle steps %p",

@@ -20,7 +20,8 @@ without a lookup outstanding, a second answer for one tag, an answer that
 the L1 gives alone later than two cycles after acceptance, and a lookup left
 unanswered for ``no_answer_cycles`` each fail the test. The whole-block
 properties of ``tb_top_props.sv`` repeat the answer checks as concurrent
-assertions and add the grant bound of every miss.
+assertions and add the scheduler's urgent rule for every miss (see Grant
+bound under other traffic).
 
 The model takes the scope of each page-table write from the tables that the
 testbench builds, not from the test. Every table page records its stage,
@@ -434,6 +435,35 @@ checks), and they are not listed as known failures.
        ... walk of 20 reads stops at 00000110008028 ... not answered within
        1060 cycles, 6 fence bursts". Offset 8 was answered in 67 to 125
        cycles.
+
+Grant bound under other traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 64-cycle grant bound is a target under the load of the Targets table
+only, so ``tb_top_props.sv`` checks it (``a_grant_bound``) while
+``measure_l2_throughput`` counts its window and at no other time. In every
+test it checks the urgent rule of the interface specification (Where
+requests meet) instead, at the scheduler's miss ports and the bank inputs.
+A request is followed in a cycle when all of these hold:
+
+* it is in its cycle 19 or later in the queue, counted at the resolution
+  one cycle before the bank input, because from then on it is ranked by age
+  among the urgent requests (Grant bound),
+* it has been the oldest request of its port for three cycles, because a
+  port nominates its new oldest request only once the dequeue of the one
+  before has passed the scheduler's stages,
+* no walk answer placed in that cycle names its port, because such a port
+  is left out of that cycle's matching.
+
+While a followed request waits for a bank, a lookup that the bank takes must
+have waited at least as long as every other followed request for it
+(``a_urgent_order``), and the bank must not let two usable slots in a row
+pass without a lookup (``a_urgent_slot``). A usable slot follows an open
+offer and is not the write slot of a fill, as in the walk answer checks.
+Together the two give the bound of Grant bound without a figure for the
+longest run of closed slots, which the specification leaves open while the
+tracker's intake is closed. Each lookup is still answered within the test's
+``no_answer_cycles``.
 
 Seed sweeps
 ~~~~~~~~~~~

@@ -64,6 +64,7 @@ module tb_top;
   longint unsigned watchdog_cycles;
   longint unsigned no_answer_cycles;
   bit              window_open;
+  bit              grant_target_window;  // the Targets table's load runs, so the 64-cycle grant bound applies
   int              window_ar_count;
   bit              expect_xc_resync;
   int              reset_count;

@@ -4,7 +4,10 @@ module tb_top_props;
   import tb_model_pkg::*;
 
   localparam int unsigned TAGS = 1 << TAG_W;
-  localparam int unsigned GRANT_BOUND = 64;  // the specification's figure at every size
+  localparam int unsigned GRANT_BOUND = 64;  // under the Targets table's load only
+  localparam int unsigned URGENT_WAIT = 16;
+  localparam int unsigned SETTLED_WAIT = URGENT_WAIT + 3;  // ranked by age from its cycle U + S + 1
+  localparam int unsigned HEAD_SETTLE = 3;  // cycles a new port head needs to reach the bank lists
   localparam int unsigned AGE_W = 32;
 
   logic clk;
@@ -74,8 +77,12 @@ module tb_top_props;
   end
 
   // MISSES ON THEIR WAY TO A BANK
+  // A request's wait in the cycle it is at its bank input is its cycle number
+  // in the queue less one, which is its cycle number in the resolution that
+  // granted it.
   logic [NUM_PORTS-1:0][L1_MSHRS-1:0]             waiting_r;
   logic [NUM_PORTS-1:0][L1_MSHRS-1:0][AGE_W-1:0]  wait_r;
+  int unsigned                                    bank_r[NUM_PORTS][L1_MSHRS];
   logic [NUM_PORTS-1:0][L1_MSHRS-1:0]             granted;
 
   always_comb begin
@@ -95,11 +102,93 @@ module tb_top_props;
         end else if (tb_top.dut.miss_valid[port] && 32'(tb_top.dut.miss[port].mshr) == mshr) begin
           waiting_r[port][mshr] <= 1'b1;
           wait_r[port][mshr] <= '0;
+          bank_r[port][mshr] <= int'(tb_top.dut.miss[port].vpn) % NUM_BANKS;
         end else if (granted[port][mshr]) begin
           waiting_r[port][mshr] <= 1'b0;
         end else begin
           wait_r[port][mshr] <= wait_r[port][mshr] + 1'b1;
         end
+      end
+    end
+  end
+
+  // URGENT RULE
+  // A request is followed once the rule applies to it in the cycle its bank
+  // input is judged: urgent and ranked by age, the oldest of its port for
+  // long enough that its port nominates it alone, and its port not left out
+  // of the matching by a walk answer placed in the same cycle.
+  logic [NUM_PORTS-1:0][MSHR_W-1:0]               head;
+  logic [NUM_PORTS-1:0]                           head_valid;
+  logic [NUM_PORTS-1:0][MSHR_W-1:0]               head_r;
+  logic [NUM_PORTS-1:0]                           head_valid_r;
+  logic [NUM_PORTS-1:0][3:0]                      head_cycles;    // cycles as the head before this one
+  logic [NUM_PORTS-1:0][3:0]                      head_cycles_r;
+  logic [NUM_PORTS-1:0]                           left_out;
+  logic [NUM_PORTS-1:0][L1_MSHRS-1:0]             followed;
+  logic [NUM_BANKS-1:0]                           bank_followed;   // a followed request waits for the bank
+  logic [NUM_BANKS-1:0][AGE_W-1:0]                oldest_other;    // its oldest one other than the lookup
+  logic [NUM_BANKS-1:0][AGE_W-1:0]                lookup_wait;
+  logic [NUM_BANKS-1:0]                           usable_r;        // this cycle is a usable slot of the bank
+  logic [NUM_BANKS-1:0]                           passed_r;        // a usable slot passed with no lookup
+  int                                             followed_grants;
+
+  always_comb begin
+    left_out = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (tb_top.dut.bank_fill_valid[bank]) left_out = left_out | tb_top.dut.bank_fill.waiters.valid[NUM_PORTS-1:0];
+    end
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      head[port] = '0;
+      head_valid[port] = 1'b0;
+      for (int mshr = 0; mshr < L1_MSHRS; mshr++) begin
+        if (waiting_r[port][mshr] && (!head_valid[port] || wait_r[port][mshr] > wait_r[port][head[port]])) begin
+          head[port] = MSHR_W'(mshr);
+          head_valid[port] = 1'b1;
+        end
+      end
+      if (!(head_valid[port] && head_valid_r[port] && head_r[port] == head[port])) head_cycles[port] = '0;
+      else if (head_cycles_r[port] == '1) head_cycles[port] = '1;
+      else head_cycles[port] = head_cycles_r[port] + 1'b1;
+      for (int mshr = 0; mshr < L1_MSHRS; mshr++) begin
+        followed[port][mshr] = head_valid[port] && 32'(head[port]) == mshr && !left_out[port] &&
+                               wait_r[port][mshr] >= AGE_W'(SETTLED_WAIT) && head_cycles[port] >= 4'(HEAD_SETTLE);
+      end
+    end
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_followed[bank] = 1'b0;
+      oldest_other[bank] = '0;
+      lookup_wait[bank] = '0;
+      if (tb_top.dut.bank_lookup_valid[bank]) begin
+        lookup_wait[bank] = wait_r[tb_top.dut.bank_lookup[bank].port][tb_top.dut.bank_lookup[bank].miss.mshr];
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int mshr = 0; mshr < L1_MSHRS; mshr++) begin
+          if (followed[port][mshr] && bank_r[port][mshr] == bank) begin
+            bank_followed[bank] = 1'b1;
+            if (!granted[port][mshr] && wait_r[port][mshr] > oldest_other[bank]) oldest_other[bank] = wait_r[port][mshr];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_r <= '0;
+      head_cycles_r <= '0;
+      usable_r <= '0;
+      passed_r <= '0;
+    end else begin
+      head_r <= head;
+      head_valid_r <= head_valid;
+      head_cycles_r <= head_cycles;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        usable_r[bank] <= tb_top.dut.slot_open[bank] &&
+                          !(tb_top.dut.bank_fill_valid[bank] && tb_top.dut.bank_fill.result.fault == FAULT_NONE);
+        if (usable_r[bank]) passed_r[bank] <= bank_followed[bank] && !tb_top.dut.bank_lookup_valid[bank];
+        if (tb_top.dut.bank_lookup_valid[bank] && bank_followed[bank]) followed_grants++;
       end
     end
   end
@@ -181,14 +270,39 @@ module tb_top_props;
     a_answer_bound :
     assert property (@(posedge clk) disable iff (!rst_n) 64'(oldest_age[port]) <= tb_top.no_answer_cycles);
 
-    // every miss reaches its bank within the grant bound
+    // one miss per MSHR, and the 64-cycle bound under the throughput load
     for (genvar mshr = 0; mshr < L1_MSHRS; mshr++) begin : g_mshr
       a_one_miss :
       assert property (@(posedge clk) disable iff (!rst_n)
         tb_top.dut.miss_valid[port] && 32'(tb_top.dut.miss[port].mshr) == mshr |-> !waiting_r[port][mshr]);
       a_grant_bound :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        waiting_r[port][mshr] |-> wait_r[port][mshr] < AGE_W'(GRANT_BOUND));
+      assert property (@(posedge clk) disable iff (!rst_n || !tb_top.grant_target_window)
+        waiting_r[port][mshr] |-> wait_r[port][mshr] < AGE_W'(GRANT_BOUND))
+      else
+        tb_top.sb.fail($sformatf("cycle %0d: port %0d MSHR %0d not at its bank in %0d cycles under the throughput load",
+                                 $sampled(cycle), port, mshr, GRANT_BOUND));
+    end
+  end
+
+  // urgent requests oldest first, and each bank taking a lookup within two
+  // usable slots while one waits for it
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    a_urgent_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tb_top.dut.bank_lookup_valid[bank] && bank_followed[bank] |-> lookup_wait[bank] >= oldest_other[bank])
+    else begin
+      tb_top.sb.fail($sformatf("cycle %0d: bank %0d takes port %0d MSHR %0d after %0d cycles while an urgent request has waited %0d",
+                               $sampled(cycle), bank, $sampled(tb_top.dut.bank_lookup[bank].port),
+                               $sampled(tb_top.dut.bank_lookup[bank].miss.mshr), $sampled(lookup_wait[bank]) + 1,
+                               $sampled(oldest_other[bank]) + 1));
+    end
+
+    a_urgent_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      usable_r[bank] && bank_followed[bank] && passed_r[bank] |-> tb_top.dut.bank_lookup_valid[bank])
+    else begin
+      tb_top.sb.fail($sformatf("cycle %0d: bank %0d lets a second usable slot pass without a lookup while an urgent request waits (fill %0d)",
+                               $sampled(cycle), bank, $sampled(tb_top.dut.bank_fill_valid[bank])));
     end
   end
 

@@ -1852,8 +1852,10 @@
     sb.open_window();
     misses.open_window();
     window_open = 1;
+    grant_target_window = 1;
     wait_cycles(window);
     window_open = 0;
+    grant_target_window = 0;
     misses.close_window(cycle, GRANT_BOUND);
 
     // Lookups at the bank inputs, and the wait of each from its port queue to its bank

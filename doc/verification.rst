@@ -460,10 +460,48 @@ have waited at least as long as every other followed request for it
 (``a_urgent_order``), and the bank must not let two usable slots in a row
 pass without a lookup (``a_urgent_slot``). A usable slot follows an open
 offer and is not the write slot of a fill, as in the walk answer checks.
-Together the two give the bound of Grant bound without a figure for the
-longest run of closed slots, which the specification leaves open while the
-tracker's intake is closed. Each lookup is still answered within the test's
+The bound of Grant bound rests on these two rules, and neither check needs
+the longest run of closed slots, which the specification leaves open while
+the tracker's intake is closed. Each lookup is still answered within the test's
 ``no_answer_cycles``.
+
+Three tests load the scheduler far past what 64 cycles allow. Each checks
+every answer against the model, that every accepted lookup is answered once,
+and that it is answered within 8 cycles per lookup of the test (of a round
+in ``bound_walk_rounds``) plus 400 cycles. That limit gives each lookup four
+cycles for each of its two uses of a bank (its miss and the fill of its
+walk), as if every lookup went to one bank, and 400 cycles for the walks.
+Each test prints the longest wait from queue to bank and from acceptance to
+answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beside the above
+   * - ``bound_one_bank``
+     - one Sv39 context with 64 pages 16 KiB apart, each on its own frame,
+       so every page is in bank 0. Sixteen loads are queued on every port
+       before reset ends (port i mod 16 takes pages (i + 7k) mod 64, k = 0
+       to 3), so every port fills its MSHRs with misses for bank 0 at once.
+       Memory latency 2 to 6 cycles
+     - some grant is made while a followed request waits, so the urgent
+       rule was checked
+   * - ``bound_after_sweep``
+     - 1,920 consecutive pages of one context fill the banks. A dozen pages
+       of bank 1 per port get new frames, an ASID-wide SFENCE.VMA sweeps
+       every bank, and each port looks up its pages as soon as the fence
+       completes. Memory latency 2 to 6 cycles
+     - every bank holds at least 80 % of its entries before the fence (a
+       second lookup of every page from another port must not walk), and
+       all 192 answers give the new mappings
+   * - ``bound_walk_rounds``
+     - eight rounds of 96 lookups of pages not looked up before, dealt to
+       the ports in turn, each round drained before the next. Even rounds
+       spread over the banks, odd rounds go to one bank. Memory latency 4
+       to 8 cycles
+     - every page was walked
 
 Seed sweeps
 ~~~~~~~~~~~

@@ -400,5 +400,6 @@ module tb_top;
 `include "tb_top_l1_tests.svh"
 `include "tb_top_progress_tests.svh"
 `include "tb_top_fault_tests.svh"
+`include "tb_top_bound_tests.svh"
 
 endmodule

@@ -2267,6 +2267,9 @@
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();
+      "bound_one_bank": test_bound_one_bank();
+      "bound_after_sweep": test_bound_after_sweep();
+      "bound_walk_rounds": test_bound_walk_rounds();
       "reset_traffic": test_reset_traffic();
       "fence_basic": test_fence_basic();
       "fence_global": test_fence_global();

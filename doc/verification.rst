@@ -20,7 +20,8 @@ without a lookup outstanding, a second answer for one tag, an answer that
 the L1 gives alone later than two cycles after acceptance, and a lookup left
 unanswered for ``no_answer_cycles`` each fail the test. The whole-block
 properties of ``tb_top_props.sv`` repeat the answer checks as concurrent
-assertions and add the grant bound of every miss.
+assertions and add the scheduler's urgent rule for every miss (see Grant
+bound under other traffic).
 
 The model takes the scope of each page-table write from the tables that the
 testbench builds, not from the test. Every table page records its stage,
@@ -434,6 +435,73 @@ checks), and they are not listed as known failures.
        ... walk of 20 reads stops at 00000110008028 ... not answered within
        1060 cycles, 6 fence bursts". Offset 8 was answered in 67 to 125
        cycles.
+
+Grant bound under other traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 64-cycle grant bound is a target under the load of the Targets table
+only, so ``tb_top_props.sv`` checks it (``a_grant_bound``) while
+``measure_l2_throughput`` counts its window and at no other time. In every
+test it checks the urgent rule of the interface specification (Where
+requests meet) instead, at the scheduler's miss ports and the bank inputs.
+A request is followed in a cycle when all of these hold:
+
+* it is in its cycle 19 or later in the queue, counted at the resolution
+  one cycle before the bank input, because from then on it is ranked by age
+  among the urgent requests (Grant bound),
+* it has been the oldest request of its port for three cycles, because a
+  port nominates its new oldest request only once the dequeue of the one
+  before has passed the scheduler's stages,
+* no walk answer placed in that cycle names its port, because such a port
+  is left out of that cycle's matching.
+
+While a followed request waits for a bank, a lookup that the bank takes must
+have waited at least as long as every other followed request for it
+(``a_urgent_order``), and the bank must not let two usable slots in a row
+pass without a lookup (``a_urgent_slot``). A usable slot follows an open
+offer and is not the write slot of a fill, as in the walk answer checks.
+The bound of Grant bound rests on these two rules, and neither check needs
+the longest run of closed slots, which the specification leaves open while
+the tracker's intake is closed. Each lookup is still answered within the test's
+``no_answer_cycles``.
+
+Three tests load the scheduler far past what 64 cycles allow. Each checks
+every answer against the model, that every accepted lookup is answered once,
+and that it is answered within 8 cycles per lookup of the test (of a round
+in ``bound_walk_rounds``) plus 400 cycles. That limit gives each lookup four
+cycles for each of its two uses of a bank (its miss and the fill of its
+walk), as if every lookup went to one bank, and 400 cycles for the walks.
+Each test prints the longest wait from queue to bank and from acceptance to
+answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beside the above
+   * - ``bound_one_bank``
+     - one Sv39 context with 64 pages 16 KiB apart, each on its own frame,
+       so every page is in bank 0. Sixteen loads are queued on every port
+       before reset ends (port i mod 16 takes pages (i + 7k) mod 64, k = 0
+       to 3), so every port fills its MSHRs with misses for bank 0 at once.
+       Memory latency 2 to 6 cycles
+     - some grant is made while a followed request waits, so the urgent
+       rule was checked
+   * - ``bound_after_sweep``
+     - 1,920 consecutive pages of one context fill the banks. A dozen pages
+       of bank 1 per port get new frames, an ASID-wide SFENCE.VMA sweeps
+       every bank, and each port looks up its pages as soon as the fence
+       completes. Memory latency 2 to 6 cycles
+     - every bank holds at least 80 % of its entries before the fence (a
+       second lookup of every page from another port must not walk), and
+       all 192 answers give the new mappings
+   * - ``bound_walk_rounds``
+     - eight rounds of 96 lookups of pages not looked up before, dealt to
+       the ports in turn, each round drained before the next. Even rounds
+       spread over the banks, odd rounds go to one bank. Memory latency 4
+       to 8 cycles
+     - every page was walked
 
 Seed sweeps
 ~~~~~~~~~~~

@@ -1852,8 +1852,10 @@
     sb.open_window();
     misses.open_window();
     window_open = 1;
+    grant_target_window = 1;
     wait_cycles(window);
     window_open = 0;
+    grant_target_window = 0;
     misses.close_window(cycle, GRANT_BOUND);
 
     // Lookups at the bank inputs, and the wait of each from its port queue to its bank
@@ -2270,6 +2272,9 @@
       "axi_backpressure": test_axi_backpressure();
       "axi_error": test_axi_error();
       "mshr_flood": test_mshr_flood();
+      "bound_one_bank": test_bound_one_bank();
+      "bound_after_sweep": test_bound_after_sweep();
+      "bound_walk_rounds": test_bound_walk_rounds();
       "reset_traffic": test_reset_traffic();
       "fence_basic": test_fence_basic();
       "fence_global": test_fence_global();

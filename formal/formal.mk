@@ -14,7 +14,7 @@ FORMAL_PROOFS := \
   walker_pool-prove walker_pool-cover \
   axi_rd-prove axi_rd-cover \
   resp_net-prove resp_net-cover \
-  sched-slots sched-credits sched-bound sched-bound_wait4 sched-head sched-cover sched-bound_cover \
+  sched-slots sched-credits sched-bound sched-bound_wait4 sched-head sched-rule sched-cover sched-bound_cover \
   shootdown-prove shootdown-bound shootdown-cover \
   miss_tracker-prove miss_tracker-bound miss_tracker-cover
 FORMAL_TIMEOUT ?= 600

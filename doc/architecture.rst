@@ -150,8 +150,11 @@ Grant bound
 ~~~~~~~~~~~
 
 The specification's bound is 64 cycles, counted from the first cycle a
-request spends in its queue (cycle 1) to the cycle it is at the bank input.
-It is the same figure at every size. An urgent request waits only for older
+request spends in its queue (cycle 1) to the cycle it is at the bank input,
+under its own load of uniform random L2 hits on every port. Under other
+traffic the scheduler keeps the urgent rule of the interface specification
+(Where requests meet), which its assertions check on every input, and no
+cycle count is promised. An urgent request waits only for older
 requests to its bank or in its own port, for slots that its bank does not
 offer, and for cycles in which a placed walk answer names its port. The
 bound therefore holds when the load that reaches one bank fits the slots

@@ -454,6 +454,18 @@ Layout settings
 Layout times the reset input like any other input. Only synthesis leaves it
 untimed, because the reset gets its buffer tree at placement.
 
+Port delays count from the clock edge at the registers on both sides of a
+port (interface specification, Port timing). Once the clock tree is built,
+layout therefore times every port from the clock's arrival at one register
+of the run, the first that the timer lists, instead of from the clock input.
+Timed from the clock input, every input path needs hold buffers past the
+tree's insertion delay (about 315 ps at the fast corner in the small top),
+and these cost about 1,000 ps at the slow corner, where the small top's
+lookup inputs then missed setup by 44.8 ps. The reference register's clock
+is one point of the tree, so a port path to a register with an earlier clock
+gets less time and one with a later clock more, by up to the run's clock
+skew. Synthesis has an ideal clock, where both references are the same.
+
 Gate-level tests
 ~~~~~~~~~~~~~~~~
 

@@ -119,8 +119,10 @@ constraints (``syn/constraints.sdc``) apply it as input and output delays.
      - 20 ps at most
      - minimum output delay -20 ps
 
-The block's own paths from an input and to an output thus get the other
-1167 ps. ``i_rst_n`` takes the input budget like any other input.
+The budgets count from the clock edge at the registers on both sides of a
+port. The integrator's clock tree must deliver the clock to the registers
+around the block in step with the block's own registers. The block's own
+paths from an input and to an output thus get the other 1167 ps. ``i_rst_n`` takes the input budget like any other input.
 
 Combinational signals between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

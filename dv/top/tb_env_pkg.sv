@@ -12,7 +12,6 @@ package tb_env_pkg;
   localparam int L2_MISS_TO_FILL_CYCLES = 8;
   localparam int GRANT_BOUND = PORT_QUEUE_DEPTH * NUM_PORTS;
   localparam real L2_HIT_RATE = 3.4;
-  localparam int L2_HIT_CYCLES = 10;  // acceptance to answer, uncontended
   localparam int L2_HIT_ANSWER_BOUND = GRANT_BOUND + L2_HIT_CYCLES - 1;
   localparam real READS_PER_WALK = 2.5;
   localparam real CYCLES_PER_WALK = 20.0;

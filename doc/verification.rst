@@ -1336,8 +1336,7 @@ RTL with ``SYNTHESIS`` defined and so read none of these assertions. The
 scheduler's harness states the same rules, and ``sched-rule`` proves them
 by k-induction at four ports, two banks and queues of four, for any slot
 offers, walk answers and misses up to the credits. Its answers carry no
-fault, so a fill without a write slot is checked only in simulation. The
-task is not in the list of ``make formal``.
+fault, so a fill without a write slot is checked only in simulation.
 
 Every cause that closes an offer has its longest run in the bank slot row
 of the interface specification. At the small size (two banks, a 2-deep

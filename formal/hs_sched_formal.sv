@@ -160,7 +160,9 @@ module hs_sched_formal
     walk_waiters_q <= i_walk_ans_waiters;
   end
 
+  // the tracker's answer valid is low in reset, and the ready carries no reset term
   always_comb begin
+    if (!i_rst_n) assume (!i_walk_ans_valid);
     if (i_rst_n && walk_hold_q) begin
       assume (i_walk_ans_valid && i_walk_ans_bank == walk_bank_q);
       assume ((i_walk_ans_waiters & walk_waiters_q) == walk_waiters_q);

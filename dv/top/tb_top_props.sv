@@ -187,7 +187,10 @@ module tb_top_props;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         usable_r[bank] <= tb_top.dut.slot_open[bank] &&
                           !(tb_top.dut.bank_fill_valid[bank] && tb_top.dut.bank_fill.result.fault == FAULT_NONE);
+        // The count starts again after a cycle with no followed request, which
+        // includes one where a walk answer on another bank names its port.
         if (usable_r[bank]) passed_r[bank] <= bank_followed[bank] && !tb_top.dut.bank_lookup_valid[bank];
+        else if (!bank_followed[bank]) passed_r[bank] <= 1'b0;
         if (tb_top.dut.bank_lookup_valid[bank] && bank_followed[bank]) followed_grants++;
       end
     end

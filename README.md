@@ -161,8 +161,8 @@ None of them returns a wrong or stale translation in simulation.
   only layout rule check. No LVS is run.
 - The specification's 64-cycle grant bound, and the 73 cycles from
   acceptance to answer that it gives at the ports, are stated only for
-  sixteen ports of uniform random L2 hits, where the wait is 27 cycles at
-  most (`top:measure_l2_throughput`). Under other traffic the specification
+  sixteen ports of uniform random L2 hits, and measured under that load
+  (`top:measure_l2_throughput`, table above). Under other traffic the specification
   promises no cycle count, only the urgent rule (`doc/interface.rst`, Where
   requests meet), which the scheduler's assertions check in every
   simulation. The verification notes derive B = U + S + 1 + P·M·(2C + 3)

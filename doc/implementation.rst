@@ -35,194 +35,9 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-``make synth`` was run twice on the RTL of commit 6918d13, which holds the
-walker pool's registered pick and the pending queue's registered empty flag
-described below, together with the tracker's coalescing of late waiters and
-pending joins and the fault answers that carry where a walk stopped. Both
-runs gave the same netlist, the same figures and the same worst paths, in
-340 s and 348 s on three threads on a shared machine. They are pre-layout
-estimates. The layout of the units and of the small top is
-described below under Layout.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 25 20 15
-
-   * - Figure
-     - Value
-     - Target
-     - Make target
-   * - Clock period
-     - 1667 ps
-     - 1667 ps (600 MHz)
-     - ``make synth``
-   * - Cells, macros included
-     - 1,229,119
-     - none
-     - ``make synth``
-   * - Flip-flops
-     - 243,613
-     - none
-     - ``make synth``
-   * - Macros
-     - 33 ``fakeram7_128x64``
-     - none
-     - ``make synth``
-   * - Area, macros included
-     - 181,771 um\ :sup:`2`
-     - none
-     - ``make synth``
-   * - Worst setup slack, netlist timing
-     - +58.7 ps
-     - 0 ps or more
-     - ``make synth``
-   * - Total negative setup slack, netlist timing
-     - 0 ps
-     - 0
-     - ``make synth``
-   * - Worst setup slack, layout estimate
-     - +60 ps (60.1 ps)
-     - 0 ps or more
-     - ``make synth``
-
-The setup target is met by both timings, so ``make synth`` passes. Before
-repair, 5,203 nets exceed the slew limit and 115 the capacitance limit,
-because synthesis leaves the buffering of wide nets to layout. Of 247,993
-endpoints, 194 are untimed. They are write-data pins of the macros that the
-wrappers tie to zero to pad a word to the macro width.
-
-On the RTL before these two changes, with the same tracker and fault
-changes, one run of ``make synth`` missed by 91.3 ps (total -6,868.5 ps) while
-the layout estimate met with 7 ps. The misses were in the scheduler, from
-the rank's registered ``o_list_port`` through the resolve stage into a port
-queue's valid bits, and in the tracker, from the pending queue's count
-(``u_pending.count_r``) into the answer's waiters (``answer_waiters_r``)
-at -4.5 ps. The walker pool met with 68.7 ps. An earlier pair of runs, on
-the RTL before the walker pool's change, missed by 28.5 ps (total
--850.6 ps) in the walker pool, from a walk context's status register
-through the round-robin pick into the check stage's registered PTE beat
-(``check_beat_r``). We changed two things:
-
-- The walker pool picks its context from a one-hot grant register, chosen
-  a cycle ahead by the walk arbiter's registered mode. The pick index used
-  to select the state and the 64-bit beat of every context, and its select
-  nets drove 36 and 63 loads through small cells. The state and the beat
-  are now selected by AND and OR with the grant bits. A context asks in
-  the cycle before it is ready, that is when its last beat arrives or its
-  walk cache PTE is on the way, so a step waits no longer than before,
-  except a walk just dispatched or restarted by a fence, which waits one
-  cycle more. ``top:measure_walk`` gives 2.11 reads and 16.4 cycles per
-  walk on this RTL (2.10 and 16.3 before), against 2.5 and 20.
-- The pending queue loads its empty flag from its next state. The flag was
-  decoded from the count in the cycle and fanned out to the match of late
-  waiters against a taken answer.
-
-The scheduler's path was not changed. Its source is the same in the run
-that missed by 91.3 ps and in the two that met with 58.7 ps, so this path
-has the least margin against the spread between runs. Whole-block runs are
-not stable to better than a few tens of picoseconds in a unit's worst path,
-and here by about 150 ps, because synthesis trades spare time for area
-against its own estimate. The walker pool path above met by 179.8 ps in
-the runs on the release RTL, also with no change to its source.
-
-The release RTL missed by 36.2 ps in the scheduler, from a bank's
-registered ``o_slot_open`` through the resolve stage into its registered
-grant marks, and by 17.1 ps in a bank, from its pseudo-LRU touch register
-to its valid-bit copies. We changed the microarchitecture in three ways:
-
-- Each bank drives its offer a cycle ahead (``o_slot_open_next``), and the
-  scheduler registers it together with the write slot of its last fill and
-  the answer hold. The resolution and the walk answer ready now start from
-  the scheduler's own flops, and the bank's signal passes one gate before
-  them.
-- The scheduler loads its fill word in every cycle instead of under the
-  walk answer placement. The placement enabled the whole word, so its net
-  fanned out to every bit before it reached the matching. A run with the
-  first change alone gave -42.9 ps from the tracker's answer tag through
-  the placement and the matching into a port queue's valid bits.
-- The banks decode the set of a clear, of a fill's flop write and of a
-  pseudo-LRU touch into a one-hot register per set a cycle early. Before,
-  one set register (synthesis joined the three equal ones) fed a compare in
-  each of the 128 sets ahead of the read mux into ``set_v_copy_r``.
-
-The L1's fan-out copies sit in a kept module (``hs_l1_copy``) instead of
-under ``dont_touch`` attributes, which made synthesis warn that it could
-not keep the copies apart.
-
-Paths by unit
-~~~~~~~~~~~~~
-
-The netlist timing of the whole block gives these worst paths, the same in
-both runs of ``make synth``. A path counts for the unit of its endpoint.
-Names are those of the RTL, with the instance index of the worst copy.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 38 38
-
-   * - Unit
-     - Slack (ps)
-     - Startpoint
-     - Endpoint
-   * - ``hs_sched``
-     - 58.7
-     - ``u_sched.u_rank.o_list_port``
-     - ``u_sched.g_queue[15].u_queue.valid_r``
-   * - ``hs_l2_bank``
-     - 102.5
-     - ``g_bank[2].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[2].u_l2_bank.set_v_copy_r``
-   * - ``hs_walker_pool``
-     - 115.0
-     - ``u_walker_pool.check_state_r``
-     - ``u_walker_pool.look_step_r``
-   * - ``hs_l1_tlb``
-     - 120.7
-     - ``g_l1[6].u_l1_tlb.u_array.valid_r``
-     - ``g_l1[6].u_l1_tlb.u_array.xlate_r``
-   * - ``hs_miss_tracker``
-     - 129.3
-     - ``u_miss_tracker.new_miss_r``
-     - ``u_miss_tracker.free_pick_r``
-   * - output ports
-     - 451.4
-     - ``g_l1[3].u_l1_tlb.u_miss.u_free_copy.value_r``
-     - ``o_lookup_ready[3]``
-   * - ``hs_shootdown``
-     - 513.5
-     - ``i_xc_enable``
-     - ``u_shootdown.tx_req_r``
-   * - ``hs_axi_rd``
-     - 532.6
-     - ``i_axi_rid[1]``
-     - ``u_axi_rd.busy_r``
-   * - ``hs_resp_net``
-     - 708.4
-     - ``g_bank[0].u_l2_bank.rsp_valid_r``
-     - ``u_resp_net.fill_r``
-
-The worst path inside each unit is the one above, except in the shootdown
-engine (+542.0 ps) and the AXI read master (+870.3 ps), whose worst paths
-start at input ports. The layout estimate meets the clock with 60.1 ps to
-spare, on a path from the shootdown engine's fence
-register to a walker pool status register. Seven signals between units are
-combinational: the banks' ``o_slot_open_next``, ``o_miss_valid`` and
-``o_miss``, the scheduler's walk-answer ready, the tracker's
-``o_miss_ready``, the walker pool's ``o_walk_req_ready`` and the AXI
-master's ``o_rd_ready``. Every other one leaves a register, at most through
-an AND with the reset. The interface specification (Combinational signals
-between units) gives each of the seven one split of the period, which both
-unit runs apply.
-
-Runs on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~
-
-After commit 6918d13 the RTL changed in the shared fence compare (the Bare
-VS input and the explicit fault inputs), in the walker pool's step (the
-global bit of a fault), and in the tracker's entry indexing (the index
-width of the small build). None of these touches the scheduler or the
-tracker's pending queue, but ``make synth`` on the current RTL misses
-setup, the same in two runs (660 s on two threads and 413 s on three):
+``make synth`` was run once on the current RTL, in 229 s on four threads.
+Its figures are pre-layout estimates. The layout of the units and of the
+small top is described below under Layout.
 
 .. list-table::
    :header-rows: 1
@@ -232,37 +47,140 @@ setup, the same in two runs (660 s on two threads and 413 s on three):
      - Measured
      - Target
      - Make target
+   * - Clock period
+     - 1667 ps
+     - 1667 ps (600 MHz)
+     - ``make synth``
+   * - Cells, macros included
+     - 1,246,198
+     - none
+     - ``make synth``
+   * - Flip-flops
+     - 248,917
+     - none
+     - ``make synth``
+   * - Macros
+     - 33 ``fakeram7_128x64``
+     - none
+     - ``make synth``
+   * - Area, macros included
+     - 184,597 um\ :sup:`2`
+     - none
+     - ``make synth``
    * - Worst setup slack, netlist timing
-     - -99.0 ps
+     - -113.1 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -6,759.4 ps
+     - -6,580.6 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +16 ps
+     - +18 ps
      - 0 ps or more
      - ``make synth``
-   * - Cells, flip-flops
-     - 1,228,661 and 243,613
-     - none
-     - ``make synth``
 
-Two units miss. The scheduler misses by 99.0 ps from the tracker's answer
-tag register (``u_miss_tracker.answer_tag_r``) through the walk answer's
-placement and the resolve stage into ``u_sched.u_resolve.nominee_granted_r``,
-and by 61.5 ps on its own path from ``answer_open_r`` to the same
-register. The tracker misses by 28.9 ps from the pending queue's empty
-register through the late-join match into ``answer_waiters_r``. The same
-three paths met by 58.7 ps or more on 6918d13, and the first run of the
-integrated RTL before the walker pool's and the pending queue's changes
-gave -91.3 ps on the scheduler's rank-to-queue path, so synthesis moves
-these paths by about 150 ps between nearly equal RTL. Both are one
-decision deep: the walk answer's home bank and waiters could be decoded
-into a register a cycle before the answer is offered, and the late-join
-mask could be registered with the pending queue's state. Neither was done
-in this round.
+The netlist timing misses, so ``make synth`` fails. The layout estimate
+meets the clock. Before repair, 5,561 nets exceed the slew limit and 24 the
+capacitance limit, because synthesis leaves the buffering of wide nets to
+layout. Of 253,297 endpoints, 194 are untimed. They are write-data pins of
+the macros that the wrappers tie to zero to pad a word to the macro width.
+
+Four units miss in the netlist timing (Paths by unit). Each of them meets
+setup when it is laid out alone at full size, and so does the small top
+(Layout results). Whole-block runs on nearly equal RTL have moved these
+paths by about 150 ps, because synthesis trades spare time for area against
+its own estimate. The scheduler's and the tracker's paths are one decision
+deep: the walk answer's home bank and waiters could be decoded into a
+register a cycle before the answer is offered, and the late-join mask could
+be registered with the pending queue's state. The L1's path starts at a
+lookup input with the full port budget. None of these was changed.
+
+The RTL holds these changes for timing:
+
+- Each bank drives its offer a cycle ahead (``o_slot_open_next``), and the
+  scheduler registers it together with the write slot of its last fill and
+  the answer hold, so the resolution and the walk answer ready start from
+  the scheduler's own flops.
+- The scheduler loads its fill word in every cycle, so the late answer
+  placement drives only the valids.
+- The banks decode the set of a clear, of a fill's flop write and of a
+  pseudo-LRU touch into a one-hot register per set a cycle early.
+- The walker pool picks its context from a one-hot grant register, chosen a
+  cycle ahead by the walk arbiter's registered mode, and selects the state
+  and the beat by AND and OR with the grant bits. A walk just dispatched or
+  restarted by a fence waits one cycle more for its first step.
+- The tracker's pending queue loads its empty flag from its next state.
+- The L1's fan-out copies sit in a kept module (``hs_l1_copy``), so that
+  synthesis cannot join them.
+- The scheduler's walk answer ready, the banks' miss valid and the walker
+  pool's walk request ready carry no reset term, because the reset input
+  arrives with the port budget and each of them is combinational between
+  units.
+
+Paths by unit
+~~~~~~~~~~~~~
+
+The netlist timing of the whole block gives these worst paths. A path
+counts for the unit of its endpoint. Names are those of the RTL, with the
+instance index of the worst copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 38 38
+
+   * - Unit
+     - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - ``hs_l1_tlb``
+     - -113.1
+     - ``i_lookup[1938]``
+     - ``g_l1[9].u_l1_tlb.entry_s1_deny_r``
+   * - ``hs_miss_tracker``
+     - -86.3
+     - ``u_miss_tracker.u_pending.head_live_r``
+     - ``u_miss_tracker.free_pick_r``
+   * - ``hs_sched``
+     - -79.1
+     - ``u_sched.u_rank.o_list_port``
+     - ``u_sched.g_queue[15].u_queue.valid_r``
+   * - ``hs_l2_bank``
+     - -78.3
+     - ``u_sched.u_resolve.o_lookup_valid``
+     - ``g_bank[3].u_l2_bank.set_v_copy_r``
+   * - ``hs_walker_pool``
+     - 52.8
+     - ``u_walker_pool.u_gtlb.valid_r``
+     - ``u_walker_pool.u_gtlb.victim_line_r``
+   * - output ports
+     - 416.9
+     - ``g_l1[1].u_l1_tlb.u_miss.install_valid_r``
+     - ``o_lookup_ready[1]``
+   * - ``hs_axi_rd``
+     - 516.2
+     - ``i_axi_rid[1]``
+     - ``u_axi_rd.busy_r``
+   * - ``hs_shootdown``
+     - 523.8
+     - ``i_xc_enable``
+     - ``u_shootdown.tx_req_r``
+   * - ``hs_resp_net``
+     - 758.3
+     - ``g_bank[1].u_l2_bank.rsp_valid_r``
+     - ``u_resp_net.fill_r``
+
+The worst path inside each unit is the one above, except in the L1
+(-11.4 ps, from ``replay_valid_r`` to ``entry_s1_deny_r``), the bank
+(+73.5 ps, from its set-read register to ``set_v_copy_r``), the shootdown
+engine (+636.4 ps) and the AXI read master (+913.3 ps). Seven signals
+between units are combinational: the banks' ``o_slot_open_next``,
+``o_miss_valid`` and ``o_miss``, the scheduler's walk-answer ready, the
+tracker's ``o_miss_ready``, the walker pool's ``o_walk_req_ready`` and the
+AXI master's ``o_rd_ready``. Every other one leaves a register, at most
+through an AND with the reset. The interface specification (Combinational
+signals between units) gives each of the seven one split of the period,
+which both unit runs apply.
 
 L1 alone
 ~~~~~~~~
@@ -491,16 +409,14 @@ enable or address and drives unknown read data in every cycle without a read.
 Layout results
 ~~~~~~~~~~~~~~
 
-We ran the nine runs of ``make pnr`` on the release RTL, each with its
-own make call (``make pnr-RUN``) so that the units could start as soon as
-their RTL was final, with two or three threads a step on an 8-core machine
-shared with the test suite and synthesis. Each unit's RTL files are the same
-in the release as in the tree its run read, which we checked with git. All
-nine layouts passed: every net routed, no DRC violation from the router, and
-setup and hold met at both corners, so no timing exception was added. The
-equivalence proofs passed for every run, as listed below. Both gate-level
-tests (``random`` on the small top's synthesized netlist, and the reset from
-unknown values) passed on the release RTL.
+``make pnr`` was run once on the current RTL, on an 8-core machine shared
+with the test suite, with three threads a step. Its synthesis read the RTL
+before the scheduler's assertions changed, and the synthesized logic of
+that change is the same. All nine layouts pass: every net is routed, the
+router reports no DRC violation, and setup and hold are met at both
+corners, so no timing exception was added. Every routed netlist is proved
+equal to its RTL. Both gate-level tests pass (``random`` on the small top's
+synthesized netlist, and the reset from unknown values).
 
 Cells are the standard cells of the routed design (taps, clock tree and
 repair buffers included, fill cells left out). Area and utilization are
@@ -524,117 +440,118 @@ equivalence check.
      - Layout (s)
      - Equivalence (s)
    * - ``hs_tlb_small``
-     - 581,270
-     - 82,626
-     - 54.2
-     - 21
-     - 44.2
-     - 63.1
-     - 378.4
-     - 12.4
-     - 2679
-     - 329
-   * - ``hs_walker_pool``
-     - 221,851
-     - 30,499
-     - 53.8
-     - 1
-     - 164.5
-     - 72.7
-     - 457.7
-     - 9.6
-     - 607
-     - 412
-   * - ``hs_sched``
-     - 175,518
-     - 20,505
-     - 64.5
-     - 0
-     - 89.6
-     - 79.0
-     - 492.3
-     - 32.0
-     - 1232
-     - 197
-   * - ``hs_miss_tracker``
-     - 87,468
-     - 11,502
-     - 55.0
-     - 4
-     - 113.9
-     - 74.6
-     - 402.2
-     - 14.3
-     - 300
-     - 52
-   * - ``hs_l2_bank``
-     - 54,825
-     - 9,888
-     - 54.1
-     - 8
-     - 305.7
-     - 76.3
-     - 500.3
-     - 27.8
+     - 513,896
+     - 75,015
+     - 52.8
+     - 17
+     - 222.6
+     - 24.9
+     - 433.9
+     - 16.1
+     - 923
      - 241
-     - 40
+   * - ``hs_walker_pool``
+     - 215,439
+     - 29,901
+     - 52.9
+     - 1
+     - 189.1
+     - 66.6
+     - 444.8
+     - 21.9
+     - 398
+     - 89
+   * - ``hs_sched``
+     - 146,925
+     - 17,712
+     - 55.6
+     - 0
+     - 30.5
+     - 23.8
+     - 140.3
+     - 21.6
+     - 371
+     - 73
+   * - ``hs_miss_tracker``
+     - 120,432
+     - 15,921
+     - 53.1
+     - 0
+     - 203.8
+     - 51.5
+     - 393.7
+     - 29.8
+     - 321
+     - 55
+   * - ``hs_l2_bank``
+     - 50,956
+     - 9,562
+     - 52.4
+     - 8
+     - 286.0
+     - 44.8
+     - 396.7
+     - 14.8
+     - 121
+     - 15
    * - ``hs_l1_tlb``
-     - 49,692
-     - 6,537
-     - 54.6
+     - 48,991
+     - 6,522
+     - 53.1
      - 0
-     - 379.7
-     - 57.8
-     - 542.6
-     - 28.9
-     - 178
-     - 23
+     - 337.2
+     - 28.2
+     - 498.0
+     - 26.4
+     - 109
+     - 17
    * - ``hs_resp_net``
-     - 12,328
-     - 1,484
-     - 63.2
+     - 12,214
+     - 1,494
+     - 61.6
      - 0
-     - 548.4
-     - 33.6
-     - 605.5
-     - 21.3
-     - 129
-     - 6
+     - 530.8
+     - 53.4
+     - 593.8
+     - 24.1
+     - 67
+     - 2
    * - ``hs_shootdown``
-     - 3,877
-     - 439
-     - 68.8
+     - 3,744
+     - 424
+     - 66.5
      - 0
-     - 540.9
-     - 23.2
-     - 604.7
-     - 22.4
-     - 74
-     - 4
+     - 488.5
+     - 58.9
+     - 580.8
+     - 36.3
+     - 46
+     - 1
    * - ``hs_axi_rd``
-     - 1,073
-     - 112
-     - 74.1
+     - 949
+     - 103
+     - 66.5
      - 0
-     - 343.3
-     - 23.7
-     - 513.2
-     - 25.6
-     - 66
-     - 3
+     - 65.8
+     - 59.8
+     - 217.7
+     - 32.1
+     - 38
+     - 0
 
-The small top was the longest layout, and ``hs_walker_pool`` the longest
-unit. The routed netlists were proved equal to their RTL with the registers
-free and the unknown values of the reference free, so the netlist had to
-agree whatever they hold.
+The routed netlists are proved equal to their RTL with the registers free
+and the unknown values of the reference free, so the netlist has to agree
+whatever they hold.
 
-Layout closed every run with 44.2 ps of setup slack or more at the slow
-corner (the small top). Hold sets the narrowest margins at the fast corner:
-9.6 ps in the walker pool, 12.4 ps in the small top and 14.3 ps in the
-tracker, near the 10 ps that hold repair keeps. The whole-block netlist
-timing misses by 36.2 ps in the scheduler (see Results above), while the
-scheduler alone and the small top meet setup after layout. The full-size
-block is not laid out as one.
+The scheduler alone has the least setup margin at the slow corner
+(30.5 ps). Hold sets the narrowest margins at the fast corner, 14.8 ps in
+the bank and 16.1 ps in the small top, near the 10 ps that hold repair
+keeps. The ports are timed from the clock of the first register that the
+timer lists (Layout settings). In the small top that is a bank register
+(``g_bank[0].u_l2_bank.clear_r``), whose clock arrives in the middle to
+late part of the tree. The whole-block netlist timing misses (see Results
+above), while every unit alone and the small top meet setup after layout.
+The full-size block is not laid out as one.
 
 Not run in layout
 ~~~~~~~~~~~~~~~~~

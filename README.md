@@ -6,8 +6,8 @@ Candidate-Conflict request scheduler, a four-bank 2,048-entry L2 TLB, a
 coalescing miss tracker, sixteen two-stage page walkers with walk caches, a
 broadcast shootdown engine with epochs, and an AXI4 read master. It is
 written in SystemVerilog for 600 MHz on ASAP7. It is not yet released,
-because the layout runs have not been repeated on the current RTL (see the
-known issues).
+because the whole-block synthesis misses setup at 600 MHz (see the known
+issues).
 
 ```
  core lookups x16        fences x8       cross-cluster req/ack
@@ -113,11 +113,12 @@ The rules for the integrator are stated in
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -99.0 ps in both runs on the current RTL (missed, scheduler and tracker); +58.7 ps in both runs on commit 6918d13 | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +16 ps in both runs on the current RTL (+60 ps on 6918d13) | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | not run on the current RTL; all nine layouts met on the previous release RTL | `make pnr` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -113.1 ps (missed: L1, tracker, scheduler and bank) | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +18 ps | `make synth` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 30.5 ps (scheduler, WC), least hold slack 14.8 ps (bank, BC); every routed netlist proved equal | `make pnr` |
+| gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.8 % of lines (2,657 of 2,661), 99.5 % of branches (987 of 992), 185 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 47 of 48; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 48 of 49; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
@@ -128,35 +129,34 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 None of them returns a wrong or stale translation in simulation.
 
-- Timing: `make synth` misses setup at 600 MHz on the current RTL by
-  99.0 ps in the netlist timing (total -6,759.4 ps), the same in two runs,
-  and meets it by 16 ps in the layout estimate. The scheduler's path runs
-  from the tracker's walk-answer tag register through the answer's
-  placement and the resolve stage into its registered grant marks, and the
-  tracker misses by 28.9 ps from its pending queue's empty register into
-  the answer's waiters. Both runs on commit 6918d13, which differs only in
-  the shared fence compare, the walker pool's fault global bit and the
-  tracker's index width, met with +58.7 ps, so synthesis moves these paths
-  by about 150 ps between nearly equal RTL. Registering the answer's bank
-  decode and the late-join mask a cycle earlier would remove them, and was
-  not done (`doc/implementation.rst`). Hold is not timed before layout.
-- Layout: `make pnr` was not run on the current RTL. Its last runs, on the
-  previous release RTL, routed the small top and each unit alone with no
-  router DRC violation, met setup and hold at both corners (fast-corner
-  hold margins as thin as 9.6 ps in the walker pool, 12.4 ps in the small
-  top and 14.3 ps in the tracker) and proved all nine routed netlists equal
-  to their RTL. The RTL has since changed in every unit (fault answers, the
-  tracker's coalescing and flop pending queue, the registered slot offer
-  and walk pick), so these figures do not stand for it, and the block is
-  not released until they are repeated.
+- Timing: `make synth` misses setup at 600 MHz in the netlist timing
+  (table above) and meets it in the layout estimate. Four units miss: the
+  L1 from a lookup input, the tracker from its pending queue's head
+  register into its free-entry pick, the scheduler from its rank lists into
+  a port queue's valid bits, and the bank from the scheduler's lookup valid
+  into its V-bit copies. Whole-block runs on nearly equal RTL have moved
+  these paths by about 150 ps. Every unit laid out alone and the small top
+  meet setup. Registering the walk answer's bank decode and the tracker's
+  late-join mask a cycle earlier would shorten two of them, and was not
+  done (`doc/implementation.rst`, Results). Hold is not timed before
+  layout.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at
-  the small size. A unit alone takes the block's port delays, or 15 % of the
-  period on inputs driven by a register of another unit.
-- The gate-level tests (both passed on the previous release RTL, not run on
-  the current one) run on the small
-  top's synthesized netlist, not on a routed one, and the top-level test among them is `random`, because
+  the small size. A unit alone takes the block's port delays, 15 % of the
+  period on inputs driven by a register of another unit, and the split of
+  the period that the interface specification gives each combinational
+  signal between units.
+- Once the clock tree is built, layout times the ports from the clock of
+  one register, the first that the timer lists, because the port budgets
+  count from the clock at the registers on both sides. A port path to a
+  register whose clock arrives earlier or later than that one's is timed
+  with that difference more or less margin than an integrator whose tree
+  is aligned to another register sees. In the small top the reference is
+  a bank register and the tree's insertion delay spans about 300 to 540 ps
+  at the slow corner.
+- The gate-level tests run on the small top's synthesized netlist, not on
+  a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the
   only layout rule check. No LVS is run.
 - The specification's 64-cycle grant bound, and the 73 cycles from

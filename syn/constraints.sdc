@@ -10,12 +10,11 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 # needed by then before the next edge (the interface specification, clock and
 # reset, gives this budget).
 # The budgets count from the clock edge at the registers on both sides, which
-# the chip's clock tree aligns. Once layout has built the block's own tree,
-# ports are therefore timed from the clock's arrival at one register of the
-# block, the first that the timer lists. Timed from the clock input instead,
-# every input would have to be delayed past the tree's insertion delay for
-# hold, which costs the same time again at the slow corner. Synthesis has an
-# ideal clock and times ports from the clock input, which is the same there.
+# the chip's clock tree aligns. Once layout has built the block's tree, ports
+# are timed from the clock at one register of the block, the first that the
+# timer lists. Timed from the clock input, every input would need hold
+# buffers as long as the tree's insertion delay. Synthesis has an ideal
+# clock, where the two are the same.
 set port_clock [list -clock core_clock]
 if {![info exists ideal_clock]} {
   lappend port_clock -reference_pin [lindex [all_registers -clock_pins] 0]

@@ -1964,11 +1964,9 @@ target fails, so a rule cannot outlive its code or spread to new code.
 Results
 ~~~~~~~
 
-``make coverage`` measured 99.8 % of lines (2,657 of 2,661) and 99.5 % of
-branches (987 of 992) in ``rtl/`` on the current RTL, from 81 of 82 runs, in
-the last ``.ci/run`` in a clean clone. The run without data is the known
-failure ``sched:sweep``, which stops on the grant bound by design of the
-case. The points never taken are the pending queue's push pick when a push
+The figures of the last ``.ci/run`` in a clean clone are in the README's
+measured results. They come from 87 of 88 runs. The run without data is the
+known failure ``sched:sweep``, which ends on its failing checks. The points never taken are the pending queue's push pick when a push
 meets an empty pick register with a free slot (``hs_tracker_pending``,
 lines 127 to 131, two lines and two arms), the hold arm of ``hs_l1_copy``,
 whose free-slot copy loads in every cycle, and one arm of the kept-line

@@ -458,7 +458,8 @@ A request is followed in a cycle when all of these hold:
 While a followed request waits for a bank, a lookup that the bank takes must
 have waited at least as long as every other followed request for it
 (``a_urgent_order``), and the bank must not let two usable slots in a row
-pass without a lookup (``a_urgent_slot``). A usable slot follows an open
+pass without a lookup (``a_urgent_slot``). The count of usable slots starts
+again after a cycle with no followed request for the bank. A usable slot follows an open
 offer and is not the write slot of a fill, as in the walk answer checks.
 The bound of Grant bound rests on these two rules, and neither check needs
 the longest run of closed slots, which the specification leaves open while

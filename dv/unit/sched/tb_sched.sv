@@ -366,9 +366,11 @@ module tb_sched;
     bit                            next_rst_n;
     longint                        slot;
     int                            burst;
+    bit                            in_burst;
 
     slot       = cycle + 2 - sweep_start;  // sweep cycle of the slot offer driven now
     burst      = int'(cycle - sweep_start) - 1;
+    in_burst   = sweep && burst >= 0 && burst < SWEEP_BURST;
     next_rst_n = (reset_hold == 0);
     if (reset_hold > 0) reset_hold--;
 
@@ -379,7 +381,7 @@ module tb_sched;
       if (next_rst_n && credits[p] > 0 && send && p < active_ports) begin
         int       bank;
         request_t request;
-        if (sweep && burst >= 0 && burst < SWEEP_BURST) bank = SWEEP_BANK[burst][p];
+        if (in_burst) bank = SWEEP_BANK[burst][p];
         else if (hot_bank >= 0 && (hot_percent >= 100 || pick_percent(hot_percent))) bank = hot_bank;
         else bank = int'($urandom_range(BANKS - 1, 0));
         if (!rst_n && directed_port == p) begin
@@ -389,7 +391,7 @@ module tb_sched;
         end
         next_miss_valid[p]   = 1'b1;
         next_miss[p]         = random_miss(bank, next_id);
-        if (sweep && burst >= 0 && burst < SWEEP_BURST) next_miss[p].prefetch = SWEEP_PREFETCH[burst][p];
+        if (in_burst) next_miss[p].prefetch = SWEEP_PREFETCH[burst][p];
         request.id           = next_id;
         request.port         = p;
         request.bank         = bank;

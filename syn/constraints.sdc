@@ -60,18 +60,8 @@ dict for {mark inputs} $unit_registered_inputs {
 # share for the rest. A run of the producer alone gives the output the
 # consumer's share as output delay, a run of the consumer alone gives the
 # input the producer's share as input delay, so the two runs add up to one
-# period. The interface specification lists the same signals and splits.
-# - the banks' slot offer, formed from the lookup valid, the fill, the
-#   broadcast and the bank's registers, through one gate into a register of
-#   the scheduler;
-# - the scheduler's walk answer ready, three gate levels from the answer's
-#   valid and home bank;
-# - the banks' miss valid and miss, a count compare and the head select of
-#   the miss queue, into the tracker's round-robin grant and intake register;
-# - the tracker's miss ready, that grant, into the bank's queue pointers;
-# - the walker pool's walk request ready, an OR of its idle walkers;
-# - the AXI master's read ready, formed from the top's i_axi_arready (which
-#   keeps the port delay in that run) and the read's ID.
+# period. The interface specification lists the same signals and splits,
+# and what each is formed from.
 # Every other signal between units leaves a register, at most through the
 # reset's AND gate, and keeps the treatment above.
 # A unit is known by a port that only it has.

@@ -462,8 +462,8 @@ at any other time. A set that is filled during the sweep is not read,
 because the bank writes no fill that the fence covers before it
 acknowledges. After a reset the banks hold nothing, so the sweeps of that
 time cost no slot. A full L2 still needs 2 x 128 + 3 = 259 cycles for a
-sweep, and the ASID-wide fence took 270 cycles at most in ``top:measure_sync``
-with every bank at least 90 % full.
+sweep; the README's Measured results give the ASID-wide fence's time in
+``top:measure_sync`` with every bank at least 90 % full.
 
 The protocol was model-checked in Murphi before the engine was written
 (Protocol models). The models settled these points:

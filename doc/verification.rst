@@ -592,9 +592,12 @@ The conditions of each test are these:
 * ``measure_l2_throughput`` warms 1,024 pages into the L2, then all sixteen
   ports offer loads to uniformly random pages among them, without idle
   cycles, and we count over a window of 2,000 cycles. Misses still queued when
-  the window closes count with their wait so far. The acceptance-to-answer
-  time at the ports is given beside the grant wait, without a target, because
-  it adds the L1 and bank stages and the L1's wait for a credit.
+  the window closes count with their wait so far. The test checks lookups
+  accepted while their L1 has a free MSHR against the 73 cycles from
+  acceptance to answer of the Targets table in the interface specification:
+  it holds every answer in the window that took longer than an L1 hit to that
+  figure, which includes lookups accepted without a free MSHR, so the check
+  is at least as strict as the target.
 * ``measure_walk`` runs the walk workload of the interface specification for
   2,000 cycles to warm the walk caches and counts over the next 8,000.
 * ``measure_sync`` raises 100 fences of each kind under the walk workload,

@@ -176,12 +176,14 @@ module hs_l1_tlb
   // while its span holds no valid entry, whose compare no probe changes. The
   // span term keeps the copies apart, so synthesis does not join them. On
   // replay_valid_r the select would share a net with the request select and
-  // every stage 0 check.
-  logic       [PROBES-1:0] probe_port_r;
-  logic                    probe_port_nxt;
-  logic       [PROBES-1:0] span_used;
-  entry_tag_t              held_tag;
-  entry_tag_t [PROBES-1:0] probe;
+  // every stage 0 check. The same select gives each span the request that its
+  // permission checks read, for the same reason.
+  logic        [PROBES-1:0] probe_port_r;
+  logic                     probe_port_nxt;
+  logic        [PROBES-1:0] span_used;
+  entry_tag_t               held_tag;
+  entry_tag_t  [PROBES-1:0] probe;
+  lookup_req_t [PROBES-1:0] span_req;
 
   assign probe_port_nxt = !install_next && !s1_park && !(replay_valid_r && !replay_go);
 
@@ -196,7 +198,8 @@ module hs_l1_tlb
   assign held_tag = install_valid ? install_tag : replay_tag;
 
   for (genvar copy = 0; copy < PROBES; copy++) begin : g_probe
-    assign probe[copy] = probe_port_r[copy] ? port_tag : held_tag;
+    assign probe[copy]    = probe_port_r[copy] ? port_tag : held_tag;
+    assign span_req[copy] = probe_port_r[copy] ? i_lookup : replay_req_r;
   end
 
   // STAGE 0 ADDRESS CHECKS
@@ -290,7 +293,9 @@ module hs_l1_tlb
   // takes the result of its hit from a register. The check after the read
   // would sit between the match and the miss decision. An entry cannot change
   // between the stages, because an install never shares a cycle with a
-  // lookup in stage 0.
+  // lookup in stage 0. An install leaves stage 0 empty and a span without a
+  // valid entry has no match to read, so the span's request is the lookup's
+  // whenever a check is read.
   logic [ENTRIES-1:0] entry_s1_deny;
   logic [ENTRIES-1:0] entry_g_deny;
   logic [ENTRIES-1:0] entry_s1_deny_r;
@@ -298,16 +303,18 @@ module hs_l1_tlb
   logic               s1_g_denied;  // some match is denied by the G stage
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_perm
+    localparam int unsigned SPAN = entry / PROBE_SPAN;
+
     hs_l1_perm u_perm (
-        .i_access  (s0_req.access),
-        .i_priv_s  (s0_req.priv_s),
-        .i_sum     (s0_req.sum),
-        .i_mxr     (s0_req.mxr),
-        .i_vs_mxr  (s0_req.vs_mxr),
-        .i_hlvx    (s0_req.hlvx),
-        .i_v       (s0_req.ctx.v),
-        .i_s1_paged(s0_req.ctx.s1_mode != MODE_BARE),
-        .i_g_paged (s0_req.ctx.v && (s0_req.ctx.g_mode != MODE_BARE)),
+        .i_access  (span_req[SPAN].access),
+        .i_priv_s  (span_req[SPAN].priv_s),
+        .i_sum     (span_req[SPAN].sum),
+        .i_mxr     (span_req[SPAN].mxr),
+        .i_vs_mxr  (span_req[SPAN].vs_mxr),
+        .i_hlvx    (span_req[SPAN].hlvx),
+        .i_v       (span_req[SPAN].ctx.v),
+        .i_s1_paged(span_req[SPAN].ctx.s1_mode != MODE_BARE),
+        .i_g_paged (span_req[SPAN].ctx.v && (span_req[SPAN].ctx.g_mode != MODE_BARE)),
         .i_s1_perm (entry_s1_perm[entry]),
         .i_g_perm  (entry_g_perm[entry]),
         .o_s1_deny (entry_s1_deny[entry]),
@@ -538,6 +545,11 @@ module hs_l1_tlb
     s1_valid_r |-> (read_first == (s1_match_r & (~s1_match_r + 1'b1))));
   a_ack_in_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid |-> ##2 o_inv_ack);
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_span_check
+    a_span_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0_valid && match[entry] |-> (span_req[entry/PROBE_SPAN] == s0_req));
+  end
 
   logic read_s1_deny;
   logic read_g_deny;

@@ -333,6 +333,10 @@ module hs_l1_tlb_formal
         assert (u_dut.answer_r == answer_expected);
       end
       assert ((u_dut.probe_port_r | {((ENTRIES + 3) / 4){u_dut.install_valid || u_dut.replay_valid_r}}) == '1);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_dut.replay_valid_r && u_dut.u_array.valid_r[entry]) assert (!u_dut.probe_port_r[entry/4]);
+        if (u_dut.s0_valid && u_dut.match[entry]) assert (u_dut.span_req[entry/4] == u_dut.s0_req);
+      end
       assert (inv_q == u_dut.inv_valid_r);
       if (u_dut.ack_r) assert (!inv_q);
 

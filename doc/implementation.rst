@@ -23,8 +23,8 @@ described in ``tools/README.rst``.
   gets its buffer tree only at placement, so synthesis leaves it untimed.
   Layout times it with the other ports.
 
-The whole block takes about five minutes on eight threads, in under 5 GB, so
-it is not split into units for the figures below.
+The whole block takes a few minutes on four threads (Results), so it is not
+split into units for the figures below.
 
 Every slack is given in two timings. The netlist timing uses ideal clocks and
 wire loads by fan-out, before any buffering or repair, so wide nets make it
@@ -35,7 +35,7 @@ fails when either timing shows negative slack.
 Results
 ~~~~~~~
 
-``make synth`` was run once on the current RTL, in 229 s on four threads.
+``make synth`` was run once on the current RTL, in 149 s on four threads.
 Its figures are pre-layout estimates. The layout of the units and of the
 small top is described below under Layout.
 
@@ -52,7 +52,7 @@ small top is described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,246,198
+     - 1,248,061
      - none
      - ``make synth``
    * - Flip-flops
@@ -64,37 +64,38 @@ small top is described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 184,597 um\ :sup:`2`
+     - 184,645 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -113.1 ps
+     - -77.1 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -6,580.6 ps
+     - -398.2 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +18 ps
+     - +9 ps
      - 0 ps or more
      - ``make synth``
 
 The netlist timing misses, so ``make synth`` fails. The layout estimate
-meets the clock. Before repair, 5,561 nets exceed the slew limit and 24 the
+meets the clock. Before repair, 5,210 nets exceed the slew limit and 65 the
 capacitance limit, because synthesis leaves the buffering of wide nets to
 layout. Of 253,297 endpoints, 194 are untimed. They are write-data pins of
 the macros that the wrappers tie to zero to pad a word to the macro width.
 
-Four units miss in the netlist timing (Paths by unit). Each of them meets
-setup when it is laid out alone at full size, and so does the small top
-(Layout results). Whole-block runs on nearly equal RTL have moved these
-paths by about 150 ps, because synthesis trades spare time for area against
-its own estimate. The scheduler's and the tracker's paths are one decision
-deep: the walk answer's home bank and waiters could be decoded into a
-register a cycle before the answer is offered, and the late-join mask could
-be registered with the pending queue's state. The L1's path starts at a
-lookup input with the full port budget. None of these was changed.
+Two units miss in the netlist timing (Paths by unit). The tracker's path
+runs from the registered grant of its answer round robin through the
+select of the answered entry's waiters into ``answer_waiters_r``, over two
+nets of 79 and 85 loads that the netlist timing leaves unbuffered. The
+scheduler's runs from the tracker's answer tag into a port queue's valid
+bits. Both units meet setup when laid out alone at full size, and so does
+the small top (Layout results). The tracker's grant could be copied per
+group of entries, as the L1's probe select is, and the walk answer's home
+bank could be decoded a cycle before the answer is offered. Neither was
+changed.
 
 The RTL holds these changes for timing:
 
@@ -113,6 +114,9 @@ The RTL holds these changes for timing:
 - The tracker's pending queue loads its empty flag from its next state.
 - The L1's fan-out copies sit in a kept module (``hs_l1_copy``), so that
   synthesis cannot join them.
+- Every four L1 entries take the request that their permission checks read
+  through the select register of their own probe copy, so no access field
+  of a lookup or its decode drives more than a few entries.
 - The scheduler's walk answer ready, the banks' miss valid and the walker
   pool's walk request ready carry no reset term, because the reset input
   arrives with the port budget and each of them is combinational between
@@ -133,47 +137,46 @@ instance index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_l1_tlb``
-     - -113.1
-     - ``i_lookup[1938]``
-     - ``g_l1[9].u_l1_tlb.entry_s1_deny_r``
    * - ``hs_miss_tracker``
-     - -86.3
-     - ``u_miss_tracker.u_pending.head_live_r``
-     - ``u_miss_tracker.free_pick_r``
+     - -77.1
+     - ``u_miss_tracker.u_answer_rr.g_registered.grant_r``
+     - ``u_miss_tracker.answer_waiters_r``
    * - ``hs_sched``
-     - -79.1
-     - ``u_sched.u_rank.o_list_port``
-     - ``u_sched.g_queue[15].u_queue.valid_r``
+     - -8.7
+     - ``u_miss_tracker.answer_tag_r``
+     - ``u_sched.g_queue[4].u_queue.valid_r``
    * - ``hs_l2_bank``
-     - -78.3
-     - ``u_sched.u_resolve.o_lookup_valid``
+     - 36.1
+     - ``g_bank[3].u_l2_bank.u_inv_ctrl.read_r``
      - ``g_bank[3].u_l2_bank.set_v_copy_r``
+   * - ``hs_l1_tlb``
+     - 37.0
+     - ``g_l1[8].u_l1_tlb.u_key_copy.value_r``
+     - ``g_l1[8].u_l1_tlb.u_miss.held_r``
    * - ``hs_walker_pool``
-     - 52.8
+     - 118.3
      - ``u_walker_pool.u_gtlb.valid_r``
      - ``u_walker_pool.u_gtlb.victim_line_r``
-   * - output ports
-     - 416.9
-     - ``g_l1[1].u_l1_tlb.u_miss.install_valid_r``
-     - ``o_lookup_ready[1]``
-   * - ``hs_axi_rd``
-     - 516.2
-     - ``i_axi_rid[1]``
-     - ``u_axi_rd.busy_r``
    * - ``hs_shootdown``
-     - 523.8
+     - 349.2
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
+   * - output ports
+     - 391.2
+     - ``g_l1[5].u_l1_tlb.s1_found_r``
+     - ``o_lookup_ready[5]``
+   * - ``hs_axi_rd``
+     - 549.6
+     - ``i_axi_rid[2]``
+     - ``u_axi_rd.busy_r``
    * - ``hs_resp_net``
-     - 758.3
-     - ``g_bank[1].u_l2_bank.rsp_valid_r``
+     - 727.1
+     - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
-The worst path inside each unit is the one above, except in the L1
-(-11.4 ps, from ``replay_valid_r`` to ``entry_s1_deny_r``), the bank
-(+73.5 ps, from its set-read register to ``set_v_copy_r``), the shootdown
-engine (+636.4 ps) and the AXI read master (+913.3 ps). Seven signals
+The worst path inside each unit is the one above, except in the scheduler
+(+32.9 ps, from its rank lists to a port queue's valid bits), the
+shootdown engine (+493.6 ps) and the AXI read master (+944.2 ps). Seven signals
 between units are combinational: the banks' ``o_slot_open_next``,
 ``o_miss_valid`` and ``o_miss``, the scheduler's walk-answer ready, the
 tracker's ``o_miss_ready``, the walker pool's ``o_walk_req_ready`` and the

@@ -113,8 +113,8 @@ The rules for the integrator are stated in
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -113.1 ps (missed: L1, tracker, scheduler and bank) | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +18 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -77.1 ps (missed: tracker and scheduler) | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 30.5 ps (scheduler, WC), least hold slack 14.8 ps (bank, BC); every routed netlist proved equal | `make pnr` |
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,688 of 2,692), 99.5 % of branches (1,000 of 1,005), 185 of 185 covergroup bins | `make coverage` |
@@ -130,16 +130,13 @@ Each line names the problem and its reason. Tests listed in
 None of them returns a wrong or stale translation in simulation.
 
 - Timing: `make synth` misses setup at 600 MHz in the netlist timing
-  (table above) and meets it in the layout estimate. Four units miss: the
-  L1 from a lookup input, the tracker from its pending queue's head
-  register into its free-entry pick, the scheduler from its rank lists into
-  a port queue's valid bits, and the bank from the scheduler's lookup valid
-  into its V-bit copies. Whole-block runs on nearly equal RTL have moved
-  these paths by about 150 ps. Every unit laid out alone and the small top
-  meet setup. Registering the walk answer's bank decode and the tracker's
-  late-join mask a cycle earlier would shorten two of them, and was not
-  done (`doc/implementation.rst`, Results). Hold is not timed before
-  layout.
+  (table above) and meets it in the layout estimate. Two units miss: the
+  tracker from its answer round robin's grant register into the answer
+  waiters, and the scheduler from the tracker's answer tag into a port
+  queue's valid bits. Every unit laid out alone and the small top meet
+  setup. Copying the tracker's grant per group of entries and decoding the
+  walk answer's bank a cycle earlier would shorten them, and was not done
+  (`doc/implementation.rst`, Results). Hold is not timed before layout.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole. The full-size
   block is not laid out as one, so paths between units are laid out only at

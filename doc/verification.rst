@@ -594,10 +594,10 @@ The conditions of each test are these:
   cycles, and we count over a window of 2,000 cycles. Misses still queued when
   the window closes count with their wait so far. The test checks lookups
   accepted while their L1 has a free MSHR against the 73 cycles from
-  acceptance to answer of the Targets table in the interface specification:
-  it holds every answer in the window that took longer than an L1 hit to that
-  figure, which includes lookups accepted without a free MSHR, so the check
-  is at least as strict as the target.
+  acceptance to answer of the Targets table in the interface specification.
+  It holds every lookup accepted in the window and answered later than an L1
+  hit to that figure, also after the window closes, and also one accepted
+  without a free MSHR, so the check is at least as strict as the target.
 * ``measure_walk`` runs the walk workload of the interface specification for
   2,000 cycles to warm the walk caches and counts over the next 8,000.
 * ``measure_sync`` raises 100 fences of each kind under the walk workload,

@@ -278,6 +278,12 @@ package tb_env_pkg;
     int              window_slow_answers;
     int              window_max_slow;
     longint unsigned window_latency_sum;
+
+    // Answers past the L1 of lookups accepted from accept_from until before accept_until
+    longint unsigned accept_from = '1;
+    longint unsigned accept_until = '1;
+    int              accepted_slow_answers;
+    int              accepted_max_slow;
     int              max_no_walk_latency;
     int              port_max_slow[NUM_PORTS];
     int              port_slow_answers[NUM_PORTS];
@@ -433,6 +439,10 @@ package tb_env_pkg;
           if (latency > window_max_slow) window_max_slow = latency;
         end
       end
+      if (entry.accept_cycle >= accept_from && entry.accept_cycle < accept_until && latency > L1_HIT_CYCLES) begin
+        accepted_slow_answers++;
+        if (latency > accepted_max_slow) accepted_max_slow = latency;
+      end
       return latency;
     endfunction
 
@@ -461,6 +471,8 @@ package tb_env_pkg;
       window_slow_answers = 0;
       window_max_slow = 0;
       window_latency_sum = 0;
+      accepted_slow_answers = 0;
+      accepted_max_slow = 0;
     endfunction
 
     // Reset abandons every lookup in flight

@@ -1850,12 +1850,15 @@
     wait_cycles(300);
     window = 2000;
     sb.open_window();
+    sb.accept_from = cycle;
+    sb.accept_until = '1;
     misses.open_window();
     window_open = 1;
     grant_target_window = 1;
     wait_cycles(window);
     window_open = 0;
     grant_target_window = 0;
+    sb.accept_until = cycle;
     misses.close_window(cycle, GRANT_BOUND);
 
     // Lookups at the bank inputs, and the wait of each from its port queue to its bank
@@ -1867,10 +1870,6 @@
                   $sformatf("%0d", GRANT_BOUND),
                   misses.grants != 0 && misses.unmatched == 0 && misses.max_wait <= GRANT_BOUND);
     $display("FIGURE grant_wait_mean %0.1f no target make test", misses.mean_wait());
-    // Every answer past the L1 counts, which includes lookups accepted without
-    // a free MSHR, so the check is at least as strict as the target.
-    report_figure("l2_hit_answer_time_max", $sformatf("%0d", sb.window_max_slow),
-                  $sformatf("%0d", L2_HIT_ANSWER_BOUND), sb.window_max_slow <= L2_HIT_ANSWER_BOUND);
     $display("l2 hit throughput window: %0d cycles, %0d answers, %0d past the L1 (%0.2f per cycle), %0d reads",
              window, sb.window_answers, sb.window_slow_answers, answer_rate, window_ar_count);
     $display("grant waits: %0d misses queued, %0d granted, %0d grants unmatched, %0d over %0d cycles, by 8-cycle steps %p",
@@ -1878,6 +1877,15 @@
              misses.wait_histogram);
     foreach (agents[p]) agents[p].budget = 0;
     drain(20000);
+
+    // Every lookup accepted in the window and answered past the L1 counts, also
+    // one accepted without a free MSHR, so the check is at least as strict as
+    // the target.
+    report_figure("l2_hit_answer_time_max", sb.accepted_slow_answers ? $sformatf("%0d", sb.accepted_max_slow) : "none",
+                  $sformatf("%0d", L2_HIT_ANSWER_BOUND),
+                  sb.accepted_slow_answers != 0 && sb.accepted_max_slow <= L2_HIT_ANSWER_BOUND);
+    $display("l2 hit answer time: %0d lookups accepted in the window answered past the L1, longest %0d cycles",
+             sb.accepted_slow_answers, sb.accepted_max_slow);
   endtask
 
   // The walk workload: 1 GiB of guest 4 KiB pages over host 2 MiB pages

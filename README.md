@@ -107,7 +107,7 @@ The rules for the integrator are stated in
 | L2 hit latency, L1 driving the miss to the fill at the L1 | at most 8 cycles | 7 | `make test` (top:measure_l2_latency) |
 | L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.71 | `make test` (top:measure_l2_throughput) |
 | longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 27 (mean 10.3) | `make test` (top:measure_l2_throughput) |
-| longest acceptance-to-answer time, same load | at most 73 cycles for a lookup accepted with a free MSHR | 47, over every L2 hit | `make test` (top:measure_l2_throughput) |
+| longest acceptance-to-answer time, same load | at most 73 cycles for a lookup accepted with a free MSHR | 47, over every lookup accepted in the window and answered later than an L1 hit | `make test` (top:measure_l2_throughput) |
 | reads (AR transactions) per nested 4 KiB walk, walk workload | at most 2.5 | 2.11 | `make test` (top:measure_walk) |
 | cycles per completed walk, walk workload | at most 20 | 16.4 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |

@@ -215,16 +215,16 @@ the full port delay.
      - Value
      - Make target
    * - Worst setup slack, netlist timing
-     - +212.7 ps (``i_fill`` to ``answer_r``)
+     - +82.8 ps (``i_inv`` to ``u_array.covered_r``)
      - ``make synth-units``
    * - Worst setup slack, layout estimate
-     - +39 ps (``u_miss.install_valid_r`` to ``entry_g_deny_r``)
+     - +17.7 ps (``i_inv`` to ``u_array.covered_r``)
      - ``make synth-units``
    * - Cells
-     - 42,469
+     - 44,648
      - ``make synth-units``
    * - Flip-flops
-     - 8,648
+     - 8,978
      - ``make synth-units``
 
 The layout estimate is not a stable figure for the L1 alone. Synthesis spends
@@ -232,15 +232,13 @@ spare time on area until its own estimate is nearly met, and in our runs on
 nearly equal RTL it ranged from 1 to 104 ps. The instruction L1 (32 entries)
 is not a run of ``make synth-units``.
 
-Before the walk caches chose their next victim from registers alone, the
-whole block's worst walker-pool path ran through the VS-stage walk cache's
-victim decode (-9.5 ps). On the RTL before its registered pick, the walker pool
-synthesized alone (``make synth-units``) meets setup with 126.2 ps in the
-netlist timing and 22.8 ps by the layout estimate. Its worst inner paths are
-the G-stage TLB's victim choice at +126.5 ps and the VS-stage walk cache's
-line state at +350.8 ps. On the RTL before, the same run gave +75.3 ps for
-the walk cache's victim choice and +103.9 ps for the G-stage TLB's. The
-walker pool's layout has not been run on the current RTL.
+The walker pool synthesized alone (``make synth-units``) misses setup by
+36.3 ps in the netlist timing, from the AXI master's ready (``i_rd_ready``)
+to a walker's ``status_r``, and meets it with 1.1 ps by the layout estimate
+(``status_r`` to ``o_walk_req_ready``). In the same run the G-stage TLB's
+worst path ends in ``leaf_match_r`` at +150.0 ps and the VS-stage walk
+cache's in ``key_r`` at +323.5 ps. The walker pool's layout has not been
+run on the current RTL.
 
 Storage
 ~~~~~~~

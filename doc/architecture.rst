@@ -83,8 +83,9 @@ Lookup path
 The L1 entries are flops in groups of eight. Stage 1 compares every entry,
 checks the lookup's access against every entry beside the compare, and
 registers the matches and one flag per group. Every four entries read their
-own copy of the probe through a select register of their own, so no probe or
-select bit drives more than a few entries. A copy stays on the port's lookup
+own copy of the probe through a select register of their own, and the same
+select gives them the request that their access checks read, so no probe,
+request or select bit drives more than a few entries. A copy stays on the port's lookup
 while its four entries hold no valid entry, because no probe changes their
 compare. Stage 2 takes the first match of the first group with a match, reads that
 entry and registers the answer, so an L1 hit is answered two cycles after it

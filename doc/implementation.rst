@@ -114,9 +114,6 @@ The RTL holds these changes for timing:
 - The tracker's pending queue loads its empty flag from its next state.
 - The L1's fan-out copies sit in a kept module (``hs_l1_copy``), so that
   synthesis cannot join them.
-- Every four L1 entries take the request that their permission checks read
-  through the select register of their own probe copy, so no access field
-  of a lookup or its decode drives more than a few entries.
 - The scheduler's walk answer ready, the banks' miss valid and the walker
   pool's walk request ready carry no reset term, because the reset input
   arrives with the port budget and each of them is combinational between
@@ -188,16 +185,16 @@ which both unit runs apply.
 L1 alone
 ~~~~~~~~
 
-Before the L1's compare and answer paths were reworked, the L1's worst
-path in the whole block ran from its probe select through every entry's
-compare into the valid bits (-252.9 ps). We changed the L1 in these ways:
+Every entry compares its tag and checks its permissions in stage 1 of a
+lookup, so the L1 keeps the lookup's fan-out to the entries short:
 
 - Every four entries read their own copy of the probe through a select
   register of their own, so no select or probe bit drives more than a few
   entries. A select also stays on the port while its four entries hold no
-  valid entry, so the copies differ and synthesis cannot join them. Equal
-  copies without ``keep`` or ``dont_touch`` were joined into one register in
-  a synthesis of the small top.
+  valid entry, so the copies differ and synthesis cannot join them.
+- The same select gives the four entries the request that their
+  permission checks read, so no access field of a lookup or its decode
+  drives more than a few entries.
 - The match of stage 1 is not masked with the accept decision, because
   stage 2 reads it only with its valid bit.
 - Stage 2 takes the answer register for every hit and local answer, decided
@@ -230,10 +227,9 @@ the full port delay.
      - 8,978
      - ``make synth-units``
 
-The layout estimate is not a stable figure for the L1 alone. Synthesis spends
-spare time on area until its own estimate is nearly met, and in our runs on
-nearly equal RTL it ranged from 1 to 104 ps. The instruction L1 (32 entries)
-is not a run of ``make synth-units``.
+The layout estimate is not a stable figure for the L1 alone, because
+synthesis spends spare time on area until its own estimate is nearly met.
+The instruction L1 (32 entries) is not a run of ``make synth-units``.
 
 The walker pool synthesized alone (``make synth-units``) misses setup by
 36.3 ps in the netlist timing, from the AXI master's ready (``i_rd_ready``)

@@ -257,23 +257,24 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
      - Flip-flops
      - Largest arrays
    * - 16 ``hs_l1_tlb``
-     - 122,647
-     - entries, 6,144 bits each L1, searched every cycle
+     - 127,407
+     - entries (6,096 bits in a data L1, 4,064 in an instruction L1),
+       searched every cycle
    * - ``hs_walker_pool``
-     - 46,689
+     - 46,830
      - VS-stage walk cache data (23,040 bits), tags (5,312 bits),
        G-stage TLB tags (6,656 bits), walk contexts (5,360 bits)
    * - 4 ``hs_l2_bank``
-     - 34,879
+     - 35,903
      - superpage array (4,064 per bank), valid, V-copy and splintered bits
-   * - ``hs_sched``
-     - 14,020
-     - port queues, 16 of 660 bits
    * - ``hs_miss_tracker``
-     - 13,535
-     - keys (5,152 bits), result store (3,872 bits)
+     - 20,844
+     - pending queue (5,344 bits), keys (5,152 bits)
+   * - ``hs_sched``
+     - 15,312
+     - port queues, 16 of 660 bits
    * - ``hs_resp_net``
-     - 1,910
+     - 2,048
      - one answer register per L1
    * - ``hs_shootdown``
      - 424
@@ -281,17 +282,19 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
    * - ``hs_axi_rd``
      - 149
      -
+   * - Total
+     - 248,917
+     -
 
 Every array over 4,096 bits that is read one entry per cycle sits behind a
 RAM wrapper: the 4 KiB ways of each bank and the G-stage TLB data in
-``fakeram7_128x64`` macros. The tracker's pending queue is now in flops,
-because every stored word is compared with each new entry. The flip-flop
-counts above are from a netlist before that change. The large arrays that stay in flops do so for
+``fakeram7_128x64`` macros. The large arrays that stay in flops do so for
 these reasons:
 
 * The L1 entries, the bank's superpage array, the G-stage TLB tags, the walk
-  cache tags and the tracker's keys are compared in every entry every cycle,
-  and most of them against a broadcast as well, which no RAM port allows.
+  cache tags, the tracker's keys and its pending queue are compared in every
+  entry every cycle, and most of them against a broadcast as well, which no
+  RAM port allows.
 * The bank's valid, V-copy and splintered bits are cleared all at once by a
   wide fence, and a RAM without a write mask would need a read-modify-write
   for a single bit.
@@ -299,7 +302,8 @@ these reasons:
   ``hs_ram_2p``, one per PTE of a line, because the eight PTEs of a line are
   written one beat at a time and the macros have no write mask. Each is
   2,880 bits, under the wrapper's limit, so the wrapper maps it to flops.
-* The tracker's result store (3,872 bits) is under that limit too.
+* The tracker's result store (32 words of 121 bits, 3,872 bits) is under
+  that limit too.
 * The scheduler's queues are read by up to four banks in one cycle, and every
   walk context reads its own state at each broadcast.
 

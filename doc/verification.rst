@@ -976,7 +976,7 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
      - 76 asked
-     - not decided: steps 0 to 39 checked within the time limit
+     - not decided within the time limit (README, Measured results)
    * - Every accepted lookup is answered within 80 cycles when memory takes
        each address at once and raises no fence
      - ``hs_tlb``
@@ -1063,8 +1063,8 @@ bound task reaches step 83, where a lookup taken in the first three cycles
 has lived its 80 cycles. The same task with a bound of 64 cycles fails at
 step 68, so for lookups taken in the first cycles the answer time without
 fences lies between 65 and 80 cycles. The grant task asks for 76 steps, so
-that a miss at the scheduler from step 3 has waited its 71 cycles, and
-checks only steps 0 to 39.
+that a miss at the scheduler from step 3 has waited its 71 cycles. The
+step it reaches within the time limit is given in the README's table.
 
 The stale task asks for 84 steps, the bound of the answer time, and does
 not get there within the time limit. The answer task of ``formal/tlb.sby``
@@ -1078,22 +1078,8 @@ The stale task remains a known failure, and its invariant rests on the
 simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
 proofs.
 
-In the last ``make ci`` run, with every check on eight jobs of a shared
-eight-core machine, the longest formal tasks took these times: ``tlb-bound``
-284 s, ``sched-head`` 259 s, ``tlb-grant`` 232 s, ``shootdown-bound`` 210 s,
-``miss_tracker-prove`` 144 s and ``miss_tracker-bound`` 126 s, while
-``tlb-stale`` and ``tlb-answer`` ran to the 600 s limit (steps 51 and 48).
-Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
-``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
-while ``tlb-stale`` and ``tlb-answer`` were not run again.
-``make formal`` alone was not timed. Run as PDR with one other solver
-run beside it, ``shootdown-bound`` later took 338 s, and with only the
-bound asserted it still took 253 s at 2 banks and 208 s to 398 s at 1 bank
-on the loaded machine. With its invariants it now closes by k-induction in 3 s
-(see the stale results for the conditions). The grant task used to check 16
-cycles, a quarter of the specification's 64, and passed as a bounded
-check to step 27. It now checks the small block's 71 cycles and is not
-decided.
+The run times of the slowest formal tasks are given in the README (Known
+issues).
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one
@@ -1451,11 +1437,11 @@ proved only at the harness's size. The 71
 cycles of ``sched-bound`` and ``l2_bank-slots`` hold only under a tracker
 condition that the tracker does not meet.
 
-The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
-small block. A miss is first at the scheduler in step 3 at the earliest,
-so the search needs 75 steps to see one wait its whole bound, and it asks
-for 76. Run alone with ``make test-one``, it checked steps 0 to 39 in
-its 600 s, so the search cannot decide the bound within the time limit.
+The whole-block check (``tlb-grant``) asks for the 71 cycles of the small
+block. A miss is first at the scheduler in step 3 at the earliest, so the
+search needs 75 steps to see one wait its whole bound, and it asks for 76.
+It does not get there within the time limit (README, Measured results), so
+the bound is not decided at the block.
 
 Results of the new tasks, each run alone with ``make test-one`` while
 other solver runs shared the eight-core machine:
@@ -1507,10 +1493,6 @@ other solver runs shared the eight-core machine:
      - pdr
      - pass
      - 39 s
-   * - ``tlb-grant`` (64 cycles)
-     - bounded, ``abc bmc3``
-     - not decided: steps 0 to 34
-     - 600 s limit
    * - ``l2_bank-slots``
      - pdr
      - pass (fails with a limit of 4 closed cycles)

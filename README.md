@@ -189,8 +189,9 @@ None of them returns a wrong or stale translation in simulation.
   a reset (`top:corner_4` passes), but it can when an ASID-wide fence meets
   a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
-  small block's 71 cycles (`doc/verification.rst`, Grant bound) and needs
-  75 steps, while the search reaches step 39 within 600 s. The scheduler's
+  small block's 71 cycles (`doc/verification.rst`, Grant bound), and the
+  search does not reach the depth that this needs within 600 s (table
+  above). The scheduler's
   part of the bound is proved (`formal:sched-bound`, one miss per port,
   offers closed for at most 5 cycles in a row) and so is the bank's run of
   5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a

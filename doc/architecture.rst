@@ -178,9 +178,10 @@ are always on offer and the bank opens at random but never closes twice in
 a row. Every answer is placed within two usable slots, and every request
 still reaches the bank within the bound.
 
-The formal task ``sched-bound`` checks the bound at four ports, two banks
-and queues of four. It assumes exactly these conditions on the scheduler's
-inputs, which a proof of the whole block has to discharge:
+The formal task ``sched-head`` proves by k-induction, at four ports, two
+banks and queues of four, that a request that is urgent and older than
+every other queued request leaves its queue within 11 cycles. It assumes these conditions on
+the scheduler's inputs, which a proof of the whole block has to discharge:
 
 * Reset is asserted in the first cycle and may return in any later cycle.
 * Each L1 sends a miss only while it holds a credit, with four after reset.
@@ -191,46 +192,19 @@ inputs, which a proof of the whole block has to discharge:
 * While the followed request waits, at most three placed answers name its
   port, one for each other miss that its L1 can have outstanding.
 
-The request that is followed is chosen freely, and its bank and the prefetch
-hint of every miss are free. The other fields of misses and answers are
-tied to zero, because no rule of the scheduler reads them. The task also
-assumes that every other queued request has waited at most 64 cycles. This
-is no condition on the block. Any request can be the followed one, so in the
-first cycle in which some request breaks the bound every other request met
-it in the cycle before, and the proof excludes that cycle. The assumption
-only removes states with requests far older than the bound, which the
-induction would otherwise start from.
+The harness invariants that ``sched-credits`` proves without these
+conditions are assumed in the task.
 
-The task assumes the harness invariants that ``sched-credits`` proves
-without the conditions above, and asserts two more beside the bound. A
-followed request that is urgent, with nothing older queued in its port or
-for its bank, leaves its queue within seven cycles. A score stays within 168
-(three times 56). It is three per cycle of the request's age, less the
-cycles spent with nothing ahead, plus twelve per older request of its port,
-ten per older request of another port for its bank, and ten per older
-request of another port for the other bank that stands before one for its
-bank in its port or is as old as one of the request's own port there. The
-bound follows from both, since a request with nothing ahead is at most 56
-cycles old when its last rival leaves.
-
-The task is not decided. Within the 600 s limit its base case finds no
-violation from reset up to step 14, and the induction step at depth 16 does
-not end. In a longer run outside the limit the induction at depth 12 failed
-after 14 minutes on the score. There, the older requests of the
-followed request's own port leave at most every third cycle, and a closed
-slot or a fill between two of them costs more than the fixed weight of
-twelve allows. The score is therefore not yet inductive, and the task stays
-a listed known failure.
-
-A request that is urgent and older than every other queued request leaves
-its queue within 11 cycles under the same conditions (formal task
-``sched-head``, k-induction, with the harness invariants assumed from the
-``sched-credits`` proof).
+The formal task ``sched-bound`` proves by k-induction, at the same size but
+with one miss per port, that a request reaches its bank within 71 cycles
+when a bank's offer is closed for at most five cycles in a row and walk
+answers come at any time. ``doc/verification.rst`` (Grant bound) derives
+that figure and lists which unit proofs discharge the task's conditions.
 
 After a reset the banks' sweeps read only the sets that hold a valid way, so
 a sweep after reset costs almost nothing and the banks open every cycle.
 The misses that the sixteen ports send together after a reset then meet
-the first condition above, and ``top:corner_4`` is expected to pass. A full
+the first condition of the bound, and ``top:corner_4`` passes. A full
 bank under a sweep still opens only every other cycle, and a full L2 miss
 queue closes more slots. A bank open every other cycle takes about 30
 requests in 64 cycles, and each further closed slot costs two cycles. The

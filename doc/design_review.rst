@@ -316,8 +316,9 @@ added R31.
        round), the top-level tests ``measure_l2_throughput`` and
        ``reset_twice_late_resync``. The formal task ``sched-head`` proves
        that the oldest urgent request is served within 11 cycles at four
-       ports and two banks. The formal task ``sched-bound`` does not decide
-       the 64-cycle bound yet.
+       ports and two banks. The formal task ``sched-bound`` proves the
+       small block's 71 cycles at one miss per port, under the conditions
+       of ``doc/verification.rst`` (Grant bound).
    * - R16
      - Fences two or three cycles apart that cover no walk-cache entry
        dropped every walk-cache line fill and cancelled lookups in

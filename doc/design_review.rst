@@ -510,7 +510,7 @@ added R31.
      - None.
      - Scheduler unit test (``sched:1`` passes), ``formal:sched-slots``
        (passes, 22 s), bank unit test (``l2_bank:1`` passes),
-       ``formal:l2_bank-bound`` (passes, 47 s, misses taken at once and no
+       ``formal:l2_bank-bound`` (passes, misses taken at once and no
        broadcast), the top-level tests ``sweep_fill_collision`` and
        ``progress_storm_bank`` (pass), and the assertions
        ``a_bank_open_view``, ``a_slot_offered``, ``a_answer_second_slot``,

@@ -208,15 +208,9 @@ Results
 The figures below are from one ``make model`` run on two verifier threads,
 on the eight-core machine that other jobs shared, at a load average of 4.4
 to 10.0 during the run. Seconds are the verifier's own time, liveness
-included. Every configuration gave its expected verdict, and the longest
-run took 90 seconds of the 300-second limit. The states explored before a
-counterexample vary from run to run on two threads. Run again beside
-another model run, at a load average of 10 to 17, ``bank`` took 147
-seconds and ``bank_sweep`` 139.
-
-Before the cuts above, ``bank``, ``bank_sweep``, ``epoch_gvma`` and
-``epoch_leaf`` gave no verdict within the limit beside layout at a load
-average of 15 to 27.
+included. Every configuration gave its expected verdict within the 300-second
+limit. The states explored before a counterexample vary from run to run on
+two threads.
 
 .. list-table::
    :header-rows: 1

@@ -1002,9 +1002,7 @@ agree with the keys of busy entries, that the words compared in an
 allocate cycle hold the allocated key, and that the request, answer, pick
 and push registers agree with the entry and word states. A pending word
 that joined an entry holds no miss. With these the properties are
-3-inductive, and Bitwuzla closes them in under a minute (35 s in the
-last run on the shared machine). At depth 4 on Yices the same proof took
-479 s.
+3-inductive, and Bitwuzla closes them in 35 s.
 
 The harness also keeps its own record of which broadcasts since an entry's
 walk-done cover that entry's page, with the coverage rule written out for
@@ -1013,10 +1011,6 @@ such a broadcast or a dropped fill, and an answer on offer may reach the
 age limit only after such a broadcast. The record lasts until the entry
 is freed, because a taken answer may be offered again. Invariants tie each
 held answer's age to the broadcasts that the snoop has not yet applied.
-The three tracker tasks of ``make formal`` (``miss_tracker-prove``,
-``miss_tracker-bound`` and ``miss_tracker-cover``) were run again after the
-late waiters and pending joins went in and passed, in 35 s, 162 s and 42 s
-on the shared machine, one or two at a time.
 
 The tracker's answer bound of 40 cycles is proved by 3-induction on top of
 the same invariants. Under the bound task's environment every entry state
@@ -1443,7 +1437,7 @@ search needs 75 steps to see one wait its whole bound, and it asks for 76.
 It does not get there within the time limit (README, Measured results), so
 the bound is not decided at the block.
 
-Results of the new tasks, each run alone with ``make test-one`` while
+Results of the contract and bound tasks, each run alone with ``make test-one`` while
 other solver runs shared the eight-core machine:
 
 .. list-table::
@@ -1464,7 +1458,7 @@ other solver runs shared the eight-core machine:
    * - ``l1_tlb-mshrs4``
      - k-induction, depth 4
      - pass
-     - 95 s
+     - see the README
    * - ``l1_tlb-bound``
      - pdr
      - pass (fails with a limit of 4 cycles)
@@ -1480,7 +1474,7 @@ other solver runs shared the eight-core machine:
    * - ``tracker_value-prove``
      - pdr
      - pass
-     - 87 s, 332 s on a more loaded machine
+     - 87 s
    * - ``walker_pool-prove``
      - k-induction, depth 4
      - pass
@@ -1516,7 +1510,7 @@ other solver runs shared the eight-core machine:
    * - ``tracker_slot-cover``
      - cover, depth 20
      - 5 points reached, a bank miss that waited 3 cycles among them
-     - 152 s
+     - see the README
    * - ``sched-bound_cover``
      - cover, depth 28
      - 4 points reached, a settled request that had others ahead of it

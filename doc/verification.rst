@@ -1437,8 +1437,8 @@ search needs 75 steps to see one wait its whole bound, and it asks for 76.
 It does not get there within the time limit (README, Measured results), so
 the bound is not decided at the block.
 
-Results of the contract and bound tasks, each run alone with ``make test-one`` while
-other solver runs shared the eight-core machine:
+Results of the contract and bound tasks, each run alone with ``make
+test-one`` while other solver runs shared the eight-core machine:
 
 .. list-table::
    :header-rows: 1

@@ -120,8 +120,8 @@ added R31.
      - Three-stage matcher with a per-bank ranking of the best candidates and
        a short sequential resolution.
      - Scheduler unit test, the top-level test ``measure_l2_latency`` and
-       the synthesis estimate of ``make synth``. Place and route has not
-       been run.
+       the synthesis estimate of ``make synth``, and the scheduler's
+       layout in ``make pnr`` (``doc/implementation.rst``, Layout results).
    * - R9
      - HFENCE.GVMA with an address flushes the VMID's combined entries, so it
        sweeps and cannot meet the 40-cycle single-address target.

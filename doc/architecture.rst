@@ -305,11 +305,11 @@ waits in the pending queue. Entries plus pending slots cover every L1 MSHR,
 so the bank queues always drain. The tracker's round-robin searches (the
 bank intake and the answer pick) work in groups of four entries, so that no
 search signal drives all 32. The tracker registers an incoming miss
-before its 32-entry key compare, and the pending queue keeps a 167-bit miss
-(port, MSHR, page and normalized context) in register-file macros. The walker
-pool picks a ready context round
-robin each cycle, checks its returned PTE and issues its next read or
-finishes. Its pipeline is pick, check and compute, look, and write back,
+before its 32-entry key compare. The pending queue keeps a 167-bit miss
+(port, MSHR, page and normalized context) in flops, because every stored
+word is compared with the key of each newly allocated entry. The walker pool
+picks a ready context round robin each cycle, checks its returned PTE and
+issues its next read or finishes. Its pipeline is pick, check and compute, look, and write back,
 with a round-robin read register in front of the AR port. Both walk caches
 compare their tags in the look cycle, the write-back cycle encodes the match
 and takes the decision, and the data RAM is read in the next cycle, and a
@@ -530,7 +530,7 @@ RAMs
      - two ``fakeram7_128x64`` per way
    * - tracker pending queue
      - 32 words of 167 bits
-     - four ``fakeregfile_32x46`` macros through ``hs_ram_2p``
+     - flops, every word compared with each allocated key
    * - VS-stage walk cache data
      - eight RAMs of 64 words of 45 bits, one per PTE slot
      - flops through ``hs_ram_2p``, each under 4,096 bits

@@ -176,8 +176,9 @@ broadcasts land during the load, and every cold page is walked exactly
 once. While it runs, the walk-answer properties of ``tb_top_props.sv``
 check every answer that the tracker offers: it is held until taken, it
 never lets its second usable slot at its home bank pass (the walk answer
-row of the interface specification), and it is taken within 8 cycles while
-the home bank is never closed two cycles running. The test also fails if
+row of the interface specification), and it is taken by its fifth cycle on
+offer (``WALK_ANSWER_CYCLES``) while the home bank is never closed two
+cycles running. The test also fails if
 fewer answers were placed than there are cold pages, or fewer than 150 with
 the home bank open at least every other cycle, because the properties would
 then have checked too little.

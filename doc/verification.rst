@@ -229,70 +229,12 @@ The fence mix, the page strides and the load can be set on the command
 line (``+progress_wide``, ``+progress_stride``, ``+progress_walk_stride``,
 ``+progress_load``).
 
-The runs below were made with ``make test-one TEST=top:NAME`` on the RTL
-before this round's bank sweep and tracker changes were merged. None of
-these tests has been run on the merged RTL yet. ``corner_4`` passed on the
-bank's sweep change alone (18,645 checks), on a tree without the walk
-monitor.
-
-.. list-table:: Walk monitor and progress runs
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Walk monitor
-     - Walk answers
-   * - ``coalesce``
-     - 195 checks passed
-     - 64 misses, 32 walks, 32 joined
-     - not checked
-   * - ``coalesce_storm``
-     - 1,759 checks passed
-     - 1,032 misses, 145 walks, 892 joined
-     - not checked
-   * - ``corner_1``
-     - 12,219 checks passed
-     - 1,651 walks, 1,308 joined, 3 held walks, 1 excused
-     - not checked
-   * - ``corner_2``
-     - 15,827 checks passed
-     - 2,584 walks, 1,225 joined, 2 held walks, 3 excused
-     - not checked
-   * - ``corner_3``
-     - 16,562 checks passed
-     - 2,546 walks, 1,421 joined, 2 held walks, 4 excused
-     - not checked
-   * - ``progress_storm``
-     - 5,004 checks passed
-     - 300 cold pages walked once, 144 broadcasts
-     - 556 placed, longest offer 2 cycles
-   * - ``progress_storm_dense``
-     - 7,176 checks passed
-     - 300 cold pages walked once, 2,314 broadcasts
-     - 556 placed, longest offer 2 cycles
-   * - ``progress_storm_bank``
-     - 5,259 checks passed
-     - 300 cold pages walked once, 380 broadcasts
-     - 556 placed, 1 of them after letting a usable slot pass, longest
-       offer 3 cycles
-   * - ``progress_storm_loaded``
-     - 67,018 checks passed
-     - 300 cold pages walked once, 3,902 broadcasts
-     - 2,525 placed, longest offer 3 cycles
-   * - ``progress_storm_sweeps``
-     - 1 of 45,512 checks failed, a known failure
-     - 300 cold pages walked once, 148 broadcasts
-     - 2,546 placed, 56 of them after letting a usable slot pass, longest
-       offer 11 cycles
-
-No run had an overlapping walk, a walk without a miss or a burst walked
-twice. ``progress_storm_sweeps`` fails on the walk-answer slot property. In
-cycle 15183 the answer of entry 8 for bank 3 let its second usable slot
-pass after five cycles on offer. The scheduler of that RTL held walk answers
-for a bank after a fill until it had granted a lookup there. The scheduler
-change that ends the hold after one
-usable slot (Lookup path in the architecture) is meant to remove this
-failure. The test stays a known failure until it passes on the merged RTL.
+These tests are in ``dv/top/tests.txt`` and none of them is a listed known
+failure, so ``make test`` runs each on its seed and it must pass. Each
+prints the walk monitor's summary (misses, walks, joined misses, held,
+overlapping and excused walks, walks without a miss and bursts walked
+apart), and the progress tests also print the walk answers placed, those
+placed after letting a usable slot pass and the longest offer.
 
 A tracker that never joins, as a deliberate test bug
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -896,13 +896,6 @@ Results
      - pdr (``axi_rd-prove``)
      - unbounded
      - pass
-   * - A lookup for the watched page accepted after the fence's done never
-       gets the old frame
-     - ``hs_tlb``
-     - 2 cores, 2 banks, 2 walkers
-     - bounded search from reset, ``abc bmc3`` (``tlb-stale``)
-     - 84 asked
-     - not decided: steps 0 to 50 checked within the time limit
    * - Every answer names a lookup of its port that is still without one, so
        each lookup gets at most one answer, and it is the page table's
        translation
@@ -1003,17 +996,14 @@ fences lies between 65 and 80 cycles. The grant task asks for 76 steps, so
 that a miss at the scheduler from step 3 has waited its 71 cycles. The
 step it reaches within the time limit is given in the README's table.
 
-The stale task asks for 84 steps, the bound of the answer time, and does
-not get there within the time limit. The answer task of ``formal/tlb.sby``
-did not either (steps 0 to 48), and its property is now proved from the
-unit contracts instead. The stale task checks steps 0
-to 50, which may hold no late answer at all. The ``late`` task of
-``formal/tlb.sby`` asserts that no lookup accepted after the fence's done
-is answered, and it found no such answer up to step 45 before it was
-stopped, because such a lookup still needs a whole walk after the fence.
-The stale task remains a known failure, and its invariant rests on the
-simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
-proofs.
+The ``stale``, ``answer`` and ``late`` tasks of ``formal/tlb.sby`` are not
+part of ``make formal``. The stale and answer tasks ask for 84 steps, the
+bound of the answer time, and a bounded search does not get there within
+the time limit. A lookup accepted after the fence's done still needs a
+whole walk after the fence, so a shallower search may hold no late answer
+at all. The answer property is proved from the unit contracts instead, and
+the stale invariant rests on the unit proofs (Stale-answer proofs) and on
+the simulator's assertions in ``dv/top/tb_top_props.sv``.
 
 The run times of the slowest formal tasks are given in the README (Known
 issues).
@@ -1531,7 +1521,8 @@ Not decided:
 * The grant bound at the block, whose composition lacks the tracker's slot
   contract (see Grant bound).
 * Answers around a change of the page table and its fence. The unit
-  harnesses keep the table fixed, and the stale task covers that case.
+  harnesses keep the table fixed, and the stale-answer proofs cover that
+  case (Stale-answer proofs).
 * The scheduler's payload and fill register, which are read in the RTL.
 * Faults other than a page fault, superpages, the G stage, more than one
   context, and fences other than SFENCE.VMA of everything or of one page,
@@ -1542,9 +1533,9 @@ Stale-answer proofs
 
 The invariant is that no translation older than a completed sync is returned.
 Between a page-table write and the completion of the fence that covers it
-either mapping is legal, and afterwards only the new one. The whole-block
-search (``tlb-stale``) does not reach the depth this needs, so we prove it
-assume-guarantee instead. Each unit that holds or passes translations is
+either mapping is legal, and afterwards only the new one. A whole-block
+search (the ``stale`` task of ``formal/tlb.sby``) does not reach the depth
+this needs, so we prove it assume-guarantee instead. Each unit that holds or passes translations is
 proved alone against a contract, and a small composition model replaces every
 unit by its contract and proves the invariant from them. The harnesses are
 ``formal/hs_<unit>_stale_formal.sv`` and the composition
@@ -1819,8 +1810,8 @@ The proofs leave out:
 * the scheduler's copy of a taken answer, which is modelled from the RTL,
 * more than one watched page or sync at a time, and the far end.
 
-These tasks carry the stale-answer property in place of the whole-block
-search ``tlb-stale``. The simulator still checks the whole-block invariant
+These tasks carry the stale-answer property in place of a whole-block
+search. The simulator still checks the whole-block invariant
 in every top-level test (``dv/top/tb_top_props.sv``). The concurrent forms of the unit contracts
 are written in each harness under ```ifndef SYNTHESIS``, but no simulation
 reads the harnesses.

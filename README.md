@@ -212,8 +212,8 @@ None of them returns a wrong or stale translation in simulation.
   proof would not need: one context, 4 KiB leaves without fault, SFENCE.VMA
   only, only a leaf PTE changes, reset only at the start, and the scheduler
   passing a taken answer unchanged, which is read from the RTL and not
-  proved (`doc/verification.rst`). The whole-block bounded search of
-  `formal/tlb.sby` is no longer run. `formal:stale-walker` closes at
+  proved (`doc/verification.rst`). The whole-block stale search (the
+  `stale` task of `formal/tlb.sby`) is not part of `make formal`. `formal:stale-walker` closes at
   depth 3 and took 99 s on a loaded machine (287 s at depth 8).
 - The single-answer property is proved from unit contracts and their
   composition (`formal:tlb_compose-prove`). The correct-value half rests on

@@ -424,8 +424,9 @@ added R31.
        walks again.
      - The walk monitor in ``coalesce``, ``coalesce_storm`` and
        ``corner_1`` to ``corner_4``. The unit run
-       ``miss_tracker:coalesce_race`` shows two further races that the
-       tracker does not close yet (a known failure).
+       ``miss_tracker:coalesce_race`` checks two further races, an answer
+       taken before a joining miss is decided and misses on one page apart
+       in the pending queue, and passes.
    * - R24
      - A faulting walk is covered by every fence of its V, ASID and VMID,
        while the walker pool restarts on an invalid PTE only for a fence of

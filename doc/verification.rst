@@ -2029,38 +2029,14 @@ The directed cases are these:
 * with the tracker full, misses on a page that waits in the pending queue,
   and on it once it has an entry, start one walk.
 
-Two more cases run alone (``miss_tracker:coalesce_race``) and fail, so the
-run is a known failure. A miss that arrives while its page's answer is on
-offer starts a second walk when the scheduler takes the answer one or two
-cycles after the miss, because the tracker decides a miss two cycles after
-its intake and the taken answer's entry closes to joins at once. Two misses
-on one page that wait in the pending queue with other pages between them
-start two walks when the first one's answer leaves before the second
-reaches the head. Both break the one-walk-per-page rule of the interface
-specification (Where requests meet). The top-level walk monitor does not
-catch the first case, as described above.
-
-.. list-table:: Split tracker with the offered-answer epoch
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Figures
-   * - ``miss_tracker:1``
-     - 1,296,977 checks passed, none failed
-     - directed cases 32 checks. Full size: 17,453 misses, 4,914 coalesced
-       answers, 3,102 epochs moved on offer, 9,000 new walks checked against
-       the pages in flight
-   * - ``miss_tracker:2``
-     - 1,407,162 checks passed, none failed
-     - full size: 25,717 misses, 7,056 coalesced answers, 1,523 epochs moved
-       on offer, 12,240 new walks checked
-   * - ``miss_tracker:coalesce_race``
-     - 3 checks failed, a known failure
-     - a page walked twice with the answer taken one and two cycles after
-       the miss (cycles 63 and 122), and misses apart in the pending queue
-       (cycle 324)
-
-These are the unit runs of ``make test`` (seeds 1 and 2, and the extra run
-of ``tests.txt``) on the tracker's own tree, before it was merged with the
-bank's sweep change. They have not been run on the merged RTL.
+Two more cases run alone (``miss_tracker:coalesce_race``). In the first, a
+miss arrives while its page's answer is on offer and the scheduler takes
+the answer one, two or three cycles after the miss, before the tracker
+decides the miss two cycles after its intake. In the second, two misses on
+one page wait in the pending queue with other pages between them, and the
+first one's answer leaves before the second reaches the head. Each page
+must be walked once, under the one-walk-per-page rule of the interface
+specification (Where requests meet). The run is in ``tests.txt`` and is
+not a listed known failure, so it must pass in ``make test``. The top-level
+walk monitor would not catch a second walk in the first case, as described
+above.

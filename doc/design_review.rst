@@ -426,7 +426,7 @@ added R31.
        ``corner_1`` to ``corner_4``. The unit run
        ``miss_tracker:coalesce_race`` checks two further races, an answer
        taken before a joining miss is decided and misses on one page apart
-       in the pending queue, and passes.
+       in the pending queue, and is not a listed known failure.
    * - R24
      - A faulting walk is covered by every fence of its V, ASID and VMID,
        while the walker pool restarts on an invalid PTE only for a fence of

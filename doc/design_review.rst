@@ -19,8 +19,8 @@ the oldest broadcast in the history, epoch wrap at sixteen, an answer held
 across a reset, an address fence whose home bank is not where a superpage
 or splintered entry sits, and two resets within 20 cycles with a far end that
 acknowledges the first resync after the second reset. The budget of the
-combinational walk-answer ready was not reviewed, because its text is not
-written yet.
+combinational walk-answer ready was not part of this review, and was
+reviewed with R18 to R24 below.
 
 The sweep of held sets only, the walk-answer hold of one slot, the epoch
 of an answer on offer and the rule of one walk per page were reviewed the
@@ -441,11 +441,8 @@ added R31.
        drops the answer. A stream of fences inside the region still can in
        the cases of R28 and R29, where no such fence covers the fault.
      - The top-level tests ``fault_region``, ``fault_progress``,
-       ``fault_progress_vs`` and ``fault_progress_guest``, which are not yet
-       merged with this RTL. We ran each once on a copy of this RTL with
-       their testbench and the tracker's part of the change. All four
-       passed, and in the three progress tests every one of the 36 trials
-       was answered within its bound after one walk.
+       ``fault_progress_vs`` and ``fault_progress_guest``, which run in
+       ``make test`` and are not listed known failures.
    * - R25
      - A walk that ends in a global leaf is restarted by every SFENCE.VMA
        or HFENCE.VVMA with its ASID and no address, which does not cover a

@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-We check the invalidation protocol in two Murphi models before the
-shootdown engine is written. ``model/epoch.m`` holds the messages between the
+We check the invalidation protocol of the shootdown engine in two Murphi
+models. ``model/epoch.m`` holds the messages between the
 engine, the agents and the far cluster. ``model/bank.m`` holds one L2 bank
 cycle by cycle. Each model is run in several configurations, one small file
 each in ``model/config/``, which sets the constants and names the verdict

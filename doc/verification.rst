@@ -1880,27 +1880,21 @@ Results
 
 The figures of the last ``.ci/run`` in a clean clone are in the README's
 measured results. They come from 87 of 88 runs. The run without data is the
-known failure ``sched:sweep``, which ends on its failing checks. The points never taken are the pending queue's push pick when a push
-meets an empty pick register with a free slot (``hs_tracker_pending``,
-lines 127 to 131, two lines and two arms), the hold arm of ``hs_l1_copy``,
-whose free-slot copy loads in every cycle, and one arm of the kept-line
-compare in ``hs_victim_choice``. Four files have no point: the two
+known failure ``sched:sweep``, which ends on its failing checks. The lines
+and arms never taken are listed in the README (Known issues). Four files
+have no point: the two
 packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous
 assignments and instances.
 
 The top-level covergroups, with the corner-case covergroups
 (``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
-``cg_burst``), have 185 bins, and the last run hit all of them. The bin of
-a guest 512 GiB page over a host 1 GiB page (``cg_answer.cp_levels``) is
-reached only by some random draws and was empty in the release run. One of them, an
-HLVX lookup answered with an access fault on the final G-stage read, was
-empty in the run before, because no test aimed at it and the random tests
-reached it or not by chance. ``access_fault_final`` now sends an HLVX
-lookup beside the other access types. The tests ``access_fault_final`` and
-``guest_512g_host_2m`` reach the bins that the random tests leave empty: an
-AMO or HLVX lookup answered with an access fault on the final G-stage read,
-HFENCE.GVMA with an address and without a VMID, and a guest 512 GiB page
-over host 2 MiB pages.
+``cg_burst``), have 185 bins, and the README gives how many of them the
+last run hit. The bin of a guest 512 GiB page over a host 1 GiB page
+(``cg_answer.cp_levels``) is reached only by some random draws. The tests
+``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the
+random tests may leave empty: an AMO or HLVX lookup answered with an
+access fault on the final G-stage read, HFENCE.GVMA with an address and
+without a VMID, and a guest 512 GiB page over host 2 MiB pages.
 
 L1 TLB
 ------

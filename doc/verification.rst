@@ -925,11 +925,10 @@ The credits task proves that the harness's age of every queued request
 equals the scheduler's wait counter and that each queue keeps its requests
 in order, and the head task proves that the oldest urgent request leaves
 within 11 cycles. The grant bound task proves the small block's figure of
-the formula in Grant bound. The 64-cycle bound at four requests per port,
-which the task asked for before, was not decided and is not a guarantee of
-the scheduler, so the task no longer asks for it.
+the formula in Grant bound. The 64-cycle bound at four requests per port
+is not a guarantee of the scheduler, so no task asks for it.
 
-The tracker's safety properties are now a full proof. The harness states
+The tracker's safety properties are a full proof. The harness states
 where every L1 miss is held (a bank offer, the two intake registers, the
 pending head, the word behind it, the stored pending words, the waiters of
 an open entry, or the late waiters of a taken one), that an answered miss
@@ -1284,10 +1283,7 @@ placed since the last grant the bank has been closed all along, and after
 one it has been closed since that answer's slot. The task also assumes two
 facts of one MSHR per port: an L1 has one miss in the scheduler at most,
 and no walk answer, on offer or placed, names a port whose miss is still
-in the scheduler. On the scheduler
-before its slot offers were registered, the task with C = 1 proved 39
-cycles (19 + 4·5) with the same harness less the gap and reset invariants, by
-induction at depth 10.
+in the scheduler.
 
 The links of the composition at the small block are these:
 
@@ -1479,7 +1475,7 @@ without walk-cache hits spans more than 24 cycles, so a bounded search from
 reset cannot stand in for either. We therefore wrote the invariants into
 both harnesses as assertions and prove them together with the contract by
 k-induction (``smtbmc`` with Yices). Both close at depth 4 at the full
-harness size, and the one-MSHR task ``l1_tlb-prove`` now closes the same
+harness size, and the one-MSHR task ``l1_tlb-prove`` closes the same
 way. The same L1 harness with 4 MSHRs, 2-bit tags and 4 pages
 (``l1_tlb-mshrs4``) closes at depth 4 too, so the contract also holds at
 the block's 4 MSHRs. ``l1_tlb-mshrs4`` is in the task list of ``make formal``.

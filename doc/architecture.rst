@@ -180,8 +180,9 @@ still reaches the bank within the bound.
 
 The formal task ``sched-head`` proves by k-induction, at four ports, two
 banks and queues of four, that a request that is urgent and older than
-every other queued request leaves its queue within 11 cycles. It assumes these conditions on
-the scheduler's inputs, which a proof of the whole block has to discharge:
+every other queued request leaves its queue within 11 cycles. It assumes
+these conditions on the scheduler's inputs, which a proof of the whole
+block has to discharge:
 
 * Reset is asserted in the first cycle and may return in any later cycle.
 * Each L1 sends a miss only while it holds a credit, with four after reset.
@@ -309,8 +310,9 @@ before its 32-entry key compare. The pending queue keeps a 167-bit miss
 (port, MSHR, page and normalized context) in flops, because every stored
 word is compared with the key of each newly allocated entry. The walker pool
 picks a ready context round robin each cycle, checks its returned PTE and
-issues its next read or finishes. Its pipeline is pick, check and compute, look, and write back,
-with a round-robin read register in front of the AR port. Both walk caches
+issues its next read or finishes. Its pipeline is pick, check and compute,
+look, and write back, with a round-robin read register in front of the AR
+port. Both walk caches
 compare their tags in the look cycle, the write-back cycle encodes the match
 and takes the decision, and the data RAM is read in the next cycle, and a
 cached PTE returns to its walk as if it were a memory beat. The VS-stage walk

@@ -119,9 +119,9 @@ added R31.
      - high
      - Three-stage matcher with a per-bank ranking of the best candidates and
        a short sequential resolution.
-     - Scheduler unit test, the top-level test ``measure_l2_latency`` and
-       the synthesis estimate of ``make synth``, and the scheduler's
-       layout in ``make pnr`` (``doc/implementation.rst``, Layout results).
+     - Scheduler unit test, the top-level test ``measure_l2_latency``, the
+       synthesis estimate of ``make synth`` and the scheduler's layout in
+       ``make pnr`` (``doc/implementation.rst``, Layout results).
    * - R9
      - HFENCE.GVMA with an address flushes the VMID's combined entries, so it
        sweeps and cannot meet the 40-cycle single-address target.

@@ -191,8 +191,7 @@ None of them returns a wrong or stale translation in simulation.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
   small block's 71 cycles (`doc/verification.rst`, Grant bound), and the
   search does not reach the depth that this needs within 600 s (table
-  above). The scheduler's
-  part of the bound is proved (`formal:sched-bound`, one miss per port,
+  above). The scheduler's part of the bound is proved (`formal:sched-bound`, one miss per port,
   offers closed for at most 5 cycles in a row) and so is the bank's run of
   5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
   waiting miss within two cycles, which it does not: the tracker's slot
@@ -213,8 +212,9 @@ None of them returns a wrong or stale translation in simulation.
   only, only a leaf PTE changes, reset only at the start, and the scheduler
   passing a taken answer unchanged, which is read from the RTL and not
   proved (`doc/verification.rst`). The whole-block stale search (the
-  `stale` task of `formal/tlb.sby`) is not part of `make formal`. `formal:stale-walker` closes at
-  depth 3 and took 99 s on a loaded machine (287 s at depth 8).
+  `stale` task of `formal/tlb.sby`) is not part of `make formal`.
+  `formal:stale-walker` closes at depth 3 and took 99 s on a loaded machine
+  (287 s at depth 8).
 - The single-answer property is proved from unit contracts and their
   composition (`formal:tlb_compose-prove`). The correct-value half rests on
   the walker pool's walk contract (`formal:walker_pool-prove`) and the L1

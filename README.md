@@ -191,9 +191,9 @@ None of them returns a wrong or stale translation in simulation.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
   small block's 71 cycles (`doc/verification.rst`, Grant bound), and the
   search does not reach the depth that this needs within 600 s (table
-  above). The scheduler's part of the bound is proved (`formal:sched-bound`, one miss per port,
-  offers closed for at most 5 cycles in a row) and so is the bank's run of
-  5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
+  above). The scheduler's part of the bound is proved
+  (`formal:sched-bound`, one miss per port, offers closed for at most 5
+  cycles in a row) and so is the bank's run of 5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
   waiting miss within two cycles, which it does not: the tracker's slot
   contract is proved for four cycles (`formal:tracker_slot-prove`, at 2
   entries and 2 pending slots, the whole-block harness's sizes) and a

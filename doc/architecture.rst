@@ -179,9 +179,11 @@ are always on offer and the bank opens at random but never closes twice in
 a row. Every answer is placed within two usable slots, and every request
 still reaches the bank within the bound.
 
-The formal task ``sched-bound`` checks the bound at four ports, two banks
-and queues of four. It assumes exactly these conditions on the scheduler's
-inputs, which a proof of the whole block has to discharge:
+The formal task ``sched-head`` proves by k-induction, at four ports, two
+banks and queues of four, that a request that is urgent and older than
+every other queued request leaves its queue within 11 cycles. It assumes
+these conditions on the scheduler's inputs, which a proof of the whole
+block has to discharge:
 
 * Reset is asserted in the first cycle and may return in any later cycle.
 * Each L1 sends a miss only while it holds a credit, with four after reset.
@@ -192,46 +194,19 @@ inputs, which a proof of the whole block has to discharge:
 * While the followed request waits, at most three placed answers name its
   port, one for each other miss that its L1 can have outstanding.
 
-The request that is followed is chosen freely, and its bank and the prefetch
-hint of every miss are free. The other fields of misses and answers are
-tied to zero, because no rule of the scheduler reads them. The task also
-assumes that every other queued request has waited at most 64 cycles. This
-is no condition on the block. Any request can be the followed one, so in the
-first cycle in which some request breaks the bound every other request met
-it in the cycle before, and the proof excludes that cycle. The assumption
-only removes states with requests far older than the bound, which the
-induction would otherwise start from.
+The harness invariants that ``sched-credits`` proves without these
+conditions are assumed in the task.
 
-The task assumes the harness invariants that ``sched-credits`` proves
-without the conditions above, and asserts two more beside the bound. A
-followed request that is urgent, with nothing older queued in its port or
-for its bank, leaves its queue within seven cycles. A score stays within 168
-(three times 56). It is three per cycle of the request's age, less the
-cycles spent with nothing ahead, plus twelve per older request of its port,
-ten per older request of another port for its bank, and ten per older
-request of another port for the other bank that stands before one for its
-bank in its port or is as old as one of the request's own port there. The
-bound follows from both, since a request with nothing ahead is at most 56
-cycles old when its last rival leaves.
-
-The task is not decided. Within the 600 s limit its base case finds no
-violation from reset up to step 14, and the induction step at depth 16 does
-not end. In a longer run outside the limit the induction at depth 12 failed
-after 14 minutes on the score. There, the older requests of the
-followed request's own port leave at most every third cycle, and a closed
-slot or a fill between two of them costs more than the fixed weight of
-twelve allows. The score is therefore not yet inductive, and the task stays
-a listed known failure.
-
-A request that is urgent and older than every other queued request leaves
-its queue within 11 cycles under the same conditions (formal task
-``sched-head``, k-induction, with the harness invariants assumed from the
-``sched-credits`` proof).
+The formal task ``sched-bound`` proves by k-induction, at the same size but
+with one miss per port, that a request reaches its bank within 71 cycles
+when a bank's offer is closed for at most five cycles in a row and walk
+answers come at any time. ``doc/verification.rst`` (Grant bound) derives
+that figure and lists which unit proofs discharge the task's conditions.
 
 After a reset the banks' sweeps read only the sets that hold a valid way, so
 a sweep after reset costs almost nothing and the banks open every cycle.
 The misses that the sixteen ports send together after a reset then meet
-the first condition above, and ``top:corner_4`` is expected to pass. A full
+the first condition of the bound, and ``top:corner_4`` passes. A full
 bank under a sweep still opens only every other cycle, and a full L2 miss
 queue closes more slots. A bank open every other cycle takes about 30
 requests in 64 cycles, and each further closed slot costs two cycles. The
@@ -332,12 +307,13 @@ waits in the pending queue. Entries plus pending slots cover every L1 MSHR,
 so the bank queues always drain. The tracker's round-robin searches (the
 bank intake and the answer pick) work in groups of four entries, so that no
 search signal drives all 32. The tracker registers an incoming miss
-before its 32-entry key compare, and the pending queue keeps a 167-bit miss
-(port, MSHR, page and normalized context) in register-file macros. The walker
-pool picks a ready context round
-robin each cycle, checks its returned PTE and issues its next read or
-finishes. Its pipeline is pick, check and compute, look, and write back,
-with a round-robin read register in front of the AR port. Both walk caches
+before its 32-entry key compare. The pending queue keeps a 167-bit miss
+(port, MSHR, page and normalized context) in flops, because every stored
+word is compared with the key of each newly allocated entry. The walker pool
+picks a ready context round robin each cycle, checks its returned PTE and
+issues its next read or finishes. Its pipeline is pick, check and compute,
+look, and write back, with a round-robin read register in front of the AR
+port. Both walk caches
 compare their tags in the look cycle, the write-back cycle encodes the match
 and takes the decision, and the data RAM is read in the next cycle, and a
 cached PTE returns to its walk as if it were a memory beat. The VS-stage walk
@@ -557,7 +533,7 @@ RAMs
      - two ``fakeram7_128x64`` per way
    * - tracker pending queue
      - 32 words of 167 bits
-     - four ``fakeregfile_32x46`` macros through ``hs_ram_2p``
+     - flops, every word compared with each allocated key
    * - VS-stage walk cache data
      - eight RAMs of 64 words of 45 bits, one per PTE slot
      - flops through ``hs_ram_2p``, each under 4,096 bits

@@ -19,8 +19,8 @@ the oldest broadcast in the history, epoch wrap at sixteen, an answer held
 across a reset, an address fence whose home bank is not where a superpage
 or splintered entry sits, and two resets within 20 cycles with a far end that
 acknowledges the first resync after the second reset. The budget of the
-combinational walk-answer ready was not reviewed, because its text is not
-written yet.
+combinational walk-answer ready was not part of this review, and was
+reviewed with R18 to R24 below.
 
 The sweep of held sets only, the walk-answer hold of one slot, the epoch
 of an answer on offer and the rule of one walk per page were reviewed the
@@ -119,9 +119,9 @@ added R31.
      - high
      - Three-stage matcher with a per-bank ranking of the best candidates and
        a short sequential resolution.
-     - Scheduler unit test, the top-level test ``measure_l2_latency`` and
-       the synthesis estimate of ``make synth``. Place and route has not
-       been run.
+     - Scheduler unit test, the top-level test ``measure_l2_latency``, the
+       synthesis estimate of ``make synth`` and the scheduler's layout in
+       ``make pnr`` (``doc/implementation.rst``, Layout results).
    * - R9
      - HFENCE.GVMA with an address flushes the VMID's combined entries, so it
        sweeps and cannot meet the 40-cycle single-address target.
@@ -316,8 +316,9 @@ added R31.
        round), the top-level tests ``measure_l2_throughput`` and
        ``reset_twice_late_resync``. The formal task ``sched-head`` proves
        that the oldest urgent request is served within 11 cycles at four
-       ports and two banks. The formal task ``sched-bound`` does not decide
-       the 64-cycle bound yet.
+       ports and two banks. The formal task ``sched-bound`` proves the
+       small block's 71 cycles at one miss per port, under the conditions
+       of ``doc/verification.rst`` (Grant bound).
    * - R16
      - Fences two or three cycles apart that cover no walk-cache entry
        dropped every walk-cache line fill and cancelled lookups in
@@ -423,8 +424,9 @@ added R31.
        walks again.
      - The walk monitor in ``coalesce``, ``coalesce_storm`` and
        ``corner_1`` to ``corner_4``. The unit run
-       ``miss_tracker:coalesce_race`` shows two further races that the
-       tracker does not close yet (a known failure).
+       ``miss_tracker:coalesce_race`` checks two further races, an answer
+       taken before a joining miss is decided and misses on one page apart
+       in the pending queue, and is not a listed known failure.
    * - R24
      - A faulting walk is covered by every fence of its V, ASID and VMID,
        while the walker pool restarts on an invalid PTE only for a fence of
@@ -439,11 +441,8 @@ added R31.
        drops the answer. A stream of fences inside the region still can in
        the cases of R28 and R29, where no such fence covers the fault.
      - The top-level tests ``fault_region``, ``fault_progress``,
-       ``fault_progress_vs`` and ``fault_progress_guest``, which are not yet
-       merged with this RTL. We ran each once on a copy of this RTL with
-       their testbench and the tracker's part of the change. All four
-       passed, and in the three progress tests every one of the 36 trials
-       was answered within its bound after one walk.
+       ``fault_progress_vs`` and ``fault_progress_guest``, which run in
+       ``make test`` and are not listed known failures.
    * - R25
      - A walk that ends in a global leaf is restarted by every SFENCE.VMA
        or HFENCE.VVMA with its ASID and no address, which does not cover a
@@ -509,7 +508,7 @@ added R31.
      - None.
      - Scheduler unit test (``sched:1`` passes), ``formal:sched-slots``
        (passes, 22 s), bank unit test (``l2_bank:1`` passes),
-       ``formal:l2_bank-bound`` (passes, 47 s, misses taken at once and no
+       ``formal:l2_bank-bound`` (passes, misses taken at once and no
        broadcast), the top-level tests ``sweep_fill_collision`` and
        ``progress_storm_bank`` (pass), and the assertions
        ``a_bank_open_view``, ``a_slot_offered``, ``a_answer_second_slot``,

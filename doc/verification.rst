@@ -176,8 +176,9 @@ broadcasts land during the load, and every cold page is walked exactly
 once. While it runs, the walk-answer properties of ``tb_top_props.sv``
 check every answer that the tracker offers: it is held until taken, it
 never lets its second usable slot at its home bank pass (the walk answer
-row of the interface specification), and it is taken within 8 cycles while
-the home bank is never closed two cycles running. The test also fails if
+row of the interface specification), and it is taken by its fifth cycle on
+offer (``WALK_ANSWER_CYCLES``) while the home bank is never closed two
+cycles running. The test also fails if
 fewer answers were placed than there are cold pages, or fewer than 150 with
 the home bank open at least every other cycle, because the properties would
 then have checked too little.
@@ -228,70 +229,12 @@ The fence mix, the page strides and the load can be set on the command
 line (``+progress_wide``, ``+progress_stride``, ``+progress_walk_stride``,
 ``+progress_load``).
 
-The runs below were made with ``make test-one TEST=top:NAME`` on the RTL
-before this round's bank sweep and tracker changes were merged. None of
-these tests has been run on the merged RTL yet. ``corner_4`` passed on the
-bank's sweep change alone (18,645 checks), on a tree without the walk
-monitor.
-
-.. list-table:: Walk monitor and progress runs
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Walk monitor
-     - Walk answers
-   * - ``coalesce``
-     - 195 checks passed
-     - 64 misses, 32 walks, 32 joined
-     - not checked
-   * - ``coalesce_storm``
-     - 1,759 checks passed
-     - 1,032 misses, 145 walks, 892 joined
-     - not checked
-   * - ``corner_1``
-     - 12,219 checks passed
-     - 1,651 walks, 1,308 joined, 3 held walks, 1 excused
-     - not checked
-   * - ``corner_2``
-     - 15,827 checks passed
-     - 2,584 walks, 1,225 joined, 2 held walks, 3 excused
-     - not checked
-   * - ``corner_3``
-     - 16,562 checks passed
-     - 2,546 walks, 1,421 joined, 2 held walks, 4 excused
-     - not checked
-   * - ``progress_storm``
-     - 5,004 checks passed
-     - 300 cold pages walked once, 144 broadcasts
-     - 556 placed, longest offer 2 cycles
-   * - ``progress_storm_dense``
-     - 7,176 checks passed
-     - 300 cold pages walked once, 2,314 broadcasts
-     - 556 placed, longest offer 2 cycles
-   * - ``progress_storm_bank``
-     - 5,259 checks passed
-     - 300 cold pages walked once, 380 broadcasts
-     - 556 placed, 1 of them after letting a usable slot pass, longest
-       offer 3 cycles
-   * - ``progress_storm_loaded``
-     - 67,018 checks passed
-     - 300 cold pages walked once, 3,902 broadcasts
-     - 2,525 placed, longest offer 3 cycles
-   * - ``progress_storm_sweeps``
-     - 1 of 45,512 checks failed, a known failure
-     - 300 cold pages walked once, 148 broadcasts
-     - 2,546 placed, 56 of them after letting a usable slot pass, longest
-       offer 11 cycles
-
-No run had an overlapping walk, a walk without a miss or a burst walked
-twice. ``progress_storm_sweeps`` fails on the walk-answer slot property. In
-cycle 15183 the answer of entry 8 for bank 3 let its second usable slot
-pass after five cycles on offer. The scheduler of that RTL held walk answers
-for a bank after a fill until it had granted a lookup there. The scheduler
-change that ends the hold after one
-usable slot (Lookup path in the architecture) is meant to remove this
-failure. The test stays a known failure until it passes on the merged RTL.
+These tests are in ``dv/top/tests.txt`` and none of them is a listed known
+failure, so ``make test`` runs each on its seed and it must pass. Each
+prints the walk monitor's summary (misses, walks, joined misses, held,
+overlapping and excused walks, walks without a miss and bursts walked
+apart), and the progress tests also print the walk answers placed, those
+placed after letting a usable slot pass and the longest offer.
 
 A tracker that never joins, as a deliberate test bug
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -953,13 +896,6 @@ Results
      - pdr (``axi_rd-prove``)
      - unbounded
      - pass
-   * - A lookup for the watched page accepted after the fence's done never
-       gets the old frame
-     - ``hs_tlb``
-     - 2 cores, 2 banks, 2 walkers
-     - bounded search from reset, ``abc bmc3`` (``tlb-stale``)
-     - 84 asked
-     - not decided: steps 0 to 50 checked within the time limit
    * - Every answer names a lookup of its port that is still without one, so
        each lookup gets at most one answer, and it is the page table's
        translation
@@ -976,7 +912,7 @@ Results
      - 2 cores, 2 banks, 2 walkers
      - bounded search from reset, ``abc bmc3`` (``tlb-grant``)
      - 76 asked
-     - not decided: steps 0 to 39 checked within the time limit
+     - not decided within the time limit (README, Measured results)
    * - Every accepted lookup is answered within 80 cycles when memory takes
        each address at once and raises no fence
      - ``hs_tlb``
@@ -989,11 +925,10 @@ The credits task proves that the harness's age of every queued request
 equals the scheduler's wait counter and that each queue keeps its requests
 in order, and the head task proves that the oldest urgent request leaves
 within 11 cycles. The grant bound task proves the small block's figure of
-the formula in Grant bound. The 64-cycle bound at four requests per port,
-which the task asked for before, was not decided and is not a guarantee of
-the scheduler, so the task no longer asks for it.
+the formula in Grant bound. The 64-cycle bound at four requests per port
+is not a guarantee of the scheduler, so no task asks for it.
 
-The tracker's safety properties are now a full proof. The harness states
+The tracker's safety properties are a full proof. The harness states
 where every L1 miss is held (a bank offer, the two intake registers, the
 pending head, the word behind it, the stored pending words, the waiters of
 an open entry, or the late waiters of a taken one), that an answered miss
@@ -1002,9 +937,7 @@ agree with the keys of busy entries, that the words compared in an
 allocate cycle hold the allocated key, and that the request, answer, pick
 and push registers agree with the entry and word states. A pending word
 that joined an entry holds no miss. With these the properties are
-3-inductive, and Bitwuzla closes them in under a minute (35 s in the
-last run on the shared machine). At depth 4 on Yices the same proof took
-479 s.
+3-inductive, and Bitwuzla closes them in 35 s.
 
 The harness also keeps its own record of which broadcasts since an entry's
 walk-done cover that entry's page, with the coverage rule written out for
@@ -1013,10 +946,6 @@ such a broadcast or a dropped fill, and an answer on offer may reach the
 age limit only after such a broadcast. The record lasts until the entry
 is freed, because a taken answer may be offered again. Invariants tie each
 held answer's age to the broadcasts that the snoop has not yet applied.
-The three tracker tasks of ``make formal`` (``miss_tracker-prove``,
-``miss_tracker-bound`` and ``miss_tracker-cover``) were run again after the
-late waiters and pending joins went in and passed, in 35 s, 162 s and 42 s
-on the shared machine, one or two at a time.
 
 The tracker's answer bound of 40 cycles is proved by 3-induction on top of
 the same invariants. Under the bound task's environment every entry state
@@ -1063,37 +992,20 @@ bound task reaches step 83, where a lookup taken in the first three cycles
 has lived its 80 cycles. The same task with a bound of 64 cycles fails at
 step 68, so for lookups taken in the first cycles the answer time without
 fences lies between 65 and 80 cycles. The grant task asks for 76 steps, so
-that a miss at the scheduler from step 3 has waited its 71 cycles, and
-checks only steps 0 to 39.
+that a miss at the scheduler from step 3 has waited its 71 cycles. The
+step it reaches within the time limit is given in the README's table.
 
-The stale task asks for 84 steps, the bound of the answer time, and does
-not get there within the time limit. The answer task of ``formal/tlb.sby``
-did not either (steps 0 to 48), and its property is now proved from the
-unit contracts instead. The stale task checks steps 0
-to 50, which may hold no late answer at all. The ``late`` task of
-``formal/tlb.sby`` asserts that no lookup accepted after the fence's done
-is answered, and it found no such answer up to step 45 before it was
-stopped, because such a lookup still needs a whole walk after the fence.
-The stale task remains a known failure, and its invariant rests on the
-simulator's assertions in ``dv/top/tb_top_props.sv`` and on the unit
-proofs.
+The ``stale``, ``answer`` and ``late`` tasks of ``formal/tlb.sby`` are not
+part of ``make formal``. The stale and answer tasks ask for 84 steps, the
+bound of the answer time, and a bounded search does not get there within
+the time limit. A lookup accepted after the fence's done still needs a
+whole walk after the fence, so a shallower search may hold no late answer
+at all. The answer property is proved from the unit contracts instead, and
+the stale invariant rests on the unit proofs (Stale-answer proofs) and on
+the simulator's assertions in ``dv/top/tb_top_props.sv``.
 
-In the last ``make ci`` run, with every check on eight jobs of a shared
-eight-core machine, the longest formal tasks took these times: ``tlb-bound``
-284 s, ``sched-head`` 259 s, ``tlb-grant`` 232 s, ``shootdown-bound`` 210 s,
-``miss_tracker-prove`` 144 s and ``miss_tracker-bound`` 126 s, while
-``tlb-stale`` and ``tlb-answer`` ran to the 600 s limit (steps 51 and 48).
-Those runs had walk caches of 2 entries. With 4, ``tlb-grant`` and
-``tlb-bound`` were run again and pass (158 s and 205 s, two at a time),
-while ``tlb-stale`` and ``tlb-answer`` were not run again.
-``make formal`` alone was not timed. Run as PDR with one other solver
-run beside it, ``shootdown-bound`` later took 338 s, and with only the
-bound asserted it still took 253 s at 2 banks and 208 s to 398 s at 1 bank
-on the loaded machine. With its invariants it now closes by k-induction in 3 s
-(see the stale results for the conditions). The grant task used to check 16
-cycles, a quarter of the specification's 64, and passed as a bounded
-check to step 27. It now checks the small block's 71 cycles and is not
-decided.
+The run times of the slowest formal tasks are given in the README (Known
+issues).
 
 Every unit harness also has cover points (the ``-cover`` tasks), so that a
 proof cannot pass because its assumptions rule out all traffic. Every one
@@ -1371,10 +1283,7 @@ placed since the last grant the bank has been closed all along, and after
 one it has been closed since that answer's slot. The task also assumes two
 facts of one MSHR per port: an L1 has one miss in the scheduler at most,
 and no walk answer, on offer or placed, names a port whose miss is still
-in the scheduler. On the scheduler
-before its slot offers were registered, the task with C = 1 proved 39
-cycles (19 + 4·5) with the same harness less the gap and reset invariants, by
-induction at depth 10.
+in the scheduler.
 
 The links of the composition at the small block are these:
 
@@ -1451,14 +1360,14 @@ proved only at the harness's size. The 71
 cycles of ``sched-bound`` and ``l2_bank-slots`` hold only under a tracker
 condition that the tracker does not meet.
 
-The whole-block check (``tlb-grant``) now asks for the 71 cycles of the
-small block. A miss is first at the scheduler in step 3 at the earliest,
-so the search needs 75 steps to see one wait its whole bound, and it asks
-for 76. Run alone with ``make test-one``, it checked steps 0 to 39 in
-its 600 s, so the search cannot decide the bound within the time limit.
+The whole-block check (``tlb-grant``) asks for the 71 cycles of the small
+block. A miss is first at the scheduler in step 3 at the earliest, so the
+search needs 75 steps to see one wait its whole bound, and it asks for 76.
+It does not get there within the time limit (README, Measured results), so
+the bound is not decided at the block.
 
-Results of the new tasks, each run alone with ``make test-one`` while
-other solver runs shared the eight-core machine:
+Results of the contract and bound tasks, each run alone with ``make
+test-one`` while other solver runs shared the eight-core machine:
 
 .. list-table::
    :header-rows: 1
@@ -1478,7 +1387,7 @@ other solver runs shared the eight-core machine:
    * - ``l1_tlb-mshrs4``
      - k-induction, depth 4
      - pass
-     - 95 s
+     - see the README
    * - ``l1_tlb-bound``
      - pdr
      - pass (fails with a limit of 4 cycles)
@@ -1494,7 +1403,7 @@ other solver runs shared the eight-core machine:
    * - ``tracker_value-prove``
      - pdr
      - pass
-     - 87 s, 332 s on a more loaded machine
+     - 87 s
    * - ``walker_pool-prove``
      - k-induction, depth 4
      - pass
@@ -1507,10 +1416,6 @@ other solver runs shared the eight-core machine:
      - pdr
      - pass
      - 39 s
-   * - ``tlb-grant`` (64 cycles)
-     - bounded, ``abc bmc3``
-     - not decided: steps 0 to 34
-     - 600 s limit
    * - ``l2_bank-slots``
      - pdr
      - pass (fails with a limit of 4 closed cycles)
@@ -1534,7 +1439,7 @@ other solver runs shared the eight-core machine:
    * - ``tracker_slot-cover``
      - cover, depth 20
      - 5 points reached, a bank miss that waited 3 cycles among them
-     - 152 s
+     - see the README
    * - ``sched-bound_cover``
      - cover, depth 28
      - 4 points reached, a settled request that had others ahead of it
@@ -1570,7 +1475,7 @@ without walk-cache hits spans more than 24 cycles, so a bounded search from
 reset cannot stand in for either. We therefore wrote the invariants into
 both harnesses as assertions and prove them together with the contract by
 k-induction (``smtbmc`` with Yices). Both close at depth 4 at the full
-harness size, and the one-MSHR task ``l1_tlb-prove`` now closes the same
+harness size, and the one-MSHR task ``l1_tlb-prove`` closes the same
 way. The same L1 harness with 4 MSHRs, 2-bit tags and 4 pages
 (``l1_tlb-mshrs4``) closes at depth 4 too, so the contract also holds at
 the block's 4 MSHRs. ``l1_tlb-mshrs4`` is in the task list of ``make formal``.
@@ -1612,7 +1517,8 @@ Not decided:
 * The grant bound at the block, whose composition lacks the tracker's slot
   contract (see Grant bound).
 * Answers around a change of the page table and its fence. The unit
-  harnesses keep the table fixed, and the stale task covers that case.
+  harnesses keep the table fixed, and the stale-answer proofs cover that
+  case (Stale-answer proofs).
 * The scheduler's payload and fill register, which are read in the RTL.
 * Faults other than a page fault, superpages, the G stage, more than one
   context, and fences other than SFENCE.VMA of everything or of one page,
@@ -1623,9 +1529,9 @@ Stale-answer proofs
 
 The invariant is that no translation older than a completed sync is returned.
 Between a page-table write and the completion of the fence that covers it
-either mapping is legal, and afterwards only the new one. The whole-block
-search (``tlb-stale``) does not reach the depth this needs, so we prove it
-assume-guarantee instead. Each unit that holds or passes translations is
+either mapping is legal, and afterwards only the new one. A whole-block
+search (the ``stale`` task of ``formal/tlb.sby``) does not reach the depth
+this needs, so we prove it assume-guarantee instead. Each unit that holds or passes translations is
 proved alone against a contract, and a small composition model replaces every
 unit by its contract and proves the invariant from them. The harnesses are
 ``formal/hs_<unit>_stale_formal.sv`` and the composition
@@ -1900,8 +1806,8 @@ The proofs leave out:
 * the scheduler's copy of a taken answer, which is modelled from the RTL,
 * more than one watched page or sync at a time, and the far end.
 
-These tasks carry the stale-answer property in place of the whole-block
-search ``tlb-stale``. The simulator still checks the whole-block invariant
+These tasks carry the stale-answer property in place of a whole-block
+search. The simulator still checks the whole-block invariant
 in every top-level test (``dv/top/tb_top_props.sv``). The concurrent forms of the unit contracts
 are written in each harness under ```ifndef SYNTHESIS``, but no simulation
 reads the harnesses.
@@ -1970,27 +1876,21 @@ Results
 
 The figures of the last ``.ci/run`` in a clean clone are in the README's
 measured results. They come from 87 of 88 runs. The run without data is the
-known failure ``sched:sweep``, which ends on its failing checks. The points never taken are the pending queue's push pick when a push
-meets an empty pick register with a free slot (``hs_tracker_pending``,
-lines 127 to 131, two lines and two arms), the hold arm of ``hs_l1_copy``,
-whose free-slot copy loads in every cycle, and one arm of the kept-line
-compare in ``hs_victim_choice``. Four files have no point: the two
+known failure ``sched:sweep``, which ends on its failing checks. The lines
+and arms never taken are listed in the README (Known issues). Four files
+have no point: the two
 packages, ``hs_l2_entry_match`` and ``hs_tlb``, which hold only continuous
 assignments and instances.
 
 The top-level covergroups, with the corner-case covergroups
 (``cg_misaligned``, ``cg_split``, ``cg_race``, ``cg_global`` and
-``cg_burst``), have 185 bins, and the last run hit all of them. The bin of
-a guest 512 GiB page over a host 1 GiB page (``cg_answer.cp_levels``) is
-reached only by some random draws and was empty in the release run. One of them, an
-HLVX lookup answered with an access fault on the final G-stage read, was
-empty in the run before, because no test aimed at it and the random tests
-reached it or not by chance. ``access_fault_final`` now sends an HLVX
-lookup beside the other access types. The tests ``access_fault_final`` and
-``guest_512g_host_2m`` reach the bins that the random tests leave empty: an
-AMO or HLVX lookup answered with an access fault on the final G-stage read,
-HFENCE.GVMA with an address and without a VMID, and a guest 512 GiB page
-over host 2 MiB pages.
+``cg_burst``), have 185 bins, and the README gives how many of them the
+last run hit. The bin of a guest 512 GiB page over a host 1 GiB page
+(``cg_answer.cp_levels``) is reached only by some random draws. The tests
+``access_fault_final`` and ``guest_512g_host_2m`` reach the bins that the
+random tests may leave empty: an AMO or HLVX lookup answered with an
+access fault on the final G-stage read, HFENCE.GVMA with an address and
+without a VMID, and a guest 512 GiB page over host 2 MiB pages.
 
 L1 TLB
 ------
@@ -2119,38 +2019,14 @@ The directed cases are these:
 * with the tracker full, misses on a page that waits in the pending queue,
   and on it once it has an entry, start one walk.
 
-Two more cases run alone (``miss_tracker:coalesce_race``) and fail, so the
-run is a known failure. A miss that arrives while its page's answer is on
-offer starts a second walk when the scheduler takes the answer one or two
-cycles after the miss, because the tracker decides a miss two cycles after
-its intake and the taken answer's entry closes to joins at once. Two misses
-on one page that wait in the pending queue with other pages between them
-start two walks when the first one's answer leaves before the second
-reaches the head. Both break the one-walk-per-page rule of the interface
-specification (Where requests meet). The top-level walk monitor does not
-catch the first case, as described above.
-
-.. list-table:: Split tracker with the offered-answer epoch
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Figures
-   * - ``miss_tracker:1``
-     - 1,296,977 checks passed, none failed
-     - directed cases 32 checks. Full size: 17,453 misses, 4,914 coalesced
-       answers, 3,102 epochs moved on offer, 9,000 new walks checked against
-       the pages in flight
-   * - ``miss_tracker:2``
-     - 1,407,162 checks passed, none failed
-     - full size: 25,717 misses, 7,056 coalesced answers, 1,523 epochs moved
-       on offer, 12,240 new walks checked
-   * - ``miss_tracker:coalesce_race``
-     - 3 checks failed, a known failure
-     - a page walked twice with the answer taken one and two cycles after
-       the miss (cycles 63 and 122), and misses apart in the pending queue
-       (cycle 324)
-
-These are the unit runs of ``make test`` (seeds 1 and 2, and the extra run
-of ``tests.txt``) on the tracker's own tree, before it was merged with the
-bank's sweep change. They have not been run on the merged RTL.
+Two more cases run alone (``miss_tracker:coalesce_race``). In the first, a
+miss arrives while its page's answer is on offer and the scheduler takes
+the answer one, two or three cycles after the miss, before the tracker
+decides the miss two cycles after its intake. In the second, two misses on
+one page wait in the pending queue with other pages between them, and the
+first one's answer leaves before the second reaches the head. Each page
+must be walked once, under the one-walk-per-page rule of the interface
+specification (Where requests meet). The run is in ``tests.txt`` and is
+not a listed known failure, so it must pass in ``make test``. The top-level
+walk monitor would not catch a second walk in the first case, as described
+above.

@@ -189,11 +189,11 @@ None of them returns a wrong or stale translation in simulation.
   a reset (`top:corner_4` passes), but it can when an ASID-wide fence meets
   a full bank and a burst of misses to it.
 - `formal:tlb-grant` (known failure): the block's grant check asks for the
-  small block's 71 cycles (`doc/verification.rst`, Grant bound) and needs
-  75 steps, while the search reaches step 39 within 600 s. The scheduler's
-  part of the bound is proved (`formal:sched-bound`, one miss per port,
-  offers closed for at most 5 cycles in a row) and so is the bank's run of
-  5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
+  small block's 71 cycles (`doc/verification.rst`, Grant bound), and the
+  search does not reach the depth that this needs within 600 s (table
+  above). The scheduler's part of the bound is proved
+  (`formal:sched-bound`, one miss per port, offers closed for at most 5
+  cycles in a row) and so is the bank's run of 5 cycles (`formal:l2_bank-slots`), but only while the tracker takes a
   waiting miss within two cycles, which it does not: the tracker's slot
   contract is proved for four cycles (`formal:tracker_slot-prove`, at 2
   entries and 2 pending slots, the whole-block harness's sizes) and a
@@ -211,9 +211,10 @@ None of them returns a wrong or stale translation in simulation.
   proof would not need: one context, 4 KiB leaves without fault, SFENCE.VMA
   only, only a leaf PTE changes, reset only at the start, and the scheduler
   passing a taken answer unchanged, which is read from the RTL and not
-  proved (`doc/verification.rst`). The whole-block bounded search of
-  `formal/tlb.sby` is no longer run. `formal:stale-walker` closes at
-  depth 3 and took 99 s on a loaded machine (287 s at depth 8).
+  proved (`doc/verification.rst`). The whole-block stale search (the
+  `stale` task of `formal/tlb.sby`) is not part of `make formal`.
+  `formal:stale-walker` closes at depth 3 and took 99 s on a loaded machine
+  (287 s at depth 8).
 - The single-answer property is proved from unit contracts and their
   composition (`formal:tlb_compose-prove`). The correct-value half rests on
   the walker pool's walk contract (`formal:walker_pool-prove`) and the L1

@@ -436,6 +436,82 @@ checks), and they are not listed as known failures.
        1060 cycles, 6 fence bursts". Offset 8 was answered in 67 to 125
        cycles.
 
+Permission checks on L1 hits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``perm_mix`` checks that every L1 hit is judged with its own access fields
+while the lookups around it on the port carry others. It maps six contexts:
+Sv39 and Sv48 at V=0, Sv39 over Sv39x4, Sv48 over Sv48x4, a Bare VS stage
+over Sv39x4 and Sv39 over a Bare G stage. Their leaves take only legal
+encodings (R, RW, X, RX or RWX, A set, U and D mixed, U set in the G stage).
+The six warm pages of each context take each of the five permission sets in
+both stages, with D set and clear and, in the first stage, U set and clear.
+Some 2 MiB pages are added, and the cold pages draw their leaves at random.
+
+Ports 0 to 7 first look up every warm page once. Then 60 rounds give each
+port ten or more lookups: warm pages, cold pages looked up one to four times
+in a row, and every fourth round a run of five cold pages, one more than the
+MSHRs, followed by a warm page with fields that its G stage denies where it
+can. Memory answers in 50 to 70 cycles, so lookups are held and the L1s send
+refetches. Cores 4 to 7 in turn fence a warm page, an ASID or a VMID, at
+most one fence a round. Memory never
+changes, so each answer has one legal value. The fields of each lookup differ
+from the previous lookup's on its port, and out of eight random draws the
+test prefers fields under which either of the two lookups would be answered
+otherwise, outcomes that it has planned least, and loads that SUM, MXR or the
+VS stage's MXR decide.
+
+The scoreboard checks every answer. At the end the test counts each answer
+by the model's outcome (granted, page fault or guest-page fault), access
+type, V, and whether it came two cycles after acceptance (an L1 hit). For
+each L1 hit it also asks the model whether flipping one field, or taking the
+previous or next lookup's fields, would change the answer. The test fails
+unless each class below is reached the given number of times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Least count
+   * - granted and page fault on an L1 hit, for load, store, AMO and fetch at
+       V=0 and V=1 and HLVX at V=1
+     - 3 each
+   * - guest-page fault on a page that the port had translated, each access
+       type
+     - 3 each
+   * - L1 hits that priv_s, sum, mxr or the access type decides, at V=0 and
+       V=1, and that vs_mxr or hlvx decides at V=1
+     - 10 each
+   * - V=0 loads that vs_mxr does not grant, and V=1 G-stage load denials
+       with vs_mxr set
+     - 3 each
+   * - L1 hits that the previous or the next lookup's fields would change
+     - 100 each
+   * - such an L1 hit accepted in the cycle after its neighbour
+     - 20
+   * - a pair across a stall whose first lookup was still unanswered
+     - 10, and 3 with the second an L1 hit
+   * - two lookups of a page being filled, answered differently
+     - 10
+   * - a third lookup of a page in a row that the previous fields would
+       change
+     - 5
+   * - a G-stage denial accepted behind four unanswered lookups of its port
+       that the next lookup's fields would change
+     - 1
+   * - an L1 hit with a fence in flight
+     - 10
+   * - refetch misses of ports 0 to 7 at the scheduler's miss port
+     - 10
+
+On seed 101 the test reaches every class (5,681 lookups after the warm-up,
+1,915 L1 hits, 1,243 and 1,221 L1 hits that the previous and the next
+lookup's fields would change, 227 refetches, 60 fences) in 18,645 cycles
+and 28 s with the build (``make test-one TEST=top:perm_mix``). It passes
+both on the current RTL and on the RTL before each span of four entries took
+the request from its own probe copy (commit 9defb87), with the same counts.
+No deliberate test bug of the L1's permission check was run against it.
+
 Grant bound under other traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -2275,6 +2275,7 @@
       "bound_one_bank": test_bound_one_bank();
       "bound_after_sweep": test_bound_after_sweep();
       "bound_walk_rounds": test_bound_walk_rounds();
+      "perm_mix": test_perm_mix();
       "reset_traffic": test_reset_traffic();
       "fence_basic": test_fence_basic();
       "fence_global": test_fence_global();

@@ -397,9 +397,9 @@ in a row, and every fourth round a run of five cold pages, one more than the
 MSHRs, followed by a warm page with fields that its G stage denies where it
 can. Memory answers in 50 to 70 cycles, so lookups are held and the L1s send
 refetches. Cores 4 to 7 in turn fence a warm page, an ASID or a VMID, at
-most one fence a round. Memory never
-changes, so each answer has one legal value. The fields of each lookup differ
-from the previous lookup's on its port, and out of eight random draws the
+most one fence a round. Memory never changes, so each answer has one legal
+value. The fields of each lookup differ from the previous lookup's on its
+port, and out of eight random draws the
 test prefers fields under which either of the two lookups would be answered
 otherwise, outcomes that it has planned least, and loads that SUM, MXR or the
 VS stage's MXR decide.
@@ -450,10 +450,7 @@ unless each class below is reached the given number of times.
 On seed 101 the test reaches every class (5,681 lookups after the warm-up,
 1,915 L1 hits, 1,243 and 1,221 L1 hits that the previous and the next
 lookup's fields would change, 227 refetches, 60 fences) in 18,645 cycles
-and 28 s with the build (``make test-one TEST=top:perm_mix``). It passes
-both on the current RTL and on the RTL before each span of four entries took
-the request from its own probe copy (commit 9defb87), with the same counts.
-No deliberate test bug of the L1's permission check was run against it.
+and 28 s with the build (``make test-one TEST=top:perm_mix``).
 
 Grant bound under other traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,7 @@ FORMAL_PROOFS := \
   stale-engine stale-l1 stale-bank stale-tracker stale-walker stale-compose \
   stale-l1_cover stale-bank_cover stale-tracker_cover stale-compose_cover \
   tlb_compose-prove tlb_compose-named tlb_compose-cover \
-  l1_tlb-prove l1_tlb-mshrs l1_tlb-mshrs4 l1_tlb-bound l1_tlb-cover \
+  l1_tlb-prove l1_tlb-mshrs l1_tlb-mshrs4 l1_tlb-spans l1_tlb-bound l1_tlb-cover \
   l2_bank-prove l2_bank-bound l2_bank-slots l2_bank-slots_wait4 l2_bank-cover \
   tracker_value-prove tracker_value-cover \
   tracker_slot-prove tracker_slot-cover \

@@ -332,11 +332,14 @@ module hs_l1_tlb_formal
         assert (32'(u_dut.answer_r.tag) < TAGS);
         assert (u_dut.answer_r == answer_expected);
       end
-      assert ((u_dut.probe_port_r | {((ENTRIES + 3) / 4){u_dut.install_valid || u_dut.replay_valid_r}}) == '1);
+
+      // probe and request selects
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (u_dut.replay_valid_r && u_dut.u_array.valid_r[entry]) assert (!u_dut.probe_port_r[entry/4]);
-        if (u_dut.s0_valid && u_dut.match[entry]) assert (u_dut.span_req[entry/4] == u_dut.s0_req);
+        assert (u_dut.probe_port_r[entry/u_dut.PROBE_SPAN] || u_dut.install_valid || u_dut.replay_valid_r);
+        if (u_dut.replay_valid_r && u_dut.u_array.valid_r[entry]) assert (!u_dut.probe_port_r[entry/u_dut.PROBE_SPAN]);
+        if (u_dut.s0_valid && u_dut.match[entry]) assert (u_dut.span_req[entry/u_dut.PROBE_SPAN] == u_dut.s0_req);
       end
+
       assert (inv_q == u_dut.inv_valid_r);
       if (u_dut.ack_r) assert (!inv_q);
 

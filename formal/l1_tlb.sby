@@ -2,6 +2,7 @@
 prove
 mshrs
 mshrs4
+spans
 bound
 cover
 
@@ -12,6 +13,8 @@ mshrs: mode prove
 mshrs: depth 4
 mshrs4: mode prove
 mshrs4: depth 4
+spans: mode prove
+spans: depth 4
 bound: mode prove
 bound: depth 8
 cover: mode cover
@@ -21,11 +24,13 @@ cover: depth 20
 prove: smtbmc yices
 mshrs: smtbmc yices
 mshrs4: smtbmc yices
+spans: smtbmc yices
 bound: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal
+spans: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G ENTRIES=8 -G PAGE_BITS=3
 mshrs: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G MSHRS=2
 mshrs4: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G MSHRS=4 -G TAG_BITS=2 -G PAGE_BITS=2
 bound: read_slang hs_pkg.sv hs_first_one.sv hs_first_index.sv hs_onehot_index.sv hs_fence_cover.sv hs_l1_perm.sv hs_l1_answer.sv hs_l1_history.sv hs_l1_array.sv hs_l1_copy.sv hs_l1_miss.sv hs_l1_tlb.sv hs_l1_tlb_formal.sv --top hs_l1_tlb_formal -G BOUNDED=1

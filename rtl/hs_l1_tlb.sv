@@ -293,9 +293,9 @@ module hs_l1_tlb
   // takes the result of its hit from a register. The check after the read
   // would sit between the match and the miss decision. An entry cannot change
   // between the stages, because an install never shares a cycle with a
-  // lookup in stage 0. An install leaves stage 0 empty and a span without a
-  // valid entry has no match to read, so the span's request is the lookup's
-  // whenever a check is read.
+  // lookup in stage 0. A span that can hold a valid entry selects the replay
+  // while one waits and the port otherwise, and an empty span has no match to
+  // read, so every check that stage 1 reads is of the stage-0 request.
   logic [ENTRIES-1:0] entry_s1_deny;
   logic [ENTRIES-1:0] entry_g_deny;
   logic [ENTRIES-1:0] entry_s1_deny_r;

@@ -2044,11 +2044,11 @@ the leaf read (``make test-one TEST=top:l1_dropped_install``).
      - Result
      - Content model
    * - ``l1_tlb:1``
-     - 254,648 checks passed, none failed
-     - 17,570 fills kept, 679 dropped, 13,983 hits checked
+     - 230,267 checks passed, none failed
+     - 15,839 fills kept, 647 dropped, 12,330 hits checked
    * - ``l1_tlb:2``
-     - 269,262 checks passed, none failed
-     - 18,215 fills kept, 652 dropped, 15,756 hits checked
+     - 228,798 checks passed, none failed
+     - 15,968 fills kept, 598 dropped, 11,904 hits checked
    * - ``top:l1_dropped_install``
      - 3,593 checks passed, none failed
      - alignment in 1 of 24 rounds
@@ -2092,6 +2092,56 @@ Every run failed.
 The unit runs used the parameter of the data ports only, and the top-level
 test fills a data port, so the 32-entry instruction array was not run with
 the fix reverted.
+
+Held-back lookups
+~~~~~~~~~~~~~~~~~
+
+The directed case ``directed_replay`` holds lookups back. Every MSHR is
+filled with misses that answer 24 cycles later, and a lookup that needs
+another MSHR is held back and repeated when one frees, while the next lookup
+waits on the port with other access fields. It runs two kinds of rounds:
+
+* Install rounds (72). The first miss is a page of a new 2 MiB region and
+  the held-back lookup is another page of it, so the repeat hits the
+  superpage that the first fill has just installed. After a flush these
+  installs fill the array and then replace its entries.
+* Resident rounds (two per group of four). The misses are unmapped pages,
+  whose faults install nothing, and the held-back lookup makes an access
+  that the G stage denies to a cached page in the chosen group. The repeat
+  checks that entry again and refetches.
+
+The waiting lookup goes to the same region, to another cached region or to
+an unmapped page. Permissions and fields are drawn so that one field of the
+waiting lookup (access type, priv, sum, mxr, vs_mxr, hlvx or V) would change
+the model's answer for the held-back lookup, a different field each round.
+A repeat is counted when the held-back lookup answers or sends its miss and
+every lookup on the port since the hold had other access fields. The
+testbench finds the held-back lookup from the L1's park strobe, one cycle
+after acceptance, and the entries that the repeat matched from the installs
+it has seen (install strobe and victim index). It fails unless some repeat
+was counted, every group of four was reached and every field would have
+changed some answer. These probes only place and count the cases. The
+answers are checked by the scoreboard. No deliberate test bug of the
+per-group select has been run against this case.
+
+.. list-table:: Held-back lookups (``make test-one TEST=l1_tlb:1`` and ``TEST=l1_tlb:2``)
+   :header-rows: 1
+
+   * - Run
+     - Repeats with other fields on the port
+     - On a cached entry (resident)
+     - Per group of four
+     - Per deciding field (access, priv, sum, mxr, vs_mxr, hlvx, V)
+   * - ``l1_tlb:1``
+     - 96 of 96 holds
+     - 96 (24)
+     - 5 to 13
+     - 48, 35, 20, 19, 13, 21, 26
+   * - ``l1_tlb:2``
+     - 96 of 96 holds
+     - 96 (24)
+     - 5 to 12
+     - 50, 33, 19, 17, 16, 16, 21
 
 Miss tracker
 ------------

@@ -2071,6 +2071,579 @@ module tb_l1_tlb
     random_stale = stale_before;
   endtask
 
+  // HELD-BACK LOOKUP CASES
+  // A lookup that finds every MSHR busy is held back and repeated when one
+  // frees, while the next lookup waits on the port. Each group of four
+  // entries takes the access fields that it checks from a select of its own,
+  // so the repeated lookup must be checked with its own fields in every group.
+  localparam int NUM_FIELDS = 7;
+  localparam int GROUPS     = (ENTRIES + 3) / 4;
+  localparam int FIELD_ACCESS = 0;
+  localparam int FIELD_PRIV   = 1;
+  localparam int FIELD_SUM    = 2;
+  localparam int FIELD_MXR    = 3;
+  localparam int FIELD_VS_MXR = 4;
+  localparam int FIELD_HLVX   = 5;
+  localparam int FIELD_V      = 6;
+  localparam int TARGET_SAME     = 0;
+  localparam int TARGET_OTHER    = 1;
+  localparam int TARGET_UNMAPPED = 2;
+
+  typedef struct {
+    bit               valid;
+    int               region;
+    logic [VPN_W-1:0] vpn;
+    level_e           level;
+  } mapped_t;
+
+  mapped_t             entry_map[ENTRIES];  // translation in each L1 entry, from the installs seen
+  mapped_t             install_next;        // translation of the last fill, which the next install writes
+  int                  replay_owner[int];   // context of each region made for these cases
+  bit                  replay_phase;
+  bit                  replay_active;
+  lookup_req_t         replay_request;
+  int                  replay_region;
+  bit                  replay_offered;      // a lookup with other access fields waited in every cycle so far
+  bit [NUM_FIELDS-1:0] replay_decides;      // fields whose value on the port changes the model's answer
+  int                  replay_target;
+  logic [ENTRIES-1:0]  replay_match;        // entries that hold the held-back lookup's page
+  logic [ENTRIES-1:0]  replay_match_at_park;
+  lookup_req_t         accepted_before;
+  bit                  accepted_before_valid;
+  int unsigned         replay_parks;
+  int unsigned         replay_with_other;
+  int unsigned         replay_cached;
+  int unsigned         replay_resident;
+  int unsigned         replay_refetched;
+  int unsigned         replay_skipped;
+  int unsigned         replay_by_group[GROUPS];
+  int unsigned         replay_resident_by_group[GROUPS];
+  int unsigned         replay_by_field[NUM_FIELDS];
+  int unsigned         replay_by_target[3];
+
+  function automatic bit access_field(lookup_req_t request, int field);
+    unique case (field)
+      FIELD_ACCESS: return request.access == ACCESS_STORE || request.access == ACCESS_AMO;
+      FIELD_PRIV:   return request.priv_s;
+      FIELD_SUM:    return request.sum;
+      FIELD_MXR:    return request.mxr;
+      FIELD_VS_MXR: return request.vs_mxr;
+      FIELD_HLVX:   return request.hlvx;
+      default:      return request.ctx.v;
+    endcase
+  endfunction
+
+  // The access type is compared whole, the other fields bit by bit.
+  function automatic bit fields_differ(lookup_req_t first, lookup_req_t second);
+    if (first.access != second.access) return 1;
+    for (int field = FIELD_PRIV; field < NUM_FIELDS; field++) begin
+      if (access_field(first, field) != access_field(second, field)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic lookup_req_t with_field(lookup_req_t request, lookup_req_t other, int field);
+    unique case (field)
+      FIELD_ACCESS: request.access = other.access;
+      FIELD_PRIV:   request.priv_s = other.priv_s;
+      FIELD_SUM:    request.sum    = other.sum;
+      FIELD_MXR:    request.mxr    = other.mxr;
+      FIELD_VS_MXR: request.vs_mxr = other.vs_mxr;
+      FIELD_HLVX:   request.hlvx   = other.hlvx;
+      default:      request.ctx.v  = other.ctx.v;
+    endcase
+    return request;
+  endfunction
+
+  function automatic lookup_req_t take_access(lookup_req_t request, lookup_req_t fields);
+    request.access = fields.access;
+    request.priv_s = fields.priv_s;
+    request.sum    = fields.sum;
+    request.mxr    = fields.mxr;
+    request.vs_mxr = fields.vs_mxr;
+    request.hlvx   = fields.hlvx;
+    return request;
+  endfunction
+
+  // Fault of a lookup under a faultless translation with these permissions,
+  // as model_answer gives it.
+  function automatic fault_e perm_fault(lookup_req_t request, perm_t s1_perm, perm_t g_perm);
+    if (request.ctx.s1_mode != MODE_BARE && !first_stage_allows(request, s1_perm)) return FAULT_PAGE;
+    if (request.ctx.v && request.ctx.g_mode != MODE_BARE && !g_stage_allows(request, g_perm)) return FAULT_GUEST_PAGE;
+    return FAULT_NONE;
+  endfunction
+
+  // Whether taking one field from the other lookup changes the answer.
+  function automatic bit field_decides(lookup_req_t request, lookup_req_t other, int field, perm_t s1_perm,
+                                       perm_t g_perm);
+    lookup_req_t swapped;
+    swapped = with_field(request, other, field);
+    if (field == FIELD_ACCESS ? request.access == other.access :
+        access_field(request, field) == access_field(other, field)) begin
+      return 0;
+    end
+    return perm_fault(request, s1_perm, g_perm) != perm_fault(swapped, s1_perm, g_perm);
+  endfunction
+
+  function automatic lookup_req_t draw_access(lookup_req_t request);
+    request.access   = access_e'($urandom % 4);
+    request.priv_s   = chance(50);
+    request.sum      = chance(50);
+    request.mxr      = chance(40);
+    request.vs_mxr   = chance(40);
+    request.hlvx     = request.ctx.v && request.access == ACCESS_LOAD && chance(40);
+    request.prefetch = 1'b0;
+    return request;
+  endfunction
+
+  function automatic perm_t draw_perm(bit g_stage);
+    perm_t       perm;
+    int unsigned pick;
+    pick = $urandom % 5;
+    unique case (pick)
+      0: perm = '{r: 1'b1, w: 1'b0, x: 1'b0, u: 1'b0};
+      1: perm = '{r: 1'b0, w: 1'b0, x: 1'b1, u: 1'b0};
+      2: perm = '{r: 1'b1, w: 1'b0, x: 1'b1, u: 1'b0};
+      3: perm = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b0};
+      default: perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: 1'b0};
+    endcase
+    perm.u = g_stage ? 1'b1 : chance(50);
+    return perm;
+  endfunction
+
+  function automatic lookup_req_t page_lookup(int owner, logic [VPN_W-1:0] vpn);
+    lookup_req_t request;
+    request          = random_lookup(owner, -1);
+    request.vaddr    = vaddr_of(contexts[owner], vpn, 12'($urandom));
+    request.prefetch = 1'b0;
+    return request;
+  endfunction
+
+  function automatic logic [VPN_W-1:0] page_in(logic [VPN_W-1:0] base, level_e level);
+    return base | (VPN_W'({$urandom, $urandom}) & ~size_mask(level));
+  endfunction
+
+  function automatic bit g_paged_owner(int owner);
+    return contexts[owner].v && contexts[owner].g_mode != MODE_BARE;
+  endfunction
+
+  // A context of the wanted virtualization mode for an unmapped page.
+  function automatic int unmapped_owner(int want_v);
+    if (want_v == 0) return 1 + random_below(3);
+    if (want_v == 1) return 4 + random_below(3);
+    return 1 + random_below(6);
+  endfunction
+
+  // A region of these cases that the L1 holds now, other than the given one,
+  // of the wanted virtualization mode (-1 for either), or -1 if none.
+  function automatic int cached_region(int except, int want_v);
+    int found[$];
+    foreach (entry_map[index]) begin
+      if (entry_map[index].valid && entry_map[index].region != except &&
+          replay_owner.exists(entry_map[index].region) &&
+          (want_v < 0 || int'(regions[entry_map[index].region].v) == want_v)) begin
+        found.push_back(entry_map[index].region);
+      end
+    end
+    return (found.size() == 0) ? -1 : found[random_below(found.size())];
+  endfunction
+
+  // MONITOR OF HELD-BACK LOOKUPS
+  // A lookup is held back one cycle after it is accepted and counts as
+  // repeated when it answers or sends its miss. Every lookup offered on the
+  // port from the hold to then must have other access fields. The entries
+  // that the repeat matched are read one cycle before that end.
+  function automatic void watch_offer();
+    content_t content;
+    if (!(lookup_valid && fields_differ(lookup, replay_request))) replay_offered = 0;
+    if (replay_region < 0 || !lookup_valid) begin
+      replay_decides = '0;
+      return;
+    end
+    content = regions[replay_region].versions[regions[replay_region].versions.size() - 1].content;
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      if (content.fault != FAULT_NONE ||
+          !field_decides(replay_request, lookup, field, content.s1_perm, content.g_perm)) begin
+        replay_decides[field] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void finish_replay(bit by_miss);
+    bit group_seen[GROUPS];
+    bit resident;
+    group_seen = '{default: 0};
+    if (!replay_offered) return;
+    replay_with_other++;
+    replay_by_target[replay_target]++;
+    if (by_miss) replay_refetched++;
+    if (replay_match == '0) return;
+    replay_cached++;
+    resident = (replay_match & replay_match_at_park) != '0;
+    if (resident) replay_resident++;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (replay_match[index]) group_seen[index / 4] = 1;
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_seen[group]) begin
+        replay_by_group[group]++;
+        if (resident) replay_resident_by_group[group]++;
+      end
+    end
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      if (replay_decides[field]) replay_by_field[field]++;
+    end
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] entries_serving(int region, logic [VPN_W-1:0] vpn);
+    logic [ENTRIES-1:0] serving;
+    serving = '0;
+    if (region < 0) return serving;
+    foreach (entry_map[index]) begin
+      if (entry_map[index].valid && entry_map[index].region == region &&
+          ((entry_map[index].vpn ^ vpn) & size_mask(entry_map[index].level)) == '0) begin
+        serving[index] = 1'b1;
+      end
+    end
+    return serving;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (entry_map[index]) entry_map[index].valid = 0;
+      install_next.valid    = 0;
+      replay_active         = 0;
+      accepted_before_valid = 0;
+    end else begin
+      // entry map
+      foreach (entry_map[index]) begin
+        if (!dut.u_array.valid_r[index]) entry_map[index].valid = 0;
+      end
+      if (dut.install_valid && !dut.install_drop && install_next.valid) begin
+        entry_map[dut.u_array.victim] = install_next;
+      end
+      if (dut.install_valid) install_next.valid = 0;
+      if (fill_valid) begin
+        install_next.valid  = fill.result.fault == FAULT_NONE && fill_region >= 0;
+        install_next.region = fill_region;
+        install_next.level  = fill.result.xlate.level;
+        install_next.vpn    = fill_miss.vpn & size_mask(fill.result.xlate.level);
+      end
+
+      // end of a hold
+      if (replay_active) begin
+        watch_offer();
+        if (answer_valid && answer.tag == replay_request.tag) begin
+          finish_replay(0);
+          replay_active = 0;
+        end else if (miss_valid && miss.vpn == vpn_of(replay_request.vaddr) &&
+                     miss.ctx == ctx_normalize(replay_request.ctx)) begin
+          finish_replay(1);
+          replay_active = 0;
+        end
+      end
+
+      // start of a hold
+      if (replay_phase && dut.s1_park) begin
+        replay_parks++;
+        if (!replay_active && accepted_before_valid) begin
+          replay_active  = 1;
+          replay_request = accepted_before;
+          replay_region  = find_region(accepted_before.ctx, vpn_of(accepted_before.vaddr));
+          replay_offered = 1;
+          replay_decides = '1;
+          replay_target  = TARGET_UNMAPPED;
+          if (lookup_valid) begin
+            int offered_region;
+            offered_region = find_region(lookup.ctx, vpn_of(lookup.vaddr));
+            if (offered_region >= 0) replay_target = (offered_region == replay_region) ? TARGET_SAME : TARGET_OTHER;
+          end
+          replay_match_at_park = entries_serving(replay_region, vpn_of(replay_request.vaddr));
+          watch_offer();
+        end
+      end
+
+      accepted_before_valid = lookup_valid && lookup_ready;
+      accepted_before       = lookup;
+      replay_match = replay_active ? entries_serving(replay_region, vpn_of(replay_request.vaddr)) : '0;
+    end
+  end
+
+  // Fills every MSHR, the first with a page of a new 2 MiB region, then
+  // offers another page of that region, which is held back. The fill of the
+  // first page installs the superpage, and the repeat hits it while the port
+  // offers a lookup with other access fields. After the flush the installs
+  // fill the array and then replace its entries, and the monitor counts the
+  // groups that the repeats reach.
+  task automatic replay_install_round(int round);
+    int               focus;
+    int               owner;
+    int               other_owner;
+    int               other_region;
+    int               target;
+    int               index;
+    int unsigned      misses;
+    int               waited;
+    bit               found;
+    perm_t            s1_perm;
+    perm_t            g_perm;
+    lookup_req_t      held;
+    lookup_req_t      offered;
+    lookup_req_t      first;
+    lookup_req_t      blocker;
+    logic [VPN_W-1:0] base;
+    logic [VPN_W-1:0] first_vpn;
+    logic [VPN_W-1:0] held_vpn;
+
+    // three installs in four are G-stage pages, so that every group holds
+    // some for the resident rounds
+    focus = round % NUM_FIELDS;
+    found = 0;
+    for (int attempt = 0; attempt < 4000 && !found; attempt++) begin
+      if (focus == FIELD_VS_MXR || focus == FIELD_HLVX || focus == FIELD_V || round % 4 != 3) begin
+        owner = 4 + random_below(3);
+      end else begin
+        owner = (attempt % 4 == 3) ? 10 : 1 + random_below(3);
+      end
+      target       = random_below(3);
+      other_region = -1;
+      if (target == TARGET_SAME && focus == FIELD_V) target = TARGET_OTHER;
+      if (target == TARGET_OTHER) begin
+        other_region = cached_region(-1, (focus == FIELD_V) ? int'(!contexts[owner].v) : -1);
+        if (other_region < 0) target = TARGET_UNMAPPED;
+      end
+      if (target == TARGET_SAME) other_owner = owner;
+      else if (target == TARGET_OTHER) other_owner = replay_owner[other_region];
+      else other_owner = unmapped_owner((focus == FIELD_V) ? int'(!contexts[owner].v) : -1);
+
+      s1_perm     = draw_perm(0);
+      g_perm      = draw_perm(1);
+      held        = '0;
+      held.ctx    = contexts[owner];
+      held        = draw_access(held);
+      offered     = '0;
+      offered.ctx = contexts[other_owner];
+      offered     = draw_access(offered);
+      found = fields_differ(held, offered) && field_decides(held, offered, focus, s1_perm, g_perm);
+    end
+    if (!found) begin
+      check(0, $sformatf("held-back install round %0d: no lookups where the %0d field decides", round, focus));
+      return;
+    end
+
+    index = add_directed_region(owner, 1'b0, LEVEL_2M);
+    if (index < 0) begin
+      check(0, $sformatf("held-back install round %0d: no free 2 MiB region", round));
+      return;
+    end
+    regions[index].versions[0].content.s1_perm = s1_perm;
+    regions[index].versions[0].content.g_perm  = g_perm;
+    replay_owner[index] = owner;
+    base      = regions[index].vpn_base;
+    first_vpn = page_in(base, LEVEL_2M);
+    held_vpn  = page_in(base, LEVEL_2M);
+    if (held_vpn == first_vpn) held_vpn[0] = ~held_vpn[0];
+    first = draw_access(page_lookup(owner, first_vpn));
+    held  = take_access(page_lookup(owner, held_vpn), held);
+    if (target == TARGET_SAME) begin
+      offered = take_access(page_lookup(owner, chance(30) ? held_vpn : page_in(base, LEVEL_2M)), offered);
+    end else if (target == TARGET_OTHER) begin
+      offered = take_access(page_lookup(other_owner, page_in(regions[other_region].vpn_base,
+                                                              regions[other_region].level)), offered);
+    end else begin
+      void'(unmapped_load(other_owner, blocker));
+      offered = take_access(blocker, offered);
+    end
+
+    wait_idle(3000);
+    fill_delay_min = 24;
+    fill_delay_max = 24;
+    misses = misses_seen;
+    directed_queue.push_back(first);
+    for (int count = 1; count < MSHRS; count++) begin
+      void'(unmapped_load(2, blocker));
+      directed_queue.push_back(blocker);
+    end
+    waited = 0;
+    while (misses_seen < misses + MSHRS && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    check(misses_seen == misses + MSHRS,
+          $sformatf("held-back install round %0d: %0d of %0d MSHRs filled", round, misses_seen - misses, MSHRS));
+    directed_queue.push_back(held);
+    repeat (3) directed_queue.push_back(offered);
+    wait_idle(1000);
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
+  // Fills every MSHR with unmapped pages, whose faults install nothing, then
+  // looks up a resident G-stage page of the given group with an access that
+  // the G stage denies. The lookup is held back, and its repeat checks the
+  // entry again and refetches while the port offers other access fields.
+  task automatic replay_resident_round(int group, int round);
+    int               focus;
+    int               candidates[$];
+    int               entry;
+    int               region;
+    int               owner;
+    int               other_owner;
+    int               other_region;
+    int               target;
+    int unsigned      misses;
+    int               waited;
+    bit               found;
+    content_t         content;
+    lookup_req_t      held;
+    lookup_req_t      offered;
+    lookup_req_t      blocker;
+
+    foreach (entry_map[index]) begin
+      if (index / 4 == group && entry_map[index].valid && replay_owner.exists(entry_map[index].region) &&
+          g_paged_owner(replay_owner[entry_map[index].region])) begin
+        candidates.push_back(index);
+      end
+    end
+    candidates.shuffle();
+
+    focus = round % NUM_FIELDS;
+    found = 0;
+    for (int pass = 0; pass < 2 && !found; pass++) begin
+      foreach (candidates[pick]) begin
+        entry   = candidates[pick];
+        region  = entry_map[entry].region;
+        owner   = replay_owner[region];
+        content = regions[region].versions[regions[region].versions.size() - 1].content;
+        for (int attempt = 0; attempt < 2000 && !found; attempt++) begin
+          target       = random_below(3);
+          other_region = -1;
+          if (target == TARGET_SAME && focus == FIELD_V) target = TARGET_OTHER;
+          if (target == TARGET_OTHER) begin
+            other_region = cached_region(region, (focus == FIELD_V) ? 0 : -1);
+            if (other_region < 0) target = TARGET_UNMAPPED;
+          end
+          if (target == TARGET_SAME) other_owner = owner;
+          else if (target == TARGET_OTHER) other_owner = replay_owner[other_region];
+          else other_owner = unmapped_owner((focus == FIELD_V) ? 0 : -1);
+          held        = '0;
+          held.ctx    = contexts[owner];
+          held        = draw_access(held);
+          offered     = '0;
+          offered.ctx = contexts[other_owner];
+          offered     = draw_access(offered);
+          // the second pass takes any field that decides
+          found = perm_fault(held, content.s1_perm, content.g_perm) == FAULT_GUEST_PAGE &&
+                  fields_differ(held, offered);
+          if (found && pass == 0) begin
+            found = field_decides(held, offered, focus, content.s1_perm, content.g_perm);
+          end else if (found) begin
+            found = 0;
+            for (int field = 0; field < NUM_FIELDS; field++) begin
+              if (field_decides(held, offered, field, content.s1_perm, content.g_perm)) found = 1;
+            end
+          end
+        end
+        if (found) break;
+      end
+    end
+    if (!found) begin
+      replay_skipped++;
+      $display("tb_l1_tlb: held-back resident round %0d: group %0d holds no G-stage page to deny, skipped",
+               round, group);
+      return;
+    end
+
+    held = take_access(page_lookup(owner, page_in(entry_map[entry].vpn, entry_map[entry].level)), held);
+    if (target == TARGET_SAME) begin
+      offered = take_access(page_lookup(owner, chance(30) ? vpn_of(held.vaddr) :
+                                               page_in(entry_map[entry].vpn, entry_map[entry].level)), offered);
+    end else if (target == TARGET_OTHER) begin
+      offered = take_access(page_lookup(other_owner, page_in(regions[other_region].vpn_base,
+                                                              regions[other_region].level)), offered);
+    end else begin
+      void'(unmapped_load(other_owner, blocker));
+      offered = take_access(blocker, offered);
+    end
+
+    wait_idle(3000);
+    fill_delay_min = 24;
+    fill_delay_max = 24;
+    misses = misses_seen;
+    for (int count = 0; count < MSHRS; count++) begin
+      void'(unmapped_load(2, blocker));
+      directed_queue.push_back(blocker);
+    end
+    waited = 0;
+    while (misses_seen < misses + MSHRS && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    check(misses_seen == misses + MSHRS,
+          $sformatf("held-back resident round %0d: %0d of %0d MSHRs filled", round, misses_seen - misses, MSHRS));
+    directed_queue.push_back(held);
+    repeat (3) directed_queue.push_back(offered);
+    wait_idle(1000);
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
+  task automatic directed_replay();
+    string names[NUM_FIELDS];
+    string line;
+    bit    stale_before;
+    names = '{"access type", "priv", "sum", "mxr", "vs_mxr", "hlvx", "V"};
+
+    // a stale fill is dropped and sent again, which would move the installs
+    stale_before = random_stale;
+    random_stale = 0;
+    replay_parks      = 0;
+    replay_with_other = 0;
+    replay_cached     = 0;
+    replay_resident   = 0;
+    replay_refetched  = 0;
+    replay_skipped    = 0;
+    replay_by_group          = '{default: 0};
+    replay_resident_by_group = '{default: 0};
+    replay_by_field          = '{default: 0};
+    replay_by_target         = '{default: 0};
+    wait_idle(3000);
+    flush_all();
+    replay_phase = 1;
+    for (int round = 0; round < ENTRIES + ENTRIES / 2; round++) replay_install_round(round);
+    for (int round = 0; round < 2 * GROUPS; round++) replay_resident_round(round % GROUPS, round);
+    wait_idle(3000);
+    replay_phase = 0;
+    random_stale = stale_before;
+
+    check(replay_with_other != 0, "no held-back lookup was repeated while the port offered other access fields");
+    for (int group = 0; group < GROUPS; group++) begin
+      check(replay_by_group[group] != 0,
+            $sformatf("no held-back lookup repeated on an entry of group %0d", group));
+    end
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      check(replay_by_field[field] != 0,
+            $sformatf("no repeated lookup on a cached entry where the %s field on the port would change the answer",
+                      names[field]));
+    end
+
+    $display("tb_l1_tlb: held back: %0d holds, %0d repeated while the port offered other access fields (port lookup to the same region %0d, another region %0d, an unmapped page %0d), %0d of them refetched",
+             replay_parks, replay_with_other, replay_by_target[TARGET_SAME], replay_by_target[TARGET_OTHER],
+             replay_by_target[TARGET_UNMAPPED], replay_refetched);
+    $display("tb_l1_tlb: held back: %0d repeats checked a cached entry, %0d of them resident since the hold, %0d resident rounds skipped",
+             replay_cached, replay_resident, replay_skipped);
+    line = "";
+    for (int group = 0; group < GROUPS; group++) begin
+      line = {line, $sformatf(" %0d/%0d", replay_by_group[group], replay_resident_by_group[group])};
+    end
+    $display("tb_l1_tlb: held back: repeats on a cached entry by group of four (all/resident):%s", line);
+    line = "";
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      line = {line, $sformatf(" %s %0d", names[field], replay_by_field[field])};
+    end
+    $display("tb_l1_tlb: held back: repeats on a cached entry where the port's field would change the answer:%s", line);
+  endtask
+
   // MAIN
   initial begin
     int unsigned random_cycles;
@@ -2103,6 +2676,7 @@ module tb_l1_tlb
     fault_region_cases = 0;
     fill_region       = -1;
     fill_version      = 0;
+    replay_phase      = 0;
     held_reset();
     lookup_valid      = 1'b0;
     lookup            = '0;
@@ -2167,6 +2741,7 @@ module tb_l1_tlb
     directed_fault_region();
     directed_fault_drain();
     directed_high_frames();
+    directed_replay();
 
     $display("tb_l1_tlb: %0d misses, %0d refetches, %0d stale fills, %0d invalidations, %0d resets",
              misses_seen, refetches_seen, stale_fills, invs_done, resets_done);

@@ -119,7 +119,7 @@ The rules for the integrator are stated in
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,688 of 2,692), 99.5 % of branches (1,000 of 1,005), 185 of 185 covergroup bins | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 48 of 49; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
-| mutants killed or proved equivalent | 30, at most two waived | of 33 rows (deliberate test bugs, each on a copy), 26 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived and 1 surviving (row 37, see known issues) | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | of 33 rows (deliberate test bugs, each on a copy), 27 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
 
@@ -295,14 +295,6 @@ None of them returns a wrong or stale translation in simulation.
 - Rows 11 and 15 of the mutant table are caught by the elaboration check
   (they make latches), not by a test. Row 10 is caught by the tracker test's
   check that control outputs are known after reset.
-- Row 37 of the mutant table survives the L1 unit test on both seeds, every
-  top-level test and the L1 formal proofs. It sets `SPAN = 0` at line 306 of
-  `rtl/hs_l1_tlb.sv`, so every entry checks the request of the first probe
-  span. That request is wrong only when a replayed lookup hits outside the
-  first span while the first span holds no valid entry, whose select then
-  stays on the lookup port. The L1 unit test replays lookups that hit and
-  empties the first span, but never in the same cycle. The formal harnesses
-  build the L1 with two entries, one span, where the line changes nothing.
 - `make model` passes its 21 configurations, the longest in 90 s of the
   300-second limit at a load average of 4 to 10, after the models were cut
   further. They still leave much out: the bank model runs at a history of

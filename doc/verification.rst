@@ -2094,8 +2094,9 @@ after acceptance, and the entries that the repeat matched from the installs
 it has seen (install strobe and victim index). It fails unless some repeat
 was counted, every group of four was reached and every field would have
 changed some answer. These probes only place and count the cases. The
-answers are checked by the scoreboard. No deliberate test bug of the
-per-group select has been run against this case.
+answers are checked by the scoreboard. Rows 36 to 38 of the mutant table
+are faults of the per-group select, and ``l1_tlb:2`` kills each of them
+(``make mutants``).
 
 .. list-table:: Held-back lookups (``make test-one TEST=l1_tlb:1`` and ``TEST=l1_tlb:2``)
    :header-rows: 1

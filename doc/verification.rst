@@ -2094,9 +2094,18 @@ after acceptance, and the entries that the repeat matched from the installs
 it has seen (install strobe and victim index). It fails unless some repeat
 was counted, every group of four was reached and every field would have
 changed some answer. These probes only place and count the cases. The
-answers are checked by the scoreboard. Rows 36 to 38 of the mutant table
-are faults of the per-group select, and ``l1_tlb:2`` kills each of them
-(``make mutants``).
+answers are checked by the scoreboard.
+
+Three faults of the per-group request select were planted by hand as
+deliberate test bugs, each on a copy of the repository with
+``mutants/run.sh`` and a scratch row, and are not rows of the drawn table:
+the select's arms swapped, every entry reading the first group's request
+(``SPAN = 0``), and the G-stage paging flag read from ``s1_mode``.
+``l1_tlb:2`` reports a wrong answer for each of them. The second survives
+the unit test without this case, every top-level test and the L1 formal
+tasks, whose lookups no entry denies, so a wrong request changes no answer
+there. ``formal:l1_tlb-spans`` proves only that each group's request is the
+stage-0 request, not which group's request an entry's check reads.
 
 .. list-table:: Held-back lookups (``make test-one TEST=l1_tlb:1`` and ``TEST=l1_tlb:2``)
    :header-rows: 1

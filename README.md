@@ -119,7 +119,7 @@ The rules for the integrator are stated in
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,688 of 2,692), 99.5 % of branches (1,000 of 1,005), 185 of 185 covergroup bins | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 48 of 49; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
-| mutants killed or proved equivalent | 30, at most two waived | of 33 rows (deliberate test bugs, each on a copy), 27 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
 

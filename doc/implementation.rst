@@ -236,8 +236,8 @@ The walker pool synthesized alone (``make synth-units``) misses setup by
 to a walker's ``status_r``, and meets it with 1.1 ps by the layout estimate
 (``status_r`` to ``o_walk_req_ready``). In the same run the G-stage TLB's
 worst path ends in ``leaf_match_r`` at +150.0 ps and the VS-stage walk
-cache's in ``key_r`` at +323.5 ps. The walker pool's layout has not been
-run on the current RTL.
+cache's in ``key_r`` at +323.5 ps. Laid out alone, it meets setup and hold
+(Layout results).
 
 Storage
 ~~~~~~~
@@ -304,8 +304,8 @@ these reasons:
 Layout
 ------
 
-The full-size block has about 1.06 million cells, so it is laid out unit by
-unit. ``make pnr`` runs nine layouts from one config (``pnr/config.mk``) and
+The full-size block has over a million cells (Results), so it is laid out
+unit by unit. ``make pnr`` runs nine layouts from one config (``pnr/config.mk``) and
 one constraints file (``syn/constraints.sdc``, the one that synthesis reads
 through ``syn/synth.sdc``). Each unit is laid out alone at full size, the
 bank, the tracker and the walker pool with their RAM macros, and the small
@@ -377,10 +377,8 @@ Port delays count from the clock edge at the registers on both sides of a
 port (interface specification, Port timing). Once the clock tree is built,
 layout therefore times every port from the clock's arrival at one register
 of the run, the first that the timer lists, instead of from the clock input.
-Timed from the clock input, every input path needs hold buffers past the
-tree's insertion delay (about 315 ps at the fast corner in the small top),
-and these cost about 1,000 ps at the slow corner, where the small top's
-lookup inputs then missed setup by 44.8 ps. The reference register's clock
+Timed from the clock input, every input path would need hold buffers as long
+as the tree's insertion delay. The reference register's clock
 is one point of the tree, so a port path to a register with an earlier clock
 gets less time and one with a later clock more, by up to the run's clock
 skew. Synthesis has an ideal clock, where both references are the same.
@@ -411,9 +409,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``make pnr`` was run once on the current RTL, on an 8-core machine shared
-with the test suite, with three threads a step. Its synthesis read the RTL
-before the scheduler's assertions changed, and the synthesized logic of
-that change is the same. All nine layouts pass: every net is routed, the
+with other runs, with three threads a step. All nine layouts pass: every net is routed, the
 router reports no DRC violation, and setup and hold are met at both
 corners, so no timing exception was added. Every routed netlist is proved
 equal to its RTL. Both gate-level tests pass (``random`` on the small top's
@@ -441,16 +437,16 @@ equivalence check.
      - Layout (s)
      - Equivalence (s)
    * - ``hs_tlb_small``
-     - 513,896
-     - 75,015
-     - 52.8
+     - 512,748
+     - 74,887
+     - 52.7
      - 17
-     - 222.6
-     - 24.9
-     - 433.9
-     - 16.1
-     - 923
-     - 241
+     - 216.0
+     - 27.8
+     - 420.1
+     - 21.3
+     - 1256
+     - 300
    * - ``hs_walker_pool``
      - 215,439
      - 29,901
@@ -460,8 +456,8 @@ equivalence check.
      - 66.6
      - 444.8
      - 21.9
-     - 398
-     - 89
+     - 390
+     - 215
    * - ``hs_sched``
      - 146,925
      - 17,712
@@ -471,8 +467,8 @@ equivalence check.
      - 23.8
      - 140.3
      - 21.6
-     - 371
-     - 73
+     - 574
+     - 116
    * - ``hs_miss_tracker``
      - 120,432
      - 15,921
@@ -482,8 +478,8 @@ equivalence check.
      - 51.5
      - 393.7
      - 29.8
-     - 321
-     - 55
+     - 312
+     - 46
    * - ``hs_l2_bank``
      - 50,956
      - 9,562
@@ -493,19 +489,19 @@ equivalence check.
      - 44.8
      - 396.7
      - 14.8
-     - 121
-     - 15
+     - 117
+     - 16
    * - ``hs_l1_tlb``
-     - 48,991
-     - 6,522
-     - 53.1
+     - 48,853
+     - 6,531
+     - 52.9
      - 0
-     - 337.2
-     - 28.2
-     - 498.0
-     - 26.4
-     - 109
-     - 17
+     - 408.6
+     - 29.1
+     - 544.7
+     - 27.3
+     - 104
+     - 15
    * - ``hs_resp_net``
      - 12,214
      - 1,494
@@ -515,7 +511,7 @@ equivalence check.
      - 53.4
      - 593.8
      - 24.1
-     - 67
+     - 52
      - 2
    * - ``hs_shootdown``
      - 3,744
@@ -526,8 +522,8 @@ equivalence check.
      - 58.9
      - 580.8
      - 36.3
-     - 46
-     - 1
+     - 40
+     - 2
    * - ``hs_axi_rd``
      - 949
      - 103
@@ -537,7 +533,7 @@ equivalence check.
      - 59.8
      - 217.7
      - 32.1
-     - 38
+     - 36
      - 0
 
 The routed netlists are proved equal to their RTL with the registers free
@@ -546,7 +542,7 @@ whatever they hold.
 
 The scheduler alone has the least setup margin at the slow corner
 (30.5 ps). Hold sets the narrowest margins at the fast corner, 14.8 ps in
-the bank and 16.1 ps in the small top, near the 10 ps that hold repair
+the bank and 21.3 ps in the small top, near the 10 ps that hold repair
 keeps. The ports are timed from the clock of the first register that the
 timer lists (Layout settings). In the small top that is a bank register
 (``g_bank[0].u_l2_bank.clear_r``), whose clock arrives in the middle to

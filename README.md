@@ -150,8 +150,7 @@ None of them returns a wrong or stale translation in simulation.
   register whose clock arrives earlier or later than that one's is timed
   with that difference more or less margin than an integrator whose tree
   is aligned to another register sees. In the small top the reference is
-  a bank register and the tree's insertion delay spans about 300 to 540 ps
-  at the slow corner.
+  a bank register (`g_bank[0].u_l2_bank.clear_r`).
 - The gate-level tests run on the small top's synthesized netlist, not on
   a routed one, and the top-level test among them is `random`, because
   `smoke` drives lookup port 5, which the small top lacks. Router DRC is the

@@ -923,7 +923,9 @@ module tb_l1_tlb
   int     inv_region;   // region whose old version waits for the acknowledge, or -1
   int unsigned invs_done;
 
-  function automatic fence_t covering_fence(region_c region);
+  // An address fence reaches a fault only through the first-stage PTE that
+  // decided it, so a replaced fault without one is fenced without address.
+  function automatic fence_t covering_fence(region_c region, content_t replaced);
     fence_t           fence;
     logic [VPN_W-1:0] vpn;
     ctx_t             ctx;
@@ -933,7 +935,7 @@ module tb_l1_tlb
     ctx.s1_mode  = region.s1_mode;
     ctx.g_mode   = region.g_mode;
     fence.addr   = vaddr_of(ctx, vpn, 12'($urandom));
-    fence.has_addr = chance(50);
+    fence.has_addr = chance(50) && (replaced.fault == FAULT_NONE || replaced.fault_s1_leaf);
     fence.has_asid = !region.is_global && chance(50);
     fence.asid     = region.asid;
     // a Bare VS stage has no translation for HFENCE.VVMA to order
@@ -1200,7 +1202,7 @@ module tb_l1_tlb
       region = regions[target];
       region.versions[region.versions.size() - 1].retired = NEVER;
       region.versions.push_back('{made: cycle, retired: NEVER, content: random_content(region)});
-      fence = covering_fence(region);
+      fence = covering_fence(region, region.versions[region.versions.size() - 2].content);
     end else begin
       fence = {$urandom, $urandom, $urandom, $urandom};
       fence.kind = fence_e'($urandom % 3);

@@ -1480,8 +1480,10 @@ module tb_l1_tlb
   // sends the miss again, whose install would replace the stale entry before
   // the page is looked up after the acknowledge.
   int unsigned full_drop_exposed;
+  int          full_drop_spares[$];
 
   task automatic directed_full_drop();
+    localparam int SPARE_OWNER = 1;  // V=0, Sv39, ASID 0x11
     lookup_req_t request;
     lookup_req_t target;
     int          index;
@@ -1498,6 +1500,20 @@ module tb_l1_tlb
       for (int attempt = 0; attempt < 40 * ENTRIES && !(&dut.u_array.valid_r); attempt++) begin
         if (!find_request(FAULT_NONE, 0, request, index)) break;
         if (index == target_index) continue;
+        issue(request, 1);
+        wait_idle(500);
+      end
+
+      // Pages made for the case fill what the table's pages leave, because a
+      // table can map fewer distinct pages than the array holds. They are kept
+      // for later rounds.
+      for (int spare = 0; spare < ENTRIES && !(&dut.u_array.valid_r); spare++) begin
+        if (spare == full_drop_spares.size()) begin
+          index = add_directed_region(SPARE_OWNER, 1'b0);
+          if (index < 0) break;
+          full_drop_spares.push_back(index);
+        end
+        if (!directed_load(SPARE_OWNER, full_drop_spares[spare], request)) break;
         issue(request, 1);
         wait_idle(500);
       end

@@ -923,7 +923,9 @@ module tb_l1_tlb
   int     inv_region;   // region whose old version waits for the acknowledge, or -1
   int unsigned invs_done;
 
-  function automatic fence_t covering_fence(region_c region);
+  // An address fence reaches a fault only through the first-stage PTE that
+  // decided it, so a replaced fault without one is fenced without address.
+  function automatic fence_t covering_fence(region_c region, content_t replaced);
     fence_t           fence;
     logic [VPN_W-1:0] vpn;
     ctx_t             ctx;
@@ -933,7 +935,7 @@ module tb_l1_tlb
     ctx.s1_mode  = region.s1_mode;
     ctx.g_mode   = region.g_mode;
     fence.addr   = vaddr_of(ctx, vpn, 12'($urandom));
-    fence.has_addr = chance(50);
+    fence.has_addr = chance(50) && (replaced.fault == FAULT_NONE || replaced.fault_s1_leaf);
     fence.has_asid = !region.is_global && chance(50);
     fence.asid     = region.asid;
     // a Bare VS stage has no translation for HFENCE.VVMA to order
@@ -1200,7 +1202,7 @@ module tb_l1_tlb
       region = regions[target];
       region.versions[region.versions.size() - 1].retired = NEVER;
       region.versions.push_back('{made: cycle, retired: NEVER, content: random_content(region)});
-      fence = covering_fence(region);
+      fence = covering_fence(region, region.versions[region.versions.size() - 2].content);
     end else begin
       fence = {$urandom, $urandom, $urandom, $urandom};
       fence.kind = fence_e'($urandom % 3);
@@ -1478,8 +1480,10 @@ module tb_l1_tlb
   // sends the miss again, whose install would replace the stale entry before
   // the page is looked up after the acknowledge.
   int unsigned full_drop_exposed;
+  int          full_drop_spares[$];
 
   task automatic directed_full_drop();
+    localparam int SPARE_OWNER = 1;  // V=0, Sv39, ASID 0x11
     lookup_req_t request;
     lookup_req_t target;
     int          index;
@@ -1496,6 +1500,20 @@ module tb_l1_tlb
       for (int attempt = 0; attempt < 40 * ENTRIES && !(&dut.u_array.valid_r); attempt++) begin
         if (!find_request(FAULT_NONE, 0, request, index)) break;
         if (index == target_index) continue;
+        issue(request, 1);
+        wait_idle(500);
+      end
+
+      // Pages made for the case fill what the table's pages leave, because a
+      // table can map fewer distinct pages than the array holds. They are kept
+      // for later rounds.
+      for (int spare = 0; spare < ENTRIES && !(&dut.u_array.valid_r); spare++) begin
+        if (spare == full_drop_spares.size()) begin
+          index = add_directed_region(SPARE_OWNER, 1'b0);
+          if (index < 0) break;
+          full_drop_spares.push_back(index);
+        end
+        if (!directed_load(SPARE_OWNER, full_drop_spares[spare], request)) break;
         issue(request, 1);
         wait_idle(500);
       end

@@ -1975,7 +1975,10 @@ version of it. The scoreboard checks every answer in two ways:
 
 * against the versions of its region that are live when it is answered. A
   version that a covering broadcast replaced stops being live in the cycle of
-  that broadcast's acknowledge.
+  that broadcast's acknowledge. A version that is a fault with
+  ``fault_s1_leaf`` clear is replaced only under a fence without an address,
+  because an address fence covers such a fault only when a first-stage leaf
+  decided it.
 * against a model of what the L1 may hold. Every answer that the L1 does not
   settle alone must be the answer of an entry of the model that matches the
   lookup's page and context.
@@ -1993,7 +1996,9 @@ answer, and a hit on anything never filled. It reads none of the L1's state.
 
 The directed case ``directed_full_drop`` fills the array, lets one lookup
 miss on a page whose fill arrives with a broadcast that covers it, and looks
-the page up again after the acknowledge. Only one lookup waits on the miss.
+the page up again after the acknowledge. Where the region table of a seed
+holds too few pages to fill all 48 entries, the case adds 4 KiB pages of its
+own. Only one lookup waits on the miss.
 With more, the broadcast removes their held answers, the L1 sends the miss
 again, and that install replaces a stale entry before the page is looked up.
 
@@ -2017,11 +2022,11 @@ the leaf read (``make test-one TEST=top:l1_dropped_install``).
      - Result
      - Content model
    * - ``l1_tlb:1``
-     - 230,267 checks passed, none failed
-     - 15,839 fills kept, 647 dropped, 12,330 hits checked
+     - 223,040 checks passed, none failed
+     - 15,540 fills kept, 632 dropped, 11,574 hits checked
    * - ``l1_tlb:2``
-     - 228,798 checks passed, none failed
-     - 15,968 fills kept, 598 dropped, 11,904 hits checked
+     - 213,372 checks passed, none failed
+     - 14,573 fills kept, 568 dropped, 11,689 hits checked
    * - ``top:l1_dropped_install``
      - 3,593 checks passed, none failed
      - alignment in 1 of 24 rounds
@@ -2118,13 +2123,13 @@ stage-0 request, not which group's request an entry's check reads.
    * - ``l1_tlb:1``
      - 96 of 96 holds
      - 96 (24)
-     - 5 to 13
-     - 48, 35, 20, 19, 13, 21, 26
+     - 4 to 12
+     - 47, 35, 20, 15, 12, 20, 23
    * - ``l1_tlb:2``
      - 96 of 96 holds
      - 96 (24)
-     - 5 to 12
-     - 50, 33, 19, 17, 16, 16, 21
+     - 2 to 12
+     - 59, 36, 19, 22, 14, 15, 22
 
 Miss tracker
 ------------

@@ -294,6 +294,15 @@ None of them returns a wrong or stale translation in simulation.
 - Rows 11 and 15 of the mutant table are caught by the elaboration check
   (they make latches), not by a test. Row 10 is caught by the tracker test's
   check that control outputs are known after reset.
+- The L1 formal harnesses give every lookup a page that grants it, so no
+  proof can see which group's request an entry's permission check reads.
+  `formal:l1_tlb-spans` proves only that each group of four entries takes
+  the stage-0 request. The choice of group is checked in simulation, by the
+  L1 unit test's held-back lookups and by `top:perm_mix`.
+- The L1 unit test runs seeds 1 and 2 in CI. Seeds 3 to 30 were run by hand
+  and pass. Its random content can hold a non-implicit guest-page fault with
+  `fault_s1_leaf` clear under a paged VS stage, which no walk answer
+  carries.
 - `make model` passes its 21 configurations, the longest in 90 s of the
   300-second limit at a load average of 4 to 10, after the models were cut
   further. They still leave much out: the bank model runs at a history of

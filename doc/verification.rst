@@ -1460,7 +1460,11 @@ test-one`` while other solver runs shared the eight-core machine:
    * - ``l1_tlb-mshrs4``
      - k-induction, depth 4
      - pass
-     - see the README
+     - 47 s
+   * - ``l1_tlb-spans`` (8 entries, two groups of four)
+     - k-induction, depth 4
+     - pass
+     - 5 s
    * - ``l1_tlb-bound``
      - pdr
      - pass (fails with a limit of 4 cycles)

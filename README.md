@@ -117,8 +117,8 @@ The rules for the integrator are stated in
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 30.5 ps (scheduler, WC), least hold slack 14.8 ps (bank, BC); every routed netlist proved equal | `make pnr` |
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
-| line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,688 of 2,692), 99.5 % of branches (1,000 of 1,005), 185 of 185 covergroup bins | `make coverage` |
-| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 48 of 49; `tlb-grant` is a listed known failure (step 39 of the 76 it needs within 600 s) | `make formal` |
+| line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,689 of 2,693), 99.5 % of branches (1,002 of 1,007), 185 of 185 covergroup bins | `make coverage` |
+| formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 49 of 50; `tlb-grant` is a listed known failure (steps 0 to 39 of the 75 it needs within 600 s) | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
 The measurement tests fail when a figure misses its target.
@@ -281,12 +281,12 @@ None of them returns a wrong or stale translation in simulation.
   lines 127 to 131), the copy register of `hs_l1_copy` that loads every
   cycle, and one arm of the victim choice in `hs_victim_choice`.
 - Formal tasks near the 600 s limit were cut: `formal:shootdown-bound`
-  now closes by k-induction in 3 s, `formal:miss_tracker-prove` at depth 3
-  and `formal:stale-walker` at depth 3. In the last `.ci/run` in a clean
-  clone the slowest tasks were `formal:tlb-bound` (276 s, near half the
-  600 s limit), `formal:sched-head` (167 s), `formal:miss_tracker-bound`
-  (148 s), `formal:tracker_slot-cover` (145 s) and `formal:l1_tlb-mshrs4`
-  (127 s). `formal:tlb-grant` runs into the limit as a known failure.
+  closes by k-induction in 3 s, `formal:miss_tracker-prove` at depth 3 and
+  `formal:stale-walker` at depth 3. In the last `.ci/run` in a clean clone
+  (`make formal`) the slowest tasks were `formal:tlb-bound` (236 s),
+  `formal:sched-head` (131 s), `formal:tracker_slot-cover` (122 s) and
+  `formal:miss_tracker-bound` (103 s). `formal:tlb-grant` runs into the
+  limit as a known failure.
 - The older top-level tests still draw their stimulus procedurally. The
   constrained-random scenario tests run on three seeds, and in Verilator a
   weighted choice is drawn through weight variables, so the draws are not

@@ -2387,6 +2387,38 @@ module tb_l1_tlb
     end
   end
 
+  // Fills every MSHR with misses that answer 24 cycles later, the first with
+  // the given lookup if there is one and the rest with unmapped pages, then
+  // queues the lookup to be held back and offers another three times.
+  task automatic hold_behind_misses(string kind, int round, bit with_first, lookup_req_t first,
+                                    lookup_req_t held, lookup_req_t offered);
+    lookup_req_t blocker;
+    int unsigned misses;
+    int          waited;
+
+    wait_idle(3000);
+    fill_delay_min = 24;
+    fill_delay_max = 24;
+    misses = misses_seen;
+    if (with_first) directed_queue.push_back(first);
+    for (int count = int'(with_first); count < MSHRS; count++) begin
+      void'(unmapped_load(2, blocker));
+      directed_queue.push_back(blocker);
+    end
+    waited = 0;
+    while (misses_seen < misses + MSHRS && waited < 200) begin
+      step(1);
+      waited++;
+    end
+    check(misses_seen == misses + MSHRS,
+          $sformatf("held-back %s round %0d: %0d of %0d MSHRs filled", kind, round, misses_seen - misses, MSHRS));
+    directed_queue.push_back(held);
+    repeat (3) directed_queue.push_back(offered);
+    wait_idle(1000);
+    fill_delay_min = 2;
+    fill_delay_max = 30;
+  endtask
+
   // Fills every MSHR, the first with a page of a new 2 MiB region, then
   // offers another page of that region, which is held back. The fill of the
   // first page installs the superpage, and the repeat hits it while the port
@@ -2400,8 +2432,6 @@ module tb_l1_tlb
     int               other_region;
     int               target;
     int               index;
-    int unsigned      misses;
-    int               waited;
     bit               found;
     perm_t            s1_perm;
     perm_t            g_perm;
@@ -2473,27 +2503,7 @@ module tb_l1_tlb
       offered = take_access(blocker, offered);
     end
 
-    wait_idle(3000);
-    fill_delay_min = 24;
-    fill_delay_max = 24;
-    misses = misses_seen;
-    directed_queue.push_back(first);
-    for (int count = 1; count < MSHRS; count++) begin
-      void'(unmapped_load(2, blocker));
-      directed_queue.push_back(blocker);
-    end
-    waited = 0;
-    while (misses_seen < misses + MSHRS && waited < 200) begin
-      step(1);
-      waited++;
-    end
-    check(misses_seen == misses + MSHRS,
-          $sformatf("held-back install round %0d: %0d of %0d MSHRs filled", round, misses_seen - misses, MSHRS));
-    directed_queue.push_back(held);
-    repeat (3) directed_queue.push_back(offered);
-    wait_idle(1000);
-    fill_delay_min = 2;
-    fill_delay_max = 30;
+    hold_behind_misses("install", round, 1'b1, first, held, offered);
   endtask
 
   // Fills every MSHR with unmapped pages, whose faults install nothing, then
@@ -2509,8 +2519,6 @@ module tb_l1_tlb
     int               other_owner;
     int               other_region;
     int               target;
-    int unsigned      misses;
-    int               waited;
     bit               found;
     content_t         content;
     lookup_req_t      held;
@@ -2584,26 +2592,7 @@ module tb_l1_tlb
       offered = take_access(blocker, offered);
     end
 
-    wait_idle(3000);
-    fill_delay_min = 24;
-    fill_delay_max = 24;
-    misses = misses_seen;
-    for (int count = 0; count < MSHRS; count++) begin
-      void'(unmapped_load(2, blocker));
-      directed_queue.push_back(blocker);
-    end
-    waited = 0;
-    while (misses_seen < misses + MSHRS && waited < 200) begin
-      step(1);
-      waited++;
-    end
-    check(misses_seen == misses + MSHRS,
-          $sformatf("held-back resident round %0d: %0d of %0d MSHRs filled", round, misses_seen - misses, MSHRS));
-    directed_queue.push_back(held);
-    repeat (3) directed_queue.push_back(offered);
-    wait_idle(1000);
-    fill_delay_min = 2;
-    fill_delay_max = 30;
+    hold_behind_misses("resident", round, 1'b0, '0, held, offered);
   endtask
 
   task automatic directed_replay();

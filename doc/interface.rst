@@ -157,8 +157,8 @@ input delay. The two shares add up to one period.
      - scheduler to tracker (``i_walk_ans_ready``)
      - 500 ps (30 %)
      - 1167 ps (70 %)
-     - ``o_walk_ans_valid``, the two low bits of ``tag.vpn`` and one
-       register per bank, in three gate levels
+     - ``o_walk_ans_valid``, the one-hot ``bank`` and one register per
+       bank, in two gate levels
    * - ``o_miss_valid``
      - bank to tracker
      - 500 ps (30 %)
@@ -902,9 +902,11 @@ broadcast that covers it is removed by that broadcast.
        field is stable. ``i_walk_ans_ready`` is combinational between
        units, with the split of the period that Combinational signals
        between units gives. The scheduler forms it from ``o_walk_ans_valid``, the
-       two low bits of ``tag.vpn`` and one register of its own per bank,
-       which holds the bank's offer less the write slot and the answer hold,
-       in three gate levels.
+       one-hot ``bank`` and one register of its own per bank, which holds
+       the bank's offer less the write slot and the answer hold, in two gate
+       levels. ``bank`` is the home bank of ``tag.vpn`` (its low bits), one-hot,
+       registered by the tracker with the tag; in a block of fewer than
+       ``NUM_BANKS`` banks its upper bits are zero.
    * - bank answer, bank to response network
      - ``o_rsp_valid``, ``o_rsp`` (``bank_rsp_t``)
      - A lookup or fill at the bank input in cycle N is answered in cycle

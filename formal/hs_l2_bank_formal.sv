@@ -155,6 +155,7 @@ module hs_l2_bank_formal
     fill.epoch           = i_fill_old_epoch ? epoch_r - 1'b1 : epoch_r;
     fill.age             = i_fill_age;
     fill.tag             = ctx_tag(lookup.miss.ctx, page_vpn(i_fill_page));
+    fill.bank            = hs_pkg::NUM_BANKS'(1) << (fill.tag.vpn % NUM_BANKS);
     fill.waiters.valid   = MAX_PORTS'(i_fill_waiters);
     fill.result          = translation(i_fill_page);
 

@@ -145,6 +145,7 @@ module hs_l2_bank_stale_formal
     fill.epoch                    = i_fill_epoch;
     fill.age                      = i_fill_age;
     fill.tag                      = ctx_tag(lookup_ctx, VPN_W'(i_fill_other ? other_page_r : page_r));
+    fill.bank                     = hs_pkg::NUM_BANKS'(1) << (fill.tag.vpn % NUM_BANKS);
     fill.waiters.valid[3:0]       = i_fill_waiters;
     fill.result.fault             = FAULT_NONE;
     fill.result.xlate.level       = LEVEL_4K;

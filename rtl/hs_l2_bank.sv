@@ -726,6 +726,11 @@ module hs_l2_bank
     else $fatal(1, "hs_l2_bank: the miss queue needs two slots");
   end
 
+  // A fill reaches its home bank, and its one-hot bank field says so.
+  a_fill_home :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_fill_r |-> s1_ans_r.bank == (hs_pkg::NUM_BANKS)'(1 << BANK_INDEX));
+
   a_slot_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_lookup_valid || i_fill_valid) |-> $past(

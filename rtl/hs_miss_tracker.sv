@@ -39,6 +39,7 @@ module hs_miss_tracker
 
   localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int unsigned BANK_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
   typedef enum logic [2:0] {
     ENTRY_FREE    = 3'd0,
@@ -73,6 +74,16 @@ module hs_miss_tracker
     logic [ENTRIES-1:0] result;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       result[entry] = (index == TRACKER_W'(entry));
+    end
+    return result;
+  endfunction
+
+  // The home bank of a page, one-hot, in a field sized for the full-scale count.
+  function automatic logic [hs_pkg::NUM_BANKS-1:0] bank_onehot(logic [BANK_W-1:0] low_vpn);
+    logic [hs_pkg::NUM_BANKS-1:0] result;
+    result = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      result[bank] = (NUM_BANKS == 1) || (low_vpn == BANK_W'(bank));
     end
     return result;
   endfunction
@@ -194,6 +205,7 @@ module hs_miss_tracker
   logic answer_valid_r;
   logic [TRACKER_W-1:0] answer_entry_r;
   entry_tag_t answer_tag_r;
+  logic [hs_pkg::NUM_BANKS-1:0] answer_bank_r;  // home bank of the answer, one-hot
   waiters_t answer_waiters_r;
   waiters_t answer_waiters_nxt;
   logic [ENTRIES-1:0] answer_onehot_r;  // the offered entry, one-hot
@@ -819,6 +831,7 @@ module hs_miss_tracker
       answer_entry_r <= answer_pick_entry;
       answer_onehot_r <= answer_pick;
       answer_tag_r <= ctx_tag(key_r[answer_pick_index].ctx, key_r[answer_pick_index].vpn);
+      answer_bank_r <= bank_onehot(key_r[answer_pick_index].vpn[BANK_W-1:0]);
     end
   end
 
@@ -827,6 +840,7 @@ module hs_miss_tracker
   assign o_walk_ans.epoch   = answer_epoch_r;
   assign o_walk_ans.age     = answer_age_r;
   assign o_walk_ans.tag     = answer_tag_r;
+  assign o_walk_ans.bank    = answer_bank_r;
   assign o_walk_ans.waiters = answer_waiters_r;
   assign o_walk_ans.result  = result_read.result;
 

@@ -185,6 +185,7 @@ package hs_pkg;
     logic [EPOCH_W-1:0]      epoch;
     logic [ANSWER_AGE_W-1:0] age;  // broadcasts seen since the walk finished, saturating
     entry_tag_t              tag;
+    logic [NUM_BANKS-1:0]    bank;  // home bank, one-hot: the low bits of tag.vpn
     waiters_t                waiters;
     walk_result_t            result;
   } walk_ans_t;

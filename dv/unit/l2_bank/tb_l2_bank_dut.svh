@@ -17,6 +17,12 @@ fill_report_t report;
 logic         inv_valid;
 inv_t         inv;
 logic         inv_ack;
+walk_ans_t    fill_home;  // the fill with the one-hot bank field that the tracker sets from the tag
+
+always_comb begin
+  fill_home      = fill;
+  fill_home.bank = hs_pkg::NUM_BANKS'(1) << (fill.tag.vpn % BANKS);
+end
 
 hs_l2_bank #(
   .NUM_BANKS (BANKS),
@@ -34,7 +40,7 @@ hs_l2_bank #(
   .i_lookup_valid     (lookup_valid),
   .i_lookup           (lookup),
   .i_fill_valid       (fill_valid),
-  .i_fill             (fill),
+  .i_fill             (fill_home),
   .o_rsp_valid        (rsp_valid),
   .o_rsp              (rsp),
   .o_miss_valid       (miss_valid),

@@ -2284,6 +2284,9 @@
       "bound_after_sweep": test_bound_after_sweep();
       "bound_walk_rounds": test_bound_walk_rounds();
       "perm_mix": test_perm_mix();
+      "place_banks": test_place_banks();
+      "place_one_bank": test_place_one_bank();
+      "place_random": test_place_random();
       "reset_traffic": test_reset_traffic();
       "fence_basic": test_fence_basic();
       "fence_global": test_fence_global();

@@ -520,6 +520,61 @@ answer.
        to 8 cycles
      - every page was walked
 
+Walk answer placement
+~~~~~~~~~~~~~~~~~~~~~
+
+The placement tests check walk answers and lookups that compete for the same
+bank slots. Beside the scoreboard and the walk-answer and urgent-rule
+properties of ``tb_top_props.sv``, each test watches the scheduler's side of
+the walk answer and bank slot rows of the interface specification. An
+answer on offer must carry the one-hot ``bank`` of its ``tag.vpn``, an
+answer taken in cycle N must be the fill of cycle N+1 at its home bank and
+unchanged, no fill may appear without a take, and no bank may get a lookup
+or fill in a slot it did not offer, in the write slot of a fill, or both in
+one slot. Each test also fails unless every accepted lookup is answered
+once and enough answers were placed for the properties to mean something.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beside the above
+   * - ``place_banks``
+     - every port offers uniform random L2 hits to 1,024 warm pages. In
+       each of 40 rounds eight ports look up two cold pages of every bank
+       in one cycle, with memory at a fixed 20 cycles
+     - every request at its bank by its 64th cycle and every L2 hit
+       answered within 73 cycles (the grant bound of the Targets table),
+       each cold page walked once, and at least half of the rounds offering
+       their eight answers within 24 cycles
+   * - ``place_one_bank``
+     - every page on bank 0. The instruction ports walk cold pages back to
+       back while the data ports hit in the L2, first with one lookup per
+       port, then with four ports walking and twelve hitting on every MSHR
+     - with one lookup per port, every request at its bank within
+       19 + 16 x 11 = 195 cycles (Grant bound, C = 4), and in both phases
+       no run of more than 4 closed slots at bank 0, some grant made while
+       an urgent request waited and some answer held past a usable slot
+   * - ``place_random``
+     - 6,400 lookups of two address spaces, 60 to 85 % on one bank drawn
+       from the seed, hits and misses, memory back-pressure, address and
+       ASID-wide fences and leaves changed under covering fences
+     - the skewed bank takes the most lookups
+
+No cycle count is promised for lookups under the last two loads, apart from
+the one-request phase, so there the urgent rule and the test's
+``no_answer_cycles`` stand for it. On the seeds of ``dv/top/tests.txt`` all
+three pass (``make test-one TEST=top:NAME``). ``place_banks`` waited at most
+27 cycles from queue to bank and answered L2 hits within 49 cycles, and the
+longest offer of a walk answer was 3 cycles. With every MSHR busy on one
+bank, requests waited up to 90 cycles, so the 64-cycle figure is not met
+there, which the specification allows. We also ran the tests on a copy of
+the testbench that forces the scheduler's answer ready, once high while the
+scheduler did not place the answer (``place_banks``) and, in another run,
+low for three cycles at 20 offers (``place_one_bank``). Both runs failed on
+the take and fill check, and the first also by the unanswered lookup.
+
 Seed sweeps
 ~~~~~~~~~~~
 

@@ -565,7 +565,7 @@ once and enough answers were placed for the properties to mean something.
 No cycle count is promised for lookups under the last two loads, apart from
 the one-request phase, so there the urgent rule and the test's
 ``no_answer_cycles`` stand for it. On the seeds of ``dv/top/tests.txt`` all
-three pass (``make test-one TEST=top:NAME``). ``place_banks`` waited at most
+three pass (``make test-one TEST=top:NAME``), and so did ``place_banks`` on seed 8, ``place_one_bank`` on seed 9 and ``place_random`` on seed 7, run with the simulator command of the test target. ``place_banks`` waited at most
 27 cycles from queue to bank and answered L2 hits within 49 cycles, and the
 longest offer of a walk answer was 3 cycles. With every MSHR busy on one
 bank, requests waited up to 90 cycles, so the 64-cycle figure is not met

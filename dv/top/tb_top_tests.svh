@@ -2318,6 +2318,9 @@
       "sweep_fill_collision": test_sweep_fill_collision();
       "age_dense_broadcasts": test_age_dense_broadcasts();
       "reset_turn_incoming": test_reset_turn_incoming();
+      "ansfence_sweep": test_ansfence_sweep();
+      "ansfence_held": test_ansfence_held();
+      "ansfence_random": test_ansfence_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

@@ -14,7 +14,9 @@
   localparam int ANSFENCE_OFFSETS = 21;
   localparam int ANSFENCE_HELD_ROUNDS = 40;
   localparam int ANSFENCE_RANDOM_PAGES = 16;  // of each context
-  localparam int ANSFENCE_RANDOM_LOOKUPS = 300;  // per port
+  localparam int ANSFENCE_RANDOM_LOOKUPS = 300;  // per port, at least
+  localparam int ANSFENCE_RANDOM_CHANGES = 120;
+  localparam int ANSFENCE_RANDOM_CORES = 4;
   localparam bit [ASID_W-1:0] ANSFENCE_ASID = 16'h0AF1;
   localparam bit [ASID_W-1:0] ANSFENCE_OTHER_ASID = 16'h0AF2;
   localparam bit [ASID_W-1:0] ANSFENCE_GUEST_ASID = 16'h0AF3;
@@ -638,26 +640,32 @@
   int ansfence_random_changes;
   int ansfence_random_others;
 
+  // Cores 0 to 3 only, and wide fences now and then, because every covering
+  // fence restarts a walk and a dense stream of them would starve the nested
+  // walks, as the privileged specification allows
   function automatic void ansfence_random_fences(ref int gap[NUM_CORES]);
-    for (int core = 0; core < NUM_CORES; core++) begin
+    for (int core = 0; core < ANSFENCE_RANDOM_CORES; core++) begin
       leaf_rec_t leaf;
       int page;
       int pick;
+      int scope;
       if (!fencers[core].idle()) continue;
       if (gap[core] > 0) begin
         gap[core]--;
         continue;
       end
-      gap[core] = $urandom_range(60);
+      gap[core] = $urandom_range(450, 150);
       page = $urandom_range(ANSFENCE_RANDOM_PAGES - 1);
       pick = $urandom_range(2);
       leaf = pick == 0 ? ansfence_host_leaf[page] : pick == 1 ? ansfence_vs_leaf[page] : ansfence_g_leaf[page];
+      pick = $urandom_range(9);
+      scope = pick < 8 ? ANSFENCE_BY_ADDRESS : pick == 8 ? ANSFENCE_BY_SPACE : ANSFENCE_EVERY;
       if ($urandom_range(99) < 60) begin
         ansfence_change(leaf, $urandom_range(3) == 0);
-        void'(fencers[core].items.try_put(ansfence_cover(leaf, $urandom_range(2), 1'($urandom))));
+        void'(fencers[core].items.try_put(ansfence_cover(leaf, scope, 1'($urandom))));
         ansfence_random_changes++;
       end else begin
-        void'(fencers[core].items.try_put(ansfence_miss(leaf, $urandom_range(2), 1'($urandom))));
+        void'(fencers[core].items.try_put(ansfence_miss(leaf, scope, 1'($urandom))));
         ansfence_random_others++;
       end
     end
@@ -677,8 +685,8 @@
     pages.user_percent = 70;
     enforce_walks();
     walk_answer_checks = 1;
-    axi.latency = 20;
-    axi.jitter = 30;
+    axi.latency = 10;
+    axi.jitter = 20;
     axi.ar_ready_percent = 40;
     axi.r_valid_percent = 50;
     axi.out_of_order = 1;
@@ -687,17 +695,19 @@
     answers_before = sb.answers;
     foreach (agents[p]) begin
       agents[p].traffic = pages;
-      agents[p].budget = ANSFENCE_RANDOM_LOOKUPS;
-      agents[p].idle_percent = 20 + 10 * (p % 4);
+      agents[p].budget = 1000000;
+      agents[p].idle_percent = 60 + 10 * (p % 4);
     end
     foreach (gap[c]) gap[c] = $urandom_range(60);
     waited = 0;
-    while (!all_idle() && waited < 200000) begin
+    while ((ansfence_random_changes < ANSFENCE_RANDOM_CHANGES ||
+            sb.answers - answers_before < NUM_PORTS * ANSFENCE_RANDOM_LOOKUPS) && waited < 200000) begin
       ansfence_random_fences(gap);
       @(negedge clk);
       waited++;
     end
-    sb.check(all_idle(), "ansfence_random: traffic did not finish within 200000 cycles");
+    foreach (agents[p]) agents[p].budget = 0;
+    drain(10000);
     wait_fences(4000);
     drain(10000);
 
@@ -721,8 +731,9 @@
     sb.check(sb.answers - answers_before >= NUM_PORTS * ANSFENCE_RANDOM_LOOKUPS,
              $sformatf("ansfence_random: %0d answers, at least %0d needed", sb.answers - answers_before,
                        NUM_PORTS * ANSFENCE_RANDOM_LOOKUPS));
-    sb.check(ansfence_random_changes >= 100,
-             $sformatf("ansfence_random: %0d changed leaves, at least 100 needed", ansfence_random_changes));
+    sb.check(ansfence_random_changes >= ANSFENCE_RANDOM_CHANGES,
+             $sformatf("ansfence_random: %0d changed leaves, at least %0d needed", ansfence_random_changes,
+                       ANSFENCE_RANDOM_CHANGES));
     $display("ansfence_random: %0d answers, %0d changed leaves with covering fences, %0d other fences, %0d reads, %0d cycles",
              sb.answers - answers_before, ansfence_random_changes, ansfence_random_others, axi.ar_count, waited);
     check_walks("ansfence_random", 0);

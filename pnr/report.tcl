@@ -58,6 +58,14 @@ set macro_area [figure $final finish__design__instance__area__macros $final_metr
 set utilization [figure $final finish__design__instance__utilization $final_metrics]
 set router_drc [figure $route detailedroute__route__drc_errors $route_metrics]
 
+# Every other count of violations left at the end of the route must be 0 too.
+dict for {name value} $route {
+  if {[string match detailedroute__route__drc_errors?* $name] && ![string match *iter:* $name]
+      && $value != 0} {
+    miss "$route_metrics: $name is $value"
+  }
+}
+
 # SECTIONS OF THE FINAL REPORT
 proc section_value {lines title pattern} {
   set index [lsearch -exact $lines "finish $title"]
@@ -107,6 +115,45 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+# PORT DELAYS
+# Every port but the clock needs a minimum and a maximum delay in the final
+# constraints, because an input without one is not timed at all. A delay
+# given without -min or -max sets both.
+set port_delays [dict create]
+set final_sdc $::env(RESULTS_DIR)/6_final.sdc
+foreach line [read_lines $final_sdc] {
+  if {![regexp {^set_(input|output)_delay } $line -> direction]} {
+    continue
+  }
+  if {![regexp {\[get_ports \{([^\}]+)\}\]$} $line -> names]} {
+    miss "$final_sdc: line does not parse: $line"
+    continue
+  }
+  set bounds [regexp -all -inline -- {-m(?:in|ax)\M} $line]
+  if {$bounds eq {}} {
+    set bounds {-min -max}
+  }
+  foreach name $names {
+    foreach bound $bounds {
+      dict set port_delays $direction $name $bound 1
+    }
+  }
+}
+set open_ports {}
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach bound {-min -max} {
+      if {![dict exists $port_delays $direction $name $bound]} {
+        lappend open_ports "$name $bound"
+      }
+    }
+  }
+}
+if {[llength $open_ports] > 0} {
+  miss "[llength $open_ports] port delays are missing, such as [lrange $open_ports 0 4]"
+}
+
 # TIMING BY CORNER
 set corner_slacks {}
 set failing {}
@@ -114,7 +161,10 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [sta::worst_slack -corner $corner -$delay]
     lappend corner_slacks [format %.1f $slack]
-    if {$slack < 0} {
+    # With no constrained path the worst slack is infinite.
+    if {$slack > 1e29} {
+      miss "no path is timed for $check at $corner"
+    } elseif {$slack < 0} {
       miss "$check slack at $corner is [format %.1f $slack] ps"
       foreach path [find_timing_paths -corner $corner -path_delay $delay -slack_max 0 \
                       -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {

@@ -3,7 +3,7 @@
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM    = asap7
-export DESIGN_NAME ?= hs_tlb
+export DESIGN_NAME = hs_tlb
 export SDC_FILE    = $(PNR_CONFIG_DIR)/../syn/constraints.sdc
 
 # MACROS
@@ -25,10 +25,10 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION       ?= 50
+export CORE_UTILIZATION       = 50
 export CORE_ASPECT_RATIO      = 1
 export CORE_MARGIN            = 2
-export PLACE_DENSITY_LB_ADDON ?= 0.10
+export PLACE_DENSITY_LB_ADDON = 0.10
 
 # The response network has more pins than a core of its cells has positions
 # for at every second track, so pins may take every track.
@@ -36,4 +36,4 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 export TNS_END_PERCENT   = 100
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN = 10

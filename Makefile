@@ -275,7 +275,23 @@ model:
 # Outside CI. The rules are in tools/synth.mk.
 include tools/synth.mk
 
-synth: $(SYNTH_RESULTS)
+# Every timing exception in syn/ sits below a comment that gives its reason.
+SDC_RESULTS := $(BUILD)/synth/exceptions.result
+SDC_EXCEPTIONS := set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups|set_data_check|unset_[a-z_]+
+
+$(BUILD)/synth/exceptions.result: FORCE
+	@$(RECORD)
+	unexplained=$$(awk 'FNR == 1 { previous = "" }
+	  /^[ \t]*($(SDC_EXCEPTIONS))([ \t]|$$)/ && previous !~ /^[ \t]*#/ { print FILENAME ":" FNR }
+	  NF { previous = $$0 }' syn/*.sdc)
+	count=$$(cat syn/*.sdc | grep -cE '^[ \t]*($(SDC_EXCEPTIONS))([ \t]|$$)')
+	if [ -z "$$unexplained" ]; then
+	  record PASS sdc:exceptions PASS "$$count timing exceptions in syn/, each with a reason" $@
+	else
+	  record FAIL sdc:exceptions FAIL "timing exceptions without a reason: $$unexplained" $@
+	fi
+
+synth: $(SYNTH_RESULTS) $(SDC_RESULTS)
 	@$(call summarize,$^)
 
 synth-units: $(SYNTH_UNIT_RESULTS)
@@ -286,7 +302,7 @@ synth-units: $(SYNTH_UNIT_RESULTS)
 include tools/pnr.mk
 
 .PHONY: pnr
-pnr: $(PNR_RESULTS)
+pnr: $(PNR_RESULTS) $(SDC_RESULTS)
 	@$(PNR_TABLES)
 	$(call summarize,$^)
 

@@ -310,7 +310,10 @@ one constraints file (``syn/constraints.sdc``, the one that synthesis reads
 through ``syn/synth.sdc``). Each unit is laid out alone at full size, the
 bank, the tracker and the walker pool with their RAM macros, and the small
 top of ``rtl/hs_tlb_small.f`` (two cores, two banks, two walkers) is laid out
-whole. No unit had to be reduced. ``make pnr-<run>`` runs one of them, for
+whole. No unit had to be reduced. ``make pnr`` fails when the top
+instantiates a unit that has no run of its own, and when a timing exception
+in ``syn/`` has no comment above it that gives its reason. The known-failures
+list does not excuse a gate-level test. ``make pnr-<run>`` runs one of them, for
 example ``make pnr-hs_sched``. The tools behind each step are listed in
 ``tools/README.rst``.
 
@@ -326,9 +329,12 @@ A run has four steps, and each leaves its record in ``build/pnr/<run>/``:
    reports and times the routed design with its extracted parasitics at each
    corner. It prints one table line per run and fails when a report or a
    section of one is missing, when a line does not parse, when a net of two
-   or more pins has no wire, when the router reports a DRC violation, and
-   when setup or hold slack is negative at either corner. Each failing path
-   is listed with its corner, slack, startpoint and endpoint.
+   or more pins has no wire, when the router reports a DRC violation, when
+   a port other than the clock lacks a minimum or a maximum delay in the
+   final constraints, when a corner times no path, and when setup or hold
+   slack is negative at either corner. Each failing path is listed with its
+   corner, slack, startpoint and endpoint. A check of the routed metal for
+   opens and dead ends follows, and any fault fails the run.
 #. The equivalence check of the routed netlist (``6_final.v``) against the
    RTL as read, with the macros compared at their pins. Only a proof passes.
 

@@ -9,6 +9,7 @@ PNR_TIMEOUT ?= 14400
 PNR_TOOL ?= /usr/local/bin/laypnr
 PNR_CONFIG := pnr/config.mk
 PNR_REPORT := pnr/report.tcl
+PNR_WIRING := tools/wiring.tcl
 PNR_SDC := syn/constraints.sdc
 
 # The small top is laid out whole and each unit alone at full size. A run
@@ -49,7 +50,7 @@ $(BUILD)/pnr/%/synth.result: FORCE
 	mkdir -p $$dir
 	start=$$(date +%s)
 	rc=0
-	TMPDIR=/tmp gatesyn --top $$top --threads $(PNR_CORES) $(SYNTH_LIBS:%=--lib %) \
+	TMPDIR=/tmp /usr/bin/time -o $$dir/memory.txt -f %M gatesyn --top $$top --threads $(PNR_CORES) $(SYNTH_LIBS:%=--lib %) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) \
 	  --same-polarity --reset i_rst_n --reset-gates --gates-where-needed --stages $$dir/stages \
 	  -o $$dir/$$top.v -f $(call pnr_list,$*) $(PNR_PARAMS_$*) > $$dir/messages.txt 2>&1 || rc=$$?
@@ -67,15 +68,20 @@ $(BUILD)/pnr/%/synth.result: FORCE
 	  record FAIL synth:$* FAIL "no reference written, see $$dir/ref.found" $@
 	else
 	  unknowns=$$(grep -cE '^(x|z|undriven) ' $$dir/ref.found)
-	  record PASS synth:$* PASS "$$seconds s, $$summary; $$unknowns unknown or undriven values in the reference" $@
+	  record PASS synth:$* PASS "$$seconds s, $$(( $$(cat $$dir/memory.txt) / 1024 )) MB, $$summary; $$unknowns unknown or undriven values in the reference" $@
 	fi
 
 # LAYOUT
 # The netlist and the constraints are put in place of the flow's own
 # synthesis, and -o keeps make from redoing it. The report script then runs
 # in the flow's environment and prints the run's table; its last line says
-# whether every figure is met.
-pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+# whether every figure is met. laypnr's check_wiring then looks for opens
+# and dead ends in the routed metal.
+# The flow reads settings.mk from its working folder and private.mk from
+# PRIVATE_DIR if they exist, so it runs in the run's own new folder with
+# PRIVATE_DIR inside it, where neither can be left over.
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C $(abspath $(BUILD)/pnr/$(1)/flow) -f $(FLOW_HOME)/Makefile \
+  FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PRIVATE_DIR=$(abspath $(BUILD)/pnr/$(1)/flow/private) \
   WORK_HOME=$(abspath $(BUILD)/pnr/$(1)/flow) DESIGN_NAME=$(call pnr_top,$(1)) DESIGN_NICKNAME=$(1) \
   SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$(1)/synth/$(call pnr_top,$(1)).v) \
   OPENROAD_EXE=$(PNR_TOOL) NUM_CORES=$(PNR_CORES)
@@ -87,7 +93,7 @@ $(BUILD)/pnr/%/layout.result: $(BUILD)/pnr/%/synth.result
 	dir=$(BUILD)/pnr/$*
 	results=$(call pnr_results,$*)
 	netlist=$$dir/synth/$(call pnr_top,$*).v
-	rm -rf $$dir/flow $$dir/report.txt
+	rm -rf $$dir/flow $$dir/report.txt $$dir/wiring.log
 	if ! grep -q '^PASS' $(BUILD)/pnr/$*/synth.result || [ ! -f $$netlist ]; then
 	  record FAIL pnr:$* MISSING "synthesis failed, see $(BUILD)/pnr/$*/synth.result" $@
 	  exit 0
@@ -111,17 +117,22 @@ $(BUILD)/pnr/%/layout.result: $(BUILD)/pnr/%/synth.result
 	  record FAIL pnr:$* FAIL "flow exit $$rc after $$seconds s, see $$dir/flow.log" $@ $$dir/flow.log
 	  exit 0
 	fi
+	memory=$$(grep -ho 'Peak memory: [0-9]*KB' $$dir/flow/logs/asap7/$*/base/*.log | tr -dc '0-9\n' | sort -n | tail -n 1)
 	$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report > $$dir/report.log 2>&1
 	awk '/^run / { table = 1 } table' $$dir/report.log > $$dir/report.txt
 	cat $$dir/report.txt
 	verdict=$$(tail -n 1 $$dir/report.txt)
 	misses=$$(grep -c '^miss: ' $$dir/report.txt)
-	if [ "$$verdict" = "layout passes" ]; then
-	  record PASS pnr:$* PASS "$$seconds s, every net routed, no DRC violation, setup and hold met at every corner" $@
-	elif [ "$$verdict" = "layout fails" ]; then
-	  record FAIL pnr:$* FAIL "$$seconds s, $$misses misses, see $$dir/report.txt" $@
-	else
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(abspath $(PNR_WIRING)) RUN_LOG_NAME_STEM=7_wiring > $$dir/wiring.log 2>&1
+	faults=$$(sed -n 's/^wiring faults \([0-9][0-9]*\)$$/\1/p' $$dir/wiring.log | tail -n 1)
+	if [ "$$verdict" != "layout passes" ] && [ "$$verdict" != "layout fails" ]; then
 	  record FAIL pnr:$* FAIL "the report script gave no verdict, see $$dir/report.log" $@ $$dir/report.log
+	elif [ -z "$$faults" ]; then
+	  record FAIL pnr:$* FAIL "the wiring check gave no count, see $$dir/wiring.log" $@ $$dir/wiring.log
+	elif [ "$$verdict" = "layout fails" ] || [ "$$faults" -ne 0 ]; then
+	  record FAIL pnr:$* FAIL "$$seconds s, $$misses misses, $$faults wiring faults, see $$dir/report.txt and $$dir/wiring.log" $@
+	else
+	  record PASS pnr:$* PASS "$$seconds s, $$(( $${memory:-0} / 1024 )) MB, every net routed without wiring faults, no DRC violation, every port delay given, setup and hold met at every corner" $@
 	fi
 
 # EQUIVALENCE OF THE ROUTED NETLIST
@@ -166,11 +177,11 @@ $(BUILD)/pnr/%/eqcheck.result: $(BUILD)/pnr/%/layout.result
 	take_lane
 	start=$$(date +%s)
 	rc=0
-	(cd $$dir && eqcheck --config job.yaml) > $$dir/eqcheck.log 2>&1 || rc=$$?
+	(cd $$dir && exec /usr/bin/time -o ../eqcheck-memory.txt -f %M eqcheck --config job.yaml) > $$dir/eqcheck.log 2>&1 || rc=$$?
 	seconds=$$(( $$(date +%s) - start ))
 	verdict=$$(grep -o 'Verdict: [A-Z]*' $$dir/eqcheck.log | tail -n 1)
 	if [ $$rc -eq 0 ]; then
-	  record PASS eqcheck:$* PASS "$$seconds s, routed netlist equal to the RTL ($$verdict)" $@
+	  record PASS eqcheck:$* PASS "$$seconds s, $$(( $$(cat $$dir/../eqcheck-memory.txt) / 1024 )) MB, routed netlist equal to the RTL ($$verdict)" $@
 	else
 	  record FAIL eqcheck:$* FAIL "exit $$rc after $$seconds s ($$verdict), see $$dir/eqcheck.log" $@ $$dir/eqcheck.log
 	fi
@@ -181,6 +192,16 @@ $(BUILD)/pnr/%/eqcheck.result: $(BUILD)/pnr/%/layout.result
 # its sizes from hs_pkg, so it gets a copy whose core, bank and walker counts
 # are those of the small top's file list.
 PNR_GATE_TEST := random
+
+# The known-failures list excuses no gate-level test, because both are part
+# of the sign-off.
+define PNR_STRICT
+record_test() {
+  local status=FAIL
+  [ "$$2" = PASS ] && status=PASS
+  record $$status "$$@"
+}
+endef
 PNR_GATE_RESULTS := $(BUILD)/pnr/gate/top-$(PNR_GATE_TEST).result $(BUILD)/pnr/gate/reset-x.result
 PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -206,15 +227,32 @@ $(BUILD)/pnr/gate/files.f: $(BUILD)/pnr/gate/hs_pkg.sv $(BUILD)/pnr/hs_tlb_small
 
 $(BUILD)/pnr/gate/top-%.result: $(BUILD)/pnr/gate/files.f
 	@$(RECORD)
+	$(PNR_STRICT)
 	seed=$$(awk -v name=$* '$$1 == name { print $$2; exit }' dv/top/tests.txt)
 	$(call run_sim_test,gate:top-$*,$(BUILD)/pnr/gate/files.f,tb_top,$$seed,-nospecify +test=$*,$(BUILD)/pnr/gate/top-$*.log,$@)
 
 $(BUILD)/pnr/gate/reset-x.result: $(BUILD)/pnr/gate/files.f
 	@$(RECORD)
+	$(PNR_STRICT)
 	$(call run_sim_test,gate:reset-x,$(BUILD)/pnr/gate/files.f,tb_reset_x,1,-nospecify,$(BUILD)/pnr/gate/reset-x.log,$@)
 
+# UNITS OF THE TOP
+# Every unit that the top instantiates has a layout run of its own.
+$(BUILD)/pnr/units.result: FORCE
+	@$(RECORD)
+	found=$$(awk 'match($$0, /^[ \t]*hs_[a-z0-9_]+[ \t]*(#|[a-z_][a-z0-9_]*[ \t]*\()/) {
+	  name = $$1; sub(/[^a-z0-9_].*$$/, "", name); print name }' rtl/$(TOP).sv | sort -u)
+	missing=$$(for unit in $$found; do [[ " $(PNR_UNITS) " == *" $$unit "* ]] || echo $$unit; done)
+	if [ -z "$$found" ]; then
+	  record FAIL pnr:units MISSING "no unit instance found in rtl/$(TOP).sv" $@
+	elif [ -n "$$missing" ]; then
+	  record FAIL pnr:units FAIL "units of rtl/$(TOP).sv without a layout run: $$(echo $$missing)" $@
+	else
+	  record PASS pnr:units PASS "$$(echo $$found | wc -w) units of rtl/$(TOP).sv, each laid out alone" $@
+	fi
+
 # ALL RUNS
-PNR_RESULTS := $(foreach run,$(PNR_RUNS),$(foreach step,synth layout eqcheck,$(BUILD)/pnr/$(run)/$(step).result)) \
+PNR_RESULTS := $(BUILD)/pnr/units.result $(foreach run,$(PNR_RUNS),$(foreach step,synth layout eqcheck,$(BUILD)/pnr/$(run)/$(step).result)) \
   $(PNR_GATE_RESULTS)
 
 # In make pnr the units of the second lane follow one another by make's own

@@ -138,7 +138,8 @@ None of them returns a wrong or stale translation in simulation.
   walk answer's bank a cycle earlier would shorten them, and was not done
   (`doc/implementation.rst`, Results). Hold is not timed before layout.
 - Layout takes the block unit by unit, each unit alone at full size, and
-  the small top (two cores, two banks, two walkers) whole. The full-size
+  the small top (two cores, two banks, two walkers) whole, because the
+  full-size block has over a million cells (`make synth`). The full-size
   block is not laid out as one, so paths between units are laid out only at
   the small size. A unit alone takes the block's port delays, 15 % of the
   period on inputs driven by a register of another unit, and the split of

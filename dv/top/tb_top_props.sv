@@ -288,11 +288,17 @@ module tb_top_props;
   end
 
   // urgent requests oldest first, and each bank taking a lookup within two
-  // usable slots while one waits for it
+  // usable slots while one waits for it. Waits are compared as the
+  // specification counts them, in cycles up to 127.
+  function automatic int unsigned counted_wait(logic [AGE_W-1:0] wait_value);
+    return (int'(wait_value) + 1 > 127) ? 127 : int'(wait_value) + 1;
+  endfunction
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_urgent_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tb_top.dut.bank_lookup_valid[bank] && bank_followed[bank] |-> lookup_wait[bank] >= oldest_other[bank])
+      tb_top.dut.bank_lookup_valid[bank] && bank_followed[bank] |->
+      counted_wait(lookup_wait[bank]) >= counted_wait(oldest_other[bank]))
     else begin
       tb_top.sb.fail($sformatf("cycle %0d: bank %0d takes port %0d MSHR %0d after %0d cycles while an urgent request has waited %0d",
                                $sampled(cycle), bank, $sampled(tb_top.dut.bank_lookup[bank].port),

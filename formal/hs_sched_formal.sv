@@ -151,6 +151,7 @@ module hs_sched_formal
   always_comb begin
     walk_ans                                    = '0;
     walk_ans.tag.vpn[BANK_W-1:0]                = i_walk_ans_bank;
+    walk_ans.bank                               = hs_pkg::NUM_BANKS'(1) << i_walk_ans_bank;
     walk_ans.waiters.valid[NUM_PORTS-1:0]       = i_walk_ans_waiters;
   end
 

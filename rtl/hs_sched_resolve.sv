@@ -84,22 +84,22 @@ module hs_sched_resolve #(
   logic [NUM_BANKS-1:0] lookup_valid_nxt;
 
   // WALK ANSWER PLACEMENT
-  // The ready is a short select from registers, without the late reset input,
-  // because the tracker's answer register waits on it. Its valid is low in reset.
-  logic [   BANK_W-1:0] answer_bank;
+  // The ready is an AND-OR of the answer's one-hot bank with registers,
+  // without the late reset input, because the tracker's answer register
+  // waits on it. Its valid is low in reset.
+  logic [NUM_BANKS-1:0] answer_bank;  // one-hot
+  logic [NUM_BANKS-1:0] place_bank;  // the answer goes to this bank now
   logic                 place;
 
-  assign answer_bank      = i_walk_ans.tag.vpn[BANK_W-1:0];
-  assign place            = i_walk_ans_valid && answer_open_r[answer_bank];
+  assign answer_bank      = i_walk_ans.bank[NUM_BANKS-1:0];
+  assign place            = i_walk_ans_valid && |(answer_bank & answer_open_r);
+  assign place_bank       = place ? answer_bank : '0;
   assign o_walk_ans_ready = place;
 
   always_comb begin
-    fill_write_nxt = '0;
-    if (place && i_walk_ans.result.fault == hs_pkg::FAULT_NONE) begin
-      fill_write_nxt[answer_bank] = 1'b1;
-    end
+    fill_write_nxt = (i_walk_ans.result.fault == hs_pkg::FAULT_NONE) ? place_bank : '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (place && answer_bank == BANK_W'(b)) fill_last_nxt[b] = 1'b1;
+      if (place_bank[b]) fill_last_nxt[b] = 1'b1;
       else if (lookup_valid_nxt[b] || (bank_open_r[b] && answer_hold_r[b])) fill_last_nxt[b] = 1'b0;
       else fill_last_nxt[b] = fill_last_r[b];
     end
@@ -234,7 +234,7 @@ module hs_sched_resolve #(
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_enable[b] = bank_open_r[b] && !(place && answer_bank == BANK_W'(b));
+      bank_enable[b] = bank_open_r[b] && !place_bank[b];
     end
     for (int k = 0; k < NUM_BANKS; k++) begin
       position_enable[k] = bank_enable[i_position_bank[k]];
@@ -329,7 +329,7 @@ module hs_sched_resolve #(
       nominee_granted_r <= '0;
     end else begin
       o_lookup_valid <= lookup_valid_nxt;
-      o_fill_valid <= place ? NUM_BANKS'(1) << answer_bank : '0;
+      o_fill_valid <= place_bank;
       bank_open_r <= bank_open_nxt;
       answer_open_r <= answer_open_nxt;
       fill_write_r <= fill_write_nxt;
@@ -386,7 +386,12 @@ module hs_sched_resolve #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lookup_valid & o_fill_valid) == '0);
 
   a_fill_open_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> bank_open_r[answer_bank]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place |-> |(answer_bank & bank_open_r));
+
+  // the answer's one-hot bank is the home bank of its page
+  a_answer_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_ans_valid |-> i_walk_ans.bank == (hs_pkg::NUM_BANKS)'(1) << i_walk_ans.tag.vpn[BANK_W-1:0]);
 
   a_answer_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill_write_r & ~answer_hold_r) == '0);
@@ -442,12 +447,12 @@ module hs_sched_resolve #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_walk_ans_valid || place) answer_slot_seen_r <= 1'b0;
-    else if (bank_open_r[answer_bank]) answer_slot_seen_r <= 1'b1;
+    else if (|(bank_open_r & answer_bank)) answer_slot_seen_r <= 1'b1;
   end
 
   a_answer_second_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_ans_valid && bank_open_r[answer_bank] && answer_slot_seen_r |-> place);
+    i_walk_ans_valid && |(bank_open_r & answer_bank) && answer_slot_seen_r |-> place);
 
   // The slot kept for a lookup ends the hold of an urgent request
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_hold

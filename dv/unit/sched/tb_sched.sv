@@ -48,8 +48,14 @@ module tb_sched;
   logic                          walk_ans_valid;
   logic                          walk_ans_ready;
   hs_pkg::walk_ans_t             walk_ans;
+  hs_pkg::walk_ans_t             walk_ans_home;  // with the one-hot bank that the tracker sets from the tag
   logic              [BANKS-1:0] fill_valid;
   hs_pkg::walk_ans_t             fill;
+
+  always_comb begin
+    walk_ans_home      = walk_ans;
+    walk_ans_home.bank = hs_pkg::NUM_BANKS'(1) << walk_ans.tag.vpn[BANK_W-1:0];
+  end
 
   hs_sched #(
       .NUM_PORTS  (PORTS),
@@ -66,7 +72,7 @@ module tb_sched;
       .o_lookup        (lookup),
       .i_walk_ans_valid(walk_ans_valid),
       .o_walk_ans_ready(walk_ans_ready),
-      .i_walk_ans      (walk_ans),
+      .i_walk_ans      (walk_ans_home),
       .o_fill_valid    (fill_valid),
       .o_fill          (fill)
   );
@@ -553,7 +559,7 @@ module tb_sched;
         expect_fill[b]   = match_place && answer_bank == b;
       end
       if (match_place) begin
-        expect_fill_answer = walk_ans;
+        expect_fill_answer = walk_ans_home;
         fills_placed++;
       end
       for (int b = 0; b < BANKS; b++) begin

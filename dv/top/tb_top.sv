@@ -403,5 +403,6 @@ module tb_top;
 `include "tb_top_frame_tests.svh"
 `include "tb_top_bound_tests.svh"
 `include "tb_top_perm_tests.svh"
+`include "tb_top_join_tests.svh"
 
 endmodule

@@ -2318,6 +2318,9 @@
       "sweep_fill_collision": test_sweep_fill_collision();
       "age_dense_broadcasts": test_age_dense_broadcasts();
       "reset_turn_incoming": test_reset_turn_incoming();
+      "join_offer": test_join_offer();
+      "join_pending": test_join_pending();
+      "join_random": test_join_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

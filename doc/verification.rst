@@ -269,6 +269,70 @@ top-level tests were run on the copy, and each failed.
      - Walks of pages with no miss taken since their last walk, from cycle
        570 on.
 
+Joins around the walk answer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``join_*`` tests (``dv/top/tb_top_join_tests.svh``) place misses of one
+page at every point of its walk: queued, walking, on offer, in the cycle the
+scheduler takes the answer, between the take and the fill report, and after
+it. Their ledger follows each test page at the tracker's intake and decision
+(two cycles later), the walk requests, the answers taken, the fill reports
+and the broadcasts, and grants a page a walk only for a miss that the
+interface specification lets walk (Where requests meet): the first miss of
+an idle page, a miss decided after a written fill report, or one decided
+from the take on while the pending queue holds a miss (the same
+``pending_empty`` probe as the walk monitor). A dropped fill or a broadcast
+that may cover the page grants one more. Any other walk fails the test, and
+so does a page with fewer reads of its leaf PTE at the AXI port than walks.
+Every test page has its own PTE line, and the walk cache keeps no leaves, so
+for a page that no broadcast or dropped fill touched the reads must equal
+the walks. Every answer goes through the scoreboard and must come within the
+test's bound from acceptance, and the walk monitor is enforced as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``join_offer``
+     - 640 rounds of one cold page missed by three to six ports of different
+       cores, data and instruction ports. The first port misses at once and
+       the others 0 to 12 cycles after a base of 0 to 18 cycles from the
+       walk request. Memory at 2 to 24 cycles. In two rounds of three the
+       other ports load the home bank with L2 hits and two companion pages
+       of that bank are walked first, so their fills hold the answer on offer
+     - ledger, reads equal walks, answers within 400 cycles, no dropped fill,
+       at least 10 misses decided on offer, 5 in the take cycle, 20 after the
+       take, 20 answers taken again and 20 offers of two cycles or more
+   * - ``join_pending``
+     - 12 rounds of 48 cold pages, four on each of twelve ports, so the
+       tracker fills and its pending queue holds misses, while four ports
+       look up pages of the set, mostly ones whose walk should be ending.
+       Memory at 60 to 150 cycles, AR and R back-pressure in some rounds
+     - ledger, reads equal walks, answers within 6,000 cycles, no dropped
+       fill, at least 500 cycles with the pending queue in use and 10
+       misses decided from the take on
+   * - ``join_random``
+     - 5,000 lookups in overlapping bursts of two to six ports on one to
+       three pages of any bank, late misses for pages whose walk should be
+       ending, L2 hits on a changing bank, AXI back-pressure, and now and
+       then an address, ASID or VMID fence or a remapped and fenced page
+     - ledger, reads at least the walks (equal where no broadcast touched
+       the page), answers within 3,000 cycles, at least 20 broadcasts
+
+On the current RTL the three pass on the seeds of ``dv/top/tests.txt``
+(``make test-one TEST=top:NAME``). ``join_offer`` decided 13 misses on offer,
+30 in the take cycle and 44 between the take and the fill report, took 84
+answers again for late waiters and walked 17 of its 1,494 pages a second time
+for misses decided after a fill report. ``join_pending`` kept a miss in the
+pending queue for 4,351 cycles. Its late misses are the thinnest part: 11
+misses were decided from the take on, and only 2 of them while the queue held
+a miss. ``join_random`` answered 14,260 lookups with 44 broadcasts and 10
+dropped fills. None of them has decided a miss while an answer was offered
+again to late waiters. The answer bounds are the tests' own limits, because
+the specification gives no cycle count under this traffic.
+
 Faults and address fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -405,5 +405,6 @@ module tb_top;
 `include "tb_top_perm_tests.svh"
 `include "tb_top_place_tests.svh"
 `include "tb_top_answer_fence_tests.svh"
+`include "tb_top_join_tests.svh"
 
 endmodule

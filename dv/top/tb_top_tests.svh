@@ -2324,6 +2324,9 @@
       "ansfence_sweep": test_ansfence_sweep();
       "ansfence_held": test_ansfence_held();
       "ansfence_random": test_ansfence_random();
+      "join_offer": test_join_offer();
+      "join_pending": test_join_pending();
+      "join_random": test_join_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

@@ -44,6 +44,12 @@ read_rtl {*}$read_options {*}$files
 read_sdc -read_dir $sdc_dir $sdc
 
 # SYNTHESIS
+# The run is judged by two timings: the estimate, which counts the buffers
+# that layout will put on wide nets, and the netlist timing, which is taken
+# before any buffering. Synthesis trades every picosecond that its estimate
+# leaves for area, so it aims at 85 % of the clock period to keep room in the
+# netlist timing. The constraints and the checks keep the full period.
+set_layout_estimate -figures {aim 0.85}
 synthesize
 write_netlist $out_dir/$top.v
 

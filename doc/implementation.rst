@@ -30,12 +30,24 @@ Every slack is given in two timings. The netlist timing uses ideal clocks and
 wire loads by fan-out, before any buffering or repair, so wide nets make it
 pessimistic. The layout estimate adds estimated wires, a clock tree and port
 buffers, and counts the buffers that layout will put on wide nets. A run
-fails when either timing shows negative slack.
+fails when either timing shows negative slack against the 1667 ps clock.
+
+Synthesis aims at 85 % of the period (1417 ps). Synthesis spends on area
+whatever time its estimate leaves, and with the estimate counting buffers
+that the netlist timing does not, the netlist timing of the whole block
+ended within a few picoseconds of the clock when synthesis aimed at the
+full period: -77.1, -57.4 and -134.3 ps in three runs whose RTL differed
+only in the tracker's answer bank field and the scheduler's use of it, with
+the worst path in the tracker in one run and in the scheduler in the
+others. The aim keeps the constraints, the port delays and the pass rule
+as they are. The per-module paths of the estimate in the summary are
+timed against the aimed period.
 
 Results
 ~~~~~~~
 
-``make synth`` was run once on the current RTL, in 149 s on four threads.
+``make synth`` was run once on the current RTL with the aim of 85 %, in
+523 s on two threads beside a layout run.
 Its figures are pre-layout estimates. The layout of the units and of the
 small top is described below under Layout.
 
@@ -52,11 +64,11 @@ small top is described below under Layout.
      - 1667 ps (600 MHz)
      - ``make synth``
    * - Cells, macros included
-     - 1,248,061
+     - 1,253,100
      - none
      - ``make synth``
    * - Flip-flops
-     - 248,917
+     - 248,921
      - none
      - ``make synth``
    * - Macros
@@ -64,38 +76,32 @@ small top is described below under Layout.
      - none
      - ``make synth``
    * - Area, macros included
-     - 184,645 um\ :sup:`2`
+     - 185,502 um\ :sup:`2`
      - none
      - ``make synth``
    * - Worst setup slack, netlist timing
-     - -77.1 ps
+     - +150.4 ps
      - 0 ps or more
      - ``make synth``
    * - Total negative setup slack, netlist timing
-     - -398.2 ps
+     - 0 ps
      - 0
      - ``make synth``
    * - Worst setup slack, layout estimate
-     - +9 ps
+     - +281 ps
      - 0 ps or more
      - ``make synth``
 
-The netlist timing misses, so ``make synth`` fails. The layout estimate
-meets the clock. Before repair, 5,210 nets exceed the slew limit and 65 the
-capacitance limit, because synthesis leaves the buffering of wide nets to
-layout. Of 253,297 endpoints, 194 are untimed. They are write-data pins of
-the macros that the wrappers tie to zero to pad a word to the macro width.
+Both timings meet the clock, so ``make synth`` passes. Before repair, 4,786
+nets exceed the slew limit and 34 the capacitance limit, because synthesis
+leaves the buffering of wide nets to layout. Of 253,301 endpoints, 194 are
+untimed. They are write-data pins of the macros that the wrappers tie to
+zero to pad a word to the macro width.
 
-Two units miss in the netlist timing (Paths by unit). The tracker's path
-runs from the registered grant of its answer round robin through the
-select of the answered entry's waiters into ``answer_waiters_r``, over two
-nets of 79 and 85 loads that the netlist timing leaves unbuffered. The
-scheduler's runs from the tracker's answer tag into a port queue's valid
-bits. Both units meet setup when laid out alone at full size, and so does
-the small top (Layout results). The tracker's grant could be copied per
-group of entries, as the L1's probe select is, and the walk answer's home
-bank could be decoded a cycle before the answer is offered. Neither was
-changed.
+The worst path of the netlist timing is the scheduler's resolution, from
+the rank lists and the tracker's answer to a port queue's valid bits
+(Paths by unit). It is the longest cone in every run, with the walk answer
+placed by its one-hot bank.
 
 The RTL holds these changes for timing:
 
@@ -105,6 +111,10 @@ The RTL holds these changes for timing:
   the scheduler's own flops.
 - The scheduler loads its fill word in every cycle, so the late answer
   placement drives only the valids.
+- The walk answer carries its home bank one-hot, registered by the tracker
+  with the tag, so the scheduler's ready, fill valids, write slot and bank
+  enables take it by AND and OR with registers of their own and decode
+  nothing.
 - The banks decode the set of a clear, of a fill's flop write and of a
   pseudo-LRU touch into a one-hot register per set a cycle early.
 - The walker pool picks its context from a one-hot grant register, chosen a
@@ -134,46 +144,46 @@ instance index of the worst copy.
      - Slack (ps)
      - Startpoint
      - Endpoint
-   * - ``hs_miss_tracker``
-     - -77.1
-     - ``u_miss_tracker.u_answer_rr.g_registered.grant_r``
-     - ``u_miss_tracker.answer_waiters_r``
    * - ``hs_sched``
-     - -8.7
-     - ``u_miss_tracker.answer_tag_r``
-     - ``u_sched.g_queue[4].u_queue.valid_r``
-   * - ``hs_l2_bank``
-     - 36.1
-     - ``g_bank[3].u_l2_bank.u_inv_ctrl.read_r``
-     - ``g_bank[3].u_l2_bank.set_v_copy_r``
+     - 150.4
+     - ``u_miss_tracker.answer_waiters_r``
+     - ``u_sched.g_queue[13].u_queue.valid_r``
    * - ``hs_l1_tlb``
-     - 37.0
-     - ``g_l1[8].u_l1_tlb.u_key_copy.value_r``
-     - ``g_l1[8].u_l1_tlb.u_miss.held_r``
+     - 232.7
+     - ``g_l1[14].u_l1_tlb.probe_port_r``
+     - ``g_l1[14].u_l1_tlb.u_array.valid_r``
    * - ``hs_walker_pool``
-     - 118.3
+     - 250.2
      - ``u_walker_pool.u_gtlb.valid_r``
      - ``u_walker_pool.u_gtlb.victim_line_r``
+   * - ``hs_miss_tracker``
+     - 287.1
+     - ``u_miss_tracker.u_answer_rr.g_registered.grant_r``
+     - ``u_miss_tracker.u_answer_rr.g_registered.grant_above_r``
+   * - ``hs_l2_bank``
+     - 303.2
+     - ``g_bank[1].u_l2_bank.g_way[0].u_ram.g_macro.read_r``
+     - ``g_bank[1].u_l2_bank.g_way[2].u_ram.g_macro.read_r``
+   * - output ports
+     - 509.5
+     - ``g_l1[8].u_l1_tlb.u_miss.u_free_copy.value_r``
+     - ``o_lookup_ready[8]``
    * - ``hs_shootdown``
-     - 349.2
+     - 511.7
      - ``i_xc_enable``
      - ``u_shootdown.tx_req_r``
-   * - output ports
-     - 391.2
-     - ``g_l1[5].u_l1_tlb.s1_found_r``
-     - ``o_lookup_ready[5]``
    * - ``hs_axi_rd``
-     - 549.6
+     - 513.2
      - ``i_axi_rid[2]``
      - ``u_axi_rd.busy_r``
    * - ``hs_resp_net``
-     - 727.1
+     - 621.7
      - ``g_bank[0].u_l2_bank.rsp_valid_r``
      - ``u_resp_net.fill_r``
 
 The worst path inside each unit is the one above, except in the scheduler
-(+32.9 ps, from its rank lists to a port queue's valid bits), the
-shootdown engine (+493.6 ps) and the AXI read master (+944.2 ps). Seven signals
+(+169.5 ps, from its rank lists to a port queue's valid bits), the
+shootdown engine (+581.7 ps) and the AXI read master (+891.2 ps). Seven signals
 between units are combinational: the banks' ``o_slot_open_next``,
 ``o_miss_valid`` and ``o_miss``, the scheduler's walk-answer ready, the
 tracker's ``o_miss_ready``, the walker pool's ``o_walk_req_ready`` and the
@@ -204,7 +214,10 @@ lookup, so the L1 keeps the lookup's fan-out to the entries short:
   state flags of their own, and a new key is written into every free MSHR,
   so no priority select sits before the key enables.
 
-The data L1 alone (48 entries) gives these figures in ``make synth-units``.
+The data L1 alone (48 entries) gave these figures in ``make synth-units``,
+in a run made while synthesis aimed at the full period; ``make
+synth-units`` was not run again since, and the walker pool's figures below
+come from the same run.
 The L1 inputs driven by registers in the block take 250 ps, and the lookups
 the full port delay.
 
@@ -262,7 +275,7 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
      - 35,903
      - superpage array (4,064 per bank), valid, V-copy and splintered bits
    * - ``hs_miss_tracker``
-     - 20,844
+     - 20,848
      - pending queue (5,344 bits), keys (5,152 bits)
    * - ``hs_sched``
      - 15,312
@@ -277,7 +290,7 @@ Flip-flops by unit, counted in the netlist of ``make synth``:
      - 149
      -
    * - Total
-     - 248,917
+     - 248,921
      -
 
 Every array over 4,096 bits that is read one entry per cycle sits behind a

@@ -6,8 +6,8 @@ Candidate-Conflict request scheduler, a four-bank 2,048-entry L2 TLB, a
 coalescing miss tracker, sixteen two-stage page walkers with walk caches, a
 broadcast shootdown engine with epochs, and an AXI4 read master. It is
 written in SystemVerilog for 600 MHz on ASAP7. It is not yet released,
-because the whole-block synthesis misses setup at 600 MHz (see the known
-issues).
+because the known issues list two expected failures: the whole-block check
+of the grant bound and one sweep case of the scheduler's unit test.
 
 ```
  core lookups x16        fences x8       cross-cluster req/ack
@@ -113,8 +113,8 @@ The rules for the integrator are stated in
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
 | ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
 | HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
-| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | -77.1 ps (missed: tracker and scheduler) | `make synth` |
-| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +9 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | +150.4 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +281 ps | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 30.5 ps (scheduler, WC), least hold slack 14.8 ps (bank, BC); every routed netlist proved equal | `make pnr` |
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,689 of 2,693), 99.5 % of branches (1,002 of 1,007), 185 of 185 covergroup bins | `make coverage` |
@@ -129,14 +129,14 @@ Each line names the problem and its reason. Tests listed in
 `dv/known_failures.txt` still run and are reported as expected failures.
 None of them returns a wrong or stale translation in simulation.
 
-- Timing: `make synth` misses setup at 600 MHz in the netlist timing
-  (table above) and meets it in the layout estimate. Two units miss: the
-  tracker from its answer round robin's grant register into the answer
-  waiters, and the scheduler from the tracker's answer tag into a port
-  queue's valid bits. Every unit laid out alone and the small top meet
-  setup. Copying the tracker's grant per group of entries and decoding the
-  walk answer's bank a cycle earlier would shorten them, and was not done
-  (`doc/implementation.rst`, Results). Hold is not timed before layout.
+- Timing before layout: `make synth` meets setup at 600 MHz in both
+  timings (table above) because synthesis aims at 85 % of the period
+  (`tools/README.rst`, Notes). Aimed at the full period, the whole block's
+  netlist timing ended within a few picoseconds of the clock and moved by
+  up to 200 ps from one run to the next when other units' RTL changed, so
+  a margin of that size is what the aim buys. The scheduler's resolution
+  (rank lists to a port queue's valid bits) is the longest cone in every
+  run. Hold is not timed before layout.
 - Layout takes the block unit by unit, each unit alone at full size, and
   the small top (two cores, two banks, two walkers) whole, because the
   full-size block has over a million cells (`make synth`). The full-size

@@ -297,6 +297,7 @@ module hs_l2_bank_stale_formal
     expected.age                      = answer.age;
     expected.waiters.valid[3:0]       = answer.waiters.valid[3:0];
     expected.tag                      = ctx_tag(lookup_ctx, answer.tag.vpn);
+    expected.bank                     = hs_pkg::NUM_BANKS'(1) << (answer.tag.vpn % NUM_BANKS);
     expected.result.xlate.level       = LEVEL_4K;
     expected.result.xlate.guest_level = LEVEL_4K;
     expected.result.xlate.ppn         = answer.result.xlate.ppn;

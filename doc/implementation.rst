@@ -428,7 +428,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``make pnr`` was run once on the current RTL, on an 8-core machine shared
-with other runs, with three threads a step. All nine layouts pass: every net is routed, the
+with synthesis runs, with three threads a step, in 51 minutes: 31 checks
+passed, none failed. All nine layouts pass: every net is routed, the
 router reports no DRC violation, and setup and hold are met at both
 corners, so no timing exception was added. Every routed netlist is proved
 equal to its RTL. Both gate-level tests pass (``random`` on the small top's
@@ -456,16 +457,16 @@ equivalence check.
      - Layout (s)
      - Equivalence (s)
    * - ``hs_tlb_small``
-     - 512,748
-     - 74,887
-     - 52.7
+     - 511,588
+     - 74,909
+     - 52.6
      - 17
-     - 216.0
-     - 27.8
-     - 420.1
-     - 21.3
-     - 1256
-     - 300
+     - 198.9
+     - 43.0
+     - 398.4
+     - 14.2
+     - 1523
+     - 368
    * - ``hs_walker_pool``
      - 215,439
      - 29,901
@@ -475,41 +476,41 @@ equivalence check.
      - 66.6
      - 444.8
      - 21.9
-     - 390
-     - 215
+     - 625
+     - 199
    * - ``hs_sched``
-     - 146,925
-     - 17,712
-     - 55.6
+     - 145,565
+     - 17,662
+     - 55.7
      - 0
-     - 30.5
-     - 23.8
-     - 140.3
-     - 21.6
-     - 574
-     - 116
+     - 67.1
+     - 25.2
+     - 159.4
+     - 25.0
+     - 654
+     - 102
    * - ``hs_miss_tracker``
-     - 120,432
-     - 15,921
+     - 120,763
+     - 15,923
      - 53.1
      - 0
-     - 203.8
-     - 51.5
-     - 393.7
-     - 29.8
-     - 312
-     - 46
+     - 180.0
+     - 48.7
+     - 379.8
+     - 27.7
+     - 476
+     - 75
    * - ``hs_l2_bank``
-     - 50,956
-     - 9,562
+     - 50,658
+     - 9,560
      - 52.4
      - 8
-     - 286.0
-     - 44.8
-     - 396.7
-     - 14.8
-     - 117
-     - 16
+     - 252.4
+     - 38.4
+     - 378.3
+     - 21.3
+     - 172
+     - 22
    * - ``hs_l1_tlb``
      - 48,853
      - 6,531
@@ -519,8 +520,8 @@ equivalence check.
      - 29.1
      - 544.7
      - 27.3
-     - 104
-     - 15
+     - 163
+     - 26
    * - ``hs_resp_net``
      - 12,214
      - 1,494
@@ -530,8 +531,8 @@ equivalence check.
      - 53.4
      - 593.8
      - 24.1
-     - 52
-     - 2
+     - 89
+     - 3
    * - ``hs_shootdown``
      - 3,744
      - 424
@@ -541,7 +542,7 @@ equivalence check.
      - 58.9
      - 580.8
      - 36.3
-     - 40
+     - 78
      - 2
    * - ``hs_axi_rd``
      - 949
@@ -552,22 +553,23 @@ equivalence check.
      - 59.8
      - 217.7
      - 32.1
-     - 36
-     - 0
+     - 60
+     - 1
 
 The routed netlists are proved equal to their RTL with the registers free
 and the unknown values of the reference free, so the netlist has to agree
 whatever they hold.
 
-The scheduler alone has the least setup margin at the slow corner
-(30.5 ps). Hold sets the narrowest margins at the fast corner, 14.8 ps in
-the bank and 21.3 ps in the small top, near the 10 ps that hold repair
-keeps. The ports are timed from the clock of the first register that the
-timer lists (Layout settings). In the small top that is a bank register
-(``g_bank[0].u_l2_bank.clear_r``), whose clock arrives in the middle to
-late part of the tree. The whole-block netlist timing misses (see Results
-above), while every unit alone and the small top meet setup after layout.
-The full-size block is not laid out as one.
+The AXI read master and the scheduler alone have the least setup margins
+at the slow corner (65.8 and 67.1 ps). Hold sets the narrowest margins at
+the fast corner, 14.2 ps in the small top and 21.3 ps in the bank, near the
+10 ps that hold repair keeps. The ports are timed from the clock of the
+first register that the timer lists (Layout settings). In the small top
+that is a bank register (``g_bank[0].u_l2_bank.clear_r``), whose clock
+arrives in the middle to late part of the tree. The full-size block is not
+laid out as one. The layout's own synthesis aims at the full period, not at
+the 85 % of ``make synth``. The largest step, the small top's layout, took
+6.9 GB at its peak.
 
 Not run in layout
 ~~~~~~~~~~~~~~~~~

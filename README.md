@@ -115,7 +115,7 @@ The rules for the integrator are stated in
 | HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | +150.4 ps | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +281 ps | `make synth` |
-| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 30.5 ps (scheduler, WC), least hold slack 14.8 ps (bank, BC); every routed netlist proved equal | `make pnr` |
+| layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 65.8 ps (AXI read master, WC), least hold slack 14.2 ps (small top, BC); every routed netlist proved equal | `make pnr` |
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
 | line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,689 of 2,693), 99.5 % of branches (1,002 of 1,007), 185 of 185 covergroup bins | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 49 of 50; `tlb-grant` is a listed known failure (steps 0 to 39 of the 75 it needs within 600 s) | `make formal` |

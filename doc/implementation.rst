@@ -46,8 +46,9 @@ timed against the aimed period.
 Results
 ~~~~~~~
 
-``make synth`` was run once on the current RTL with the aim of 85 %, in
-523 s on two threads beside a layout run.
+``make synth`` was run on the current RTL with the aim of 85 %, from a
+clean clone with an empty home folder, in 255 s on 8 threads, and before
+that once on two threads beside a layout run, with the same figures.
 Its figures are pre-layout estimates. The layout of the units and of the
 small top is described below under Layout.
 

@@ -568,8 +568,10 @@ with eight cores fencing every 30 cycles the nested walks never finished
 (the starvation that the privileged specification allows). Only cores 1 to 3
 carry the hits in ``ansfence_held``, because with all seven cores some
 requests waited more than 127 cycles. The scheduler counts waits only up to
-127, so equal counts may go in any order, but ``a_urgent_order`` compares
-the full waits and failed on such grants.
+127, so equal counts may go in any order, and ``a_urgent_order`` then
+compared the full waits and failed on such grants. It now compares the
+waits as the specification counts them, up to 127 cycles. The test was not
+run again with seven hit cores.
 
 On the current RTL ``ansfence_sweep`` passes with 7,507 checks in 43,136
 cycles, ``ansfence_held`` with 7,707 checks in 10,439 cycles and

@@ -272,6 +272,11 @@ top-level tests were run on the copy, and each failed.
 Joins around the walk answer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The counts given in this section come from runs made before these tests
+moved into initial blocks of their own (``dv/top/tb_top_tests.svh``, Test
+selection), which gave them other random draws. Since then they pass in
+``make test``, with other counts that were not read back here.
+
 The ``join_*`` tests (``dv/top/tb_top_join_tests.svh``) place misses of one
 page at every point of its walk: queued, walking, on offer, in the cycle the
 scheduler takes the answer, between the take and the fill report, and after
@@ -519,6 +524,11 @@ and 28 s with the build (``make test-one TEST=top:perm_mix``).
 Walk answers against fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The counts given in this section come from runs made before these tests
+moved into initial blocks of their own (``dv/top/tb_top_tests.svh``, Test
+selection), which gave them other random draws. Since then they pass in
+``make test``, with other counts that were not read back here.
+
 The ``ansfence`` tests raise fences while a walk answer is on its way from
 the tracker to its home bank. Each changes a leaf first and then fences it,
 as software does, and the scoreboard then allows the old mapping only to
@@ -652,6 +662,11 @@ answer.
 
 Walk answer placement
 ~~~~~~~~~~~~~~~~~~~~~
+
+The counts given in this section come from runs made before these tests
+moved into initial blocks of their own (``dv/top/tb_top_tests.svh``, Test
+selection), which gave them other random draws. Since then they pass in
+``make test``, with other counts that were not read back here.
 
 The placement tests check walk answers and lookups that compete for the same
 bank slots. Beside the scoreboard and the walk-answer and urgent-rule

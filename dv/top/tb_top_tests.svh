@@ -2220,6 +2220,47 @@
 `include "tb_top_epoch_tests.svh"
 
   // TEST SELECTION
+  // The walk-answer tests run from initial blocks of their own, one for each
+  // file of tests, which the main block starts and waits for. The simulator
+  // builds each initial block, with every task that it calls, as one C++
+  // function, and one function that held every test took the C++ compiler
+  // of the optimized coverage build over 45 minutes.
+  int unsigned block_start = 0;  // the block that runs the test, 0 for the main one
+  bit          block_done = 1'b0;
+
+  initial begin
+    wait (block_start == 1);
+    case (test_name)
+      "place_banks": test_place_banks();
+      "place_one_bank": test_place_one_bank();
+      "place_random": test_place_random();
+      default: $fatal(1, "test %s started in the wrong block", test_name);
+    endcase
+    block_done = 1'b1;
+  end
+
+  initial begin
+    wait (block_start == 2);
+    case (test_name)
+      "ansfence_sweep": test_ansfence_sweep();
+      "ansfence_held": test_ansfence_held();
+      "ansfence_random": test_ansfence_random();
+      default: $fatal(1, "test %s started in the wrong block", test_name);
+    endcase
+    block_done = 1'b1;
+  end
+
+  initial begin
+    wait (block_start == 3);
+    case (test_name)
+      "join_offer": test_join_offer();
+      "join_pending": test_join_pending();
+      "join_random": test_join_random();
+      default: $fatal(1, "test %s started in the wrong block", test_name);
+    endcase
+    block_done = 1'b1;
+  end
+
   initial begin
     mem = new();
     sb = new(mem);
@@ -2284,9 +2325,6 @@
       "bound_after_sweep": test_bound_after_sweep();
       "bound_walk_rounds": test_bound_walk_rounds();
       "perm_mix": test_perm_mix();
-      "place_banks": test_place_banks();
-      "place_one_bank": test_place_one_bank();
-      "place_random": test_place_random();
       "reset_traffic": test_reset_traffic();
       "fence_basic": test_fence_basic();
       "fence_global": test_fence_global();
@@ -2321,12 +2359,18 @@
       "sweep_fill_collision": test_sweep_fill_collision();
       "age_dense_broadcasts": test_age_dense_broadcasts();
       "reset_turn_incoming": test_reset_turn_incoming();
-      "ansfence_sweep": test_ansfence_sweep();
-      "ansfence_held": test_ansfence_held();
-      "ansfence_random": test_ansfence_random();
-      "join_offer": test_join_offer();
-      "join_pending": test_join_pending();
-      "join_random": test_join_random();
+      "place_banks", "place_one_bank", "place_random": begin
+        block_start = 1;
+        wait (block_done);
+      end
+      "ansfence_sweep", "ansfence_held", "ansfence_random": begin
+        block_start = 2;
+        wait (block_done);
+      end
+      "join_offer", "join_pending", "join_random": begin
+        block_start = 3;
+        wait (block_done);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);

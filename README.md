@@ -6,8 +6,9 @@ Candidate-Conflict request scheduler, a four-bank 2,048-entry L2 TLB, a
 coalescing miss tracker, sixteen two-stage page walkers with walk caches, a
 broadcast shootdown engine with epochs, and an AXI4 read master. It is
 written in SystemVerilog for 600 MHz on ASAP7. It is not yet released,
-because the known issues list two expected failures: the whole-block check
-of the grant bound and one sweep case of the scheduler's unit test.
+because the known issues list three expected failures: the whole-block
+check of the grant bound, one sweep case of the scheduler's unit test and
+the coverage run of one join test.
 
 ```
  core lookups x16        fences x8       cross-cluster req/ack
@@ -117,7 +118,7 @@ The rules for the integrator are stated in
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +281 ps | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 65.8 ps (AXI read master, WC), least hold slack 14.2 ps (small top, BC); every routed netlist proved equal | `make pnr` |
 | gate-level tests of the small top's netlist (`random`, reset from unknown values) | pass | both pass | `make pnr` |
-| line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,689 of 2,693), 99.5 % of branches (1,002 of 1,007), 185 of 185 covergroup bins | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90 % | 99.9 % of lines (2,695 of 2,699), 99.5 % of branches (1,002 of 1,007), 185 of 185 covergroup bins, from 96 of 98 runs (the two listed known failures left out) | `make coverage` |
 | formal tasks that pass (full proofs, bounded checks with their depth, covers) | every task | 49 of 50; `tlb-grant` is a listed known failure (steps 0 to 39 of the 75 it needs within 600 s) | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 24 killed by a test, 2 by the elaboration check, 3 proved equivalent, 1 waived (deliberate test bugs, each on a copy) | `make mutants` |
 
@@ -179,6 +180,13 @@ None of them returns a wrong or stale translation in simulation.
   answer is offered again to late waiters, and a second miss that arrives
   before the first one's decision), and by reasoning, not seen in a run, a
   walk that follows a dropped fill's walk can be flagged in a rare timing.
+- `coverage:top:join_offer` (known failure): in the coverage build, whose
+  simulator draws other random values, the test's stimulus decided 7
+  misses while an answer was on offer, fewer than the 10 that the test asks
+  of its own stimulus, so the run stops on that check. Its answer, walk and
+  timing checks passed, and `top:join_offer` passes in `make test`, which
+  reports it as an unexpected pass because one listing covers both runs. The
+  stimulus that holds an answer on offer depends on the draws.
 - `sched:sweep` (known failure): this run holds only the scheduler unit
   test's sweep case, which scripts the slot pattern of a full bank under a
   sweep, open every other cycle, while a fixed burst of 27 misses reaches

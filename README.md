@@ -109,11 +109,11 @@ The rules for the integrator are stated in
 | L2 hit throughput at the bank inputs, sixteen ports of uniform random L2 hits | at least 3.4 per cycle | 3.71 | `make test` (top:measure_l2_throughput) |
 | longest wait from scheduler queue to bank, same load, at the unit interfaces | at most 64 cycles | 27 (mean 10.3) | `make test` (top:measure_l2_throughput) |
 | longest acceptance-to-answer time, same load | at most 73 cycles for a lookup accepted with a free MSHR | 47, over every lookup accepted in the window and answered later than an L1 hit | `make test` (top:measure_l2_throughput) |
-| reads (AR transactions) per nested 4 KiB walk, walk workload | at most 2.5 | 2.11 | `make test` (top:measure_walk) |
-| cycles per completed walk, walk workload | at most 20 | 16.4 | `make test` (top:measure_walk) |
+| reads (AR transactions) per nested 4 KiB walk, walk workload | at most 2.5 | 2.14 | `make test` (top:measure_walk) |
+| cycles per completed walk, walk workload | at most 20 | 16.7 | `make test` (top:measure_walk) |
 | single-address sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 40 cycles | 19 (mean 19.0) | `make test` (top:measure_sync) |
-| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.2) | `make test` (top:measure_sync) |
-| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 268 (mean 266.1) | `make test` (top:measure_sync) |
+| ASID-wide sync, worst of 100 under the walk workload, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.4) | `make test` (top:measure_sync) |
+| HFENCE.GVMA by address (VMID-wide), worst of 100, every bank at least 90 % full | at most 400 cycles | 269 (mean 266.3) | `make test` (top:measure_sync) |
 | setup slack at 600 MHz, slow corner, whole block, netlist timing | 0 ps or more | +150.4 ps | `make synth` |
 | setup slack at 600 MHz, slow corner, whole block, layout estimate | 0 ps or more | +281 ps | `make synth` |
 | layout of every unit at full size and of the small top: routed, router DRC, setup and hold at WC and BC, equivalence | no violation, 0 ps or more | all nine met; least setup slack 65.8 ps (AXI read master, WC), least hold slack 14.2 ps (small top, BC); every routed netlist proved equal | `make pnr` |

@@ -281,10 +281,13 @@ SDC_EXCEPTIONS := set_false_path|set_multicycle_path|set_max_delay|set_min_delay
 
 $(BUILD)/synth/exceptions.result: FORCE
 	@$(RECORD)
-	unexplained=$$(awk 'FNR == 1 { previous = "" }
-	  /^[ \t]*($(SDC_EXCEPTIONS))([ \t]|$$)/ && previous !~ /^[ \t]*#/ { print FILENAME ":" FNR }
-	  NF { previous = $$0 }' syn/*.sdc)
-	count=$$(cat syn/*.sdc | grep -cE '^[ \t]*($(SDC_EXCEPTIONS))([ \t]|$$)')
+	read -r count unexplained < <(awk 'FNR == 1 { previous = "" }
+	  /^[ \t]*($(SDC_EXCEPTIONS))([ \t]|$$)/ {
+	    count++
+	    if (previous !~ /^[ \t]*#/) unexplained = unexplained " " FILENAME ":" FNR
+	  }
+	  NF { previous = $$0 }
+	  END { print count + 0 unexplained }' syn/*.sdc)
 	if [ -z "$$unexplained" ]; then
 	  record PASS sdc:exceptions PASS "$$count timing exceptions in syn/, each with a reason" $@
 	else
